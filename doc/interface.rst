@@ -1,0 +1,713 @@
+Fulvetta-NPU interface specification
+=====================================
+
+Fulvetta-NPU is a tensor-network training accelerator. Host software writes
+64-byte commands into a ring in DRAM and starts the block through its APB4
+registers. The block fetches the commands over its AXI4 manager, moves
+tensors between DRAM and its 1 MiB unified memory, contracts BF16 tensors in
+32 engines of 4 x 4 multiply-accumulators with FP32 accumulation, and writes
+results back as BF16 or FP32. This document is what a verification engineer
+needs: the ports, the registers, the command formats, the numerics and the
+ordering rules. The structure behind them is described in the architecture
+document.
+
+Every number in this document is for the full build (``NUM_ENGINES`` = 32)
+unless a parameter is named.
+
+Parameters
+----------
+
+=================== ======= ==================================================
+Parameter           Default Meaning
+=================== ======= ==================================================
+``NUM_ENGINES``     32      Contraction engines, a power of two from 2 to 32.
+                            The layout build uses 4.
+``LANES``           128     Derived, ``4 * NUM_ENGINES``. Lanes of each
+                            distribution network and of the reduction network.
+``UMEM_BANKS``      32      Derived, ``NUM_ENGINES``.
+``ACC_BANKS``       16      Derived, ``LANES / 8``.
+``UMEM_BANK_WORDS`` 2048    Words of 128 bits in each unified-memory bank.
+``ACC_ROWS``        512     Rows of the accumulation memory.
+``VPU_LANES``       32      Lanes of the vector unit.
+=================== ======= ==================================================
+
+The unified memory holds ``UMEM_BANKS * UMEM_BANK_WORDS`` words of 16 bytes
+(1 MiB at full size). Word addresses are 16 bits wide in every build. In a
+smaller build the addresses above the memory alias onto it (the upper address
+bits are ignored).
+
+Ports
+-----
+
+There is one clock and one reset. ``i_rst_n`` is synchronous and active low,
+and it is also PRESETn of the APB port and ARESETn of the AXI port.
+
+=============== ===== ===== =====================================================
+Port            Dir   Width Description
+=============== ===== ===== =====================================================
+``i_clk``       in    1     Clock, 360 MHz in the reference flow.
+``i_rst_n``     in    1     Synchronous reset, active low.
+``i_psel``      in    1     APB4 select.
+``i_penable``   in    1     APB4 enable.
+``i_pwrite``    in    1     APB4 write.
+``i_paddr``     in    12    APB4 byte address. Bits [1:0] are ignored.
+``i_pwdata``    in    32    APB4 write data.
+``i_pstrb``     in    4     APB4 write strobes. Must be all ones, see below.
+``i_pprot``     in    3     APB4 protection. Ignored.
+``o_prdata``    out   32    APB4 read data.
+``o_pready``    out   1     APB4 ready.
+``o_pslverr``   out   1     APB4 error response.
+``o_irq``       out   1     Level interrupt, high while any enabled cause is set.
+``o_awid``      out   4     AXI write address ID, always 0.
+``o_awaddr``    out   40    AXI write address.
+``o_awlen``     out   8     Beats minus one, at most 31.
+``o_awsize``    out   3     Always 5 (32 bytes).
+``o_awburst``   out   2     Always INCR.
+``o_awcache``   out   4     Always 0011 (normal, non-cacheable, bufferable).
+``o_awprot``    out   3     Always 000.
+``o_awvalid``   out   1
+``i_awready``   in    1
+``o_wdata``     out   256
+``o_wstrb``     out   32    Exact byte strobes.
+``o_wlast``     out   1
+``o_wvalid``    out   1
+``i_wready``    in    1
+``i_bid``       in    4
+``i_bresp``     in    2
+``i_bvalid``    in    1
+``o_bready``    out   1
+``o_arid``      out   4     One ID per outstanding read burst.
+``o_araddr``    out   40
+``o_arlen``     out   8     Beats minus one, at most 15.
+``o_arsize``    out   3     Always 5.
+``o_arburst``   out   2     Always INCR.
+``o_arcache``   out   4     Always 0011.
+``o_arprot``    out   3     Always 000.
+``o_arvalid``   out   1
+``i_arready``   in    1
+``i_rid``       in    4
+``i_rdata``     in    256
+``i_rresp``     in    2
+``i_rlast``     in    1
+``i_rvalid``    in    1
+``o_rready``    out   1
+=============== ===== ===== =====================================================
+
+AXI rules that hold at all times:
+
+* At most 16 read bursts are outstanding, each on its own ID, and a read ID is
+  reused only after the last beat of its previous burst has been accepted.
+  Read data may return out of order across IDs.
+* At most 8 write bursts are outstanding, all on ID 0. Write data follows the
+  address order, and a write burst's data may start before its address is
+  accepted.
+* No burst crosses a 4 KiB boundary. Addresses of bursts are aligned to 32
+  bytes, and strobes select the bytes.
+* A response with an ID that has no outstanding burst is a protocol error of
+  the interconnect. The block's assertions flag it, and its behaviour is then
+  undefined.
+* ``o_rready`` and ``o_bready`` may be held low for a while, but every
+  response is eventually accepted.
+
+APB rules: the completer has no wait states. ``o_pready`` is high in every
+access phase, and read data and ``o_pslverr`` are valid in that phase.
+``i_pstrb`` must be all ones on a write. A write with any strobe low is
+refused with PSLVERR and changes nothing.
+
+Reset
+-----
+
+The block has one clock domain, so a reset is always a reset of the whole
+block. While ``i_rst_n`` is low:
+
+* ``o_pready``, ``o_pslverr``, ``o_irq``, ``o_arvalid``, ``o_awvalid``,
+  ``o_wvalid``, ``o_rready`` and ``o_bready`` are low.
+* Every control register and counter returns to its reset value and every
+  queue empties. The contents of the unified memory, the accumulation memory
+  and the DMA landing buffer are not reset.
+
+The interconnect and the memory behind the AXI port drop their in-flight
+transactions in the same reset, because ``i_rst_n`` is their ARESETn. In the
+first cycle with ``i_rst_n`` high, an APB access is served normally and the
+block may present an AXI request (for example a command fetch if software
+enables it in that cycle's access, one cycle later).
+
+Registers
+---------
+
+The registers are 32 bits wide at byte offsets in a 4 KiB space. An access to
+an offset not listed, a write to a read-only register, or a refused write
+answers with PSLVERR. A refused write changes nothing, and a read that answers
+with PSLVERR returns zero.
+
+====== ================= ====== ============ =========================================
+Offset Name              Access Reset        Contents
+====== ================= ====== ============ =========================================
+0x000  ``ID``            RO     0x464E5055   Block identifier ("FNPU").
+0x004  ``VERSION``       RO     0x00010000   Major [31:16], minor [15:0].
+0x008  ``CTRL``          RW     0            [0] ENABLE, [1] ABORT, [2] COUNTER_CLEAR
+                                             (write 1, reads 0).
+0x00C  ``STATUS``        RO     0x00000001   [0] IDLE, [1] STOPPED, [2] ABORTING,
+                                             [3] ABORT_DONE, [4] NAN_SEEN.
+0x010  ``IRQ_STATUS``    W1C    0            [0] BARRIER, [1] ERROR, [2] NAN,
+                                             [3] ABORT_DONE.
+0x014  ``IRQ_ENABLE``    RW     0            Same bits as ``IRQ_STATUS``.
+0x018  ``PREC``          RW     0            [1:0] ACT_PREC, [3:2] WGT_PREC,
+                                             [5:4] GRAD_PREC, [7:6] ACCUM_PREC.
+0x020  ``RING_BASE_LO``  RW     0            Ring base address [31:6]. Bits [5:0]
+                                             read as zero.
+0x024  ``RING_BASE_HI``  RW     0            Ring base address [39:32] in [7:0].
+0x028  ``RING_SIZE``     RW     1            Ring slots, a power of two from 1 to
+                                             65536.
+0x02C  ``RING_HEAD``     RW     0            Index of the next command software will
+                                             write (free-running).
+0x030  ``RING_TAIL``     RW     0            Index of the next command the block will
+                                             fetch (free-running).
+0x040  ``ERR_CODE``      RO     0            [3:0] error code of the first error.
+0x044  ``ERR_INDEX``     RO     0            Index of the failing command.
+0x048  ``ERR_NEXT``      RO     0            Index of the first command that did not
+                                             issue.
+0x04C  ``NAN_INDEX``     RO     0            Index of the first command that wrote a
+                                             NaN.
+0x050  ``BARRIER_INDEX`` RO     0            Index of the last completed barrier.
+0x054  ``BARRIER_COUNT`` RO     0            Barriers completed since reset.
+0x080  ``CYCLES_LO``     RO     0            Cycle counter, bits [31:0].
+0x084  ``CYCLES_HI``     RO     0            Bits [63:32], see atomic reads.
+0x088  ``MAC_BUSY_LO``   RO     0            Compute steps issued.
+0x08C  ``MAC_BUSY_HI``   RO     0
+0x090  ``CONFLICT_LO``   RO     0            Bank-conflict wait cycles.
+0x094  ``CONFLICT_HI``   RO     0
+0x098  ``DMA_STALL_LO``  RO     0            DMA-stall wait cycles.
+0x09C  ``DMA_STALL_HI``  RO     0
+====== ================= ====== ============ =========================================
+
+Write rules:
+
+* ``PREC`` is accepted only while ``STATUS.IDLE`` is 1, and refused
+  otherwise. The register always shows the precision fields that the decoder
+  currently applies, so a ``CONFIG`` command changes it too. A field value of
+  11 is reserved, and a write containing it is refused.
+* ``RING_BASE_LO``, ``RING_BASE_HI``, ``RING_SIZE`` and ``RING_TAIL`` are
+  accepted only while ``CTRL.ENABLE`` is 0. ``RING_SIZE`` refuses a value
+  that is not a power of two from 1 to 65536.
+* ``RING_HEAD`` is accepted at any time.
+* ``CTRL.ABORT`` can only be set while the block is enabled. Writing
+  ``CTRL`` with ABORT = 0 while ``STATUS.ABORT_DONE`` is 0 and an abort is in
+  progress leaves ABORT set.
+
+Atomic 64-bit reads: reading a ``*_LO`` register copies bits [63:32] of the
+same counter, as they were in the same cycle, into a shadow register, and
+reading the matching ``*_HI`` register returns the shadow. Software reads LO
+and then HI. The counters count from reset and are cleared together by
+``CTRL.COUNTER_CLEAR``. ``CYCLES`` counts every cycle out of reset. The other
+three are defined under Counters.
+
+The interrupt ``o_irq`` is ``|(IRQ_STATUS & IRQ_ENABLE)``, registered. An
+``IRQ_STATUS`` bit is set by its event and cleared by writing 1 to it. If the
+event and the clearing write fall in the same cycle, the bit stays set.
+
+The ring
+--------
+
+Command ``n`` (its index, a 32-bit free-running count) lies in slot
+``n mod RING_SIZE`` at byte address ``RING_BASE + 64 * (n mod RING_SIZE)``.
+Software writes commands at ``RING_HEAD`` and then advances ``RING_HEAD``.
+While ``CTRL.ENABLE`` is 1 and ``RING_TAIL`` differs from ``RING_HEAD``, the
+block fetches commands in index order, up to four in one read burst, never
+past ``RING_HEAD``, the end of the ring or a 4 KiB boundary, and advances
+``RING_TAIL`` when a command's data has arrived. A slot may be rewritten once
+``RING_TAIL`` has passed it. Software must keep ``RING_HEAD - RING_TAIL``
+(modulo 2^32) at most ``RING_SIZE``. The behaviour is undefined otherwise.
+
+Every index that the block reports (``ERR_INDEX``, ``ERR_NEXT``,
+``NAN_INDEX``, ``BARRIER_INDEX``) is the free-running count, so software can
+tell one lap of the ring from the next. The low bits give the slot.
+
+Command format
+--------------
+
+A command is 64 bytes, read as sixteen little-endian 32-bit words ``w0`` to
+``w15``. Word ``w0`` holds the opcode in bits [3:0]. Unlisted bits are
+reserved, should be written as zero and are ignored.
+
+============== ====== =====================================================
+Command        Opcode Effect
+============== ====== =====================================================
+``NOP``        0      Nothing. Retires at once.
+``LOOP``       1      Loads one level of the loop nest of later contractions.
+``PARAM``      2      Loads scalar parameters of later vector commands.
+``CONFIG``     3      Loads the precision fields of later commands.
+``CONTRACT``   4      One contraction over the loaded loop nest.
+``DMA_LOAD``   5      4-D strided transfer from DRAM to the unified memory.
+``DMA_STORE``  6      4-D strided transfer from the unified memory to DRAM.
+``VECTOR``     7      One vector-unit operation. Not supported in this release.
+``BARRIER``    8      Waits until every earlier command has retired.
+============== ====== =====================================================
+
+Opcodes 9 to 15 are illegal.
+
+Regions
+~~~~~~~
+
+``CONTRACT``, ``DMA_LOAD`` and ``DMA_STORE`` declare the memory they read and
+write as regions. A region is two words:
+
+============ ======== ===================================================
+Word         Bits     Field
+============ ======== ===================================================
+low          [31:0]   base [31:0], a byte address in the region's space
+high         [7:0]    base [39:32]
+high         [29:8]   length in 16-byte granules
+high         [31:30]  space: 0 none, 1 DRAM, 2 unified memory,
+                      3 accumulation memory
+============ ======== ===================================================
+
+A region covers the granules ``base / 16`` to ``base / 16 + length - 1`` of
+its space. A unified-memory byte address is 16 times the word address. An
+accumulation-memory byte address is ``row * 512 + lane * 4``. Two regions
+overlap when they are in the same space and share a granule. A region whose
+space is 0 is unused. A region with a space other than 0 and a length of 0 is
+illegal.
+
+``CONTRACT`` has read regions R0 (``w8``, ``w9``) and R1 (``w10``, ``w11``)
+and write regions W0 (``w12``, ``w13``) and W1 (``w14``, ``w15``). The DMA
+commands have one read region R0 (``w12``, ``w13``) and one write region W0
+(``w14``, ``w15``). Hardware uses regions only to order commands, so a
+command that touches memory outside its regions is not detected and is not
+ordered against other commands.
+
+LOOP
+~~~~
+
+A ``LOOP`` loads level ``L`` (``w0[14:12]``, 0 to 5, 0 innermost) of the
+loop nest. Every field of a level is a trip count, an increment or a tail.
+
+====== ======== ========================================================
+Word   Bits     Field
+====== ======== ========================================================
+w1     [15:0]   trip count, 1 to 65535
+w1     [16]     PE_REDUCE, the level sums into the PE accumulators (OS)
+w1     [17]     ACC_REDUCE, the level sums into the accumulation memory
+w2     [15:0]   A block address increment (words, modulo 2^16)
+w2     [31:16]  B block address increment
+w3     [6:0]    A route offset increment (modulo ``LANES``)
+w3     [14:8]   B route offset increment
+w3     [24:16]  accumulation row increment (modulo ``ACC_ROWS``)
+w3     [28:25]  lane offset increment (accumulation banks, modulo
+                ``ACC_BANKS``)
+w4     [15:0]   drain address increment (words)
+w4     [17:16]  slot increment (modulo 4)
+w4     [19:18]  A hold-entry increment (modulo 4)
+w4     [21:20]  B hold-entry increment (modulo 4)
+w4     [23:22]  PE index increment (modulo 4)
+w5     [4:0]    A valid-rows tail
+w5     [12:5]   A valid-columns tail
+w5     [17:13]  B valid-rows tail
+w5     [25:18]  B valid-columns tail
+w6     [7:0]    output-lanes tail
+====== ======== ========================================================
+
+A tail of 0 means none. A level with a trip count of 0, or a tail larger than
+the field's full value, is illegal.
+
+CONTRACT
+~~~~~~~~
+
+====== ======== ========================================================
+Word   Bits     Field
+====== ======== ========================================================
+w0     [13:12]  dataflow mode: 0 OS, 1 WS, 2 IS (3 illegal)
+w0     [16]     kind: 0 compute, 1 preload (WS and IS only)
+w0     [17]     ACCUMULATE: the first update of an output adds to the row
+w0     [18]     DRAIN: finished rows are written to the unified memory
+w0     [21:19]  A format
+w0     [24:22]  B format
+w0     [27:25]  accumulation format
+w0     [30:28]  drain format
+w1     [15:0]   A base block address (words)
+w1     [31:16]  B base block address
+w2     [15:0]   A row stride (words)
+w2     [31:16]  B row stride
+w3     [2:0]    A block rows, log2 (0 to 4)
+w3     [5:3]    B block rows, log2
+w3     [8:6]    A transpose rows, log2 (0 no transpose)
+w3     [11:9]   B transpose rows, log2
+w3     [13:12]  A pattern: 0 identity, 1 broadcast, 2 row multicast,
+                3 column multicast
+w3     [15:14]  B pattern
+w3     [18:16]  A group size, log2
+w3     [21:19]  B group size, log2
+w3     [24:22]  reduction group, log2 of engines (0 to log2 ``NUM_ENGINES``)
+w3     [27:25]  loop depth, 1 to 6 levels
+w4     [6:0]    A route offset
+w4     [14:8]   B route offset
+w4     [24:16]  accumulation row
+w4     [28:25]  lane offset (accumulation banks)
+w5     [15:0]   drain address (words)
+w5     [31:16]  drain row pitch (words, OS)
+w6     [4:0]    A valid rows (1 to 16)
+w6     [12:5]   A valid columns (1 to ``128 >> A block rows log2``)
+w6     [17:13]  B valid rows
+w6     [25:18]  B valid columns
+w7     [7:0]    output lanes, 1 to ``LANES >> reduction group log2``
+w7     [9:8]    slot base
+w7     [11:10]  A hold-entry base
+w7     [13:12]  B hold-entry base
+w7     [15:14]  PE index base
+w8-w15          regions R0, R1, W0, W1
+====== ======== ========================================================
+
+A format field gives a format directly (0 BF16, 1 FP32, 2 INT8) or a
+precision class whose ``PREC`` field supplies it (4 activation, 5 weight,
+6 gradient, 7 accumulator). Code 3 is reserved. The A and B formats must
+resolve to BF16, the accumulation format to FP32, and, when DRAIN is set, the
+drain format to BF16 or FP32. Anything else is illegal.
+
+Other illegal contractions: mode 3, preload in OS, a depth of 0 or above 6, a
+block rows log2 above 4, a transpose rows log2 above log2 ``LANES``, a group
+size log2 above log2 ``LANES``, a reduction group above log2 ``NUM_ENGINES``,
+valid rows or columns of 0 or above their full value, output lanes of 0 or
+above their full value, a lane offset that puts the last output lane beyond
+``LANES``, and write regions that overlap the command's read regions.
+
+The contraction itself is defined under Contraction.
+
+DMA_LOAD and DMA_STORE
+~~~~~~~~~~~~~~~~~~~~~~
+
+====== ======== ========================================================
+Word   Bits     Field
+====== ======== ========================================================
+w1     [31:0]   DRAM byte address [31:0]
+w2     [7:0]    DRAM byte address [39:32]
+w2     [31:16]  unified-memory word address
+w3     [19:0]   row length in bytes, 1 or more
+w4     [15:0]   count of dimension 1, 1 or more
+w4     [31:16]  count of dimension 2
+w5     [15:0]   count of dimension 3
+w5     [31:16]  unified-memory stride of dimension 1 (words)
+w6     [15:0]   unified-memory stride of dimension 2
+w6     [31:16]  unified-memory stride of dimension 3
+w7     [31:0]   DRAM stride of dimension 1 (bytes)
+w8     [31:0]   DRAM stride of dimension 2
+w9     [31:0]   DRAM stride of dimension 3
+w12-w15         regions R0, W0
+====== ======== ========================================================
+
+For ``i3`` from 0 to count3 - 1, ``i2`` from 0 to count2 - 1 and ``i1`` from
+0 to count1 - 1 (``i1`` innermost), row ``(i1, i2, i3)`` moves between the
+DRAM bytes starting at ``addr + i1 * s1 + i2 * s2 + i3 * s3`` and the words
+starting at ``uaddr + i1 * u1 + i2 * u2 + i3 * u3`` (modulo 2^16 and 2^40).
+A row occupies ``ceil(row_bytes / 16)`` words. Byte ``b`` of the row is byte
+``b mod 16`` of word ``b / 16``.
+
+* ``DMA_LOAD`` writes every word of each row. Bytes of the last word beyond
+  the row are written as zero.
+* ``DMA_STORE`` writes exactly the row's bytes in DRAM, using byte strobes.
+
+Rows are moved in order, and when two rows of one command write the same
+unified-memory word or DRAM byte, the later row's data remains. A row length
+of 0, a count of 0, and write regions that overlap read regions are illegal.
+
+CONFIG, PARAM, BARRIER and VECTOR
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``CONFIG`` loads ``w1[7:0]`` into the precision fields (the layout of
+``PREC``). A reserved field value (11) makes it illegal. Commands decoded
+after it use the new fields.
+
+``PARAM`` loads the fifteen words ``w1`` to ``w15`` as FP32 scalar
+parameters of later ``VECTOR`` commands.
+
+``BARRIER`` retires when every earlier command has retired. It then writes
+its index to ``BARRIER_INDEX``, increments ``BARRIER_COUNT`` and, if
+``w0[8]`` is set, sets ``IRQ_STATUS.BARRIER``.
+
+``VECTOR`` is decoded as illegal with code UNSUPPORTED in this release,
+because the vector unit is not built. Its definition is under Vector unit so
+that software and the scoreboard are laid out for it.
+
+Ordering and retirement
+-----------------------
+
+Commands are decoded in index order. ``LOOP``, ``PARAM`` and ``CONFIG`` take
+effect in that order, and a decoded ``CONTRACT`` keeps its own copy of the
+loop nest and precision fields, so a later ``LOOP`` or ``CONFIG`` never
+changes a command already decoded.
+
+``CONTRACT``, ``DMA_LOAD``, ``DMA_STORE`` and ``VECTOR`` enter an eight-entry
+scoreboard in index order and issue from its head in index order. The head
+issues when no unretired earlier command writes a region that the head reads
+or writes, and no unretired earlier command reads a region that the head
+writes. Issued commands go to four queues (contraction, DMA load, DMA store,
+vector), each executed in order, and retire out of order:
+
+* a ``DMA_LOAD`` when its last unified-memory write has landed,
+* a ``DMA_STORE`` when the write response of its last burst has arrived,
+* a ``CONTRACT`` when its last accumulation-memory write and, with DRAIN, its
+  last unified-memory write have landed.
+
+"Landed" means that any access issued afterwards, from any port, sees the
+data. ``NOP`` and ``BARRIER`` do not enter the scoreboard. A ``BARRIER``
+waits at the head of decode until every earlier command has retired.
+
+Commands with no conflicting regions may run in any order and at the same
+time, and the order of their memory accesses is free. Two commands whose
+regions conflict run in index order, the later one starting after the
+earlier one has retired.
+
+Numerics
+--------
+
+BF16 products are exact. The multiply-accumulate computes ``RN(c + a * b)``
+with one round-to-nearest-even to FP32. Every FP32 add in the reduction
+network and the accumulation memory rounds to nearest even once. Subnormals
+are kept on input and output. Overflow gives infinity of the right sign. Every
+NaN result is ``0x7FC00000`` (BF16 ``0x7FC0``), whatever the NaN inputs, and
+``x + (-x)`` is ``+0``. ``inf - inf`` and ``0 * inf`` are NaN. Drain to BF16
+rounds the FP32 value to nearest even, with the same NaN and infinity rules.
+
+Present bits. Every operand lane and partial-sum lane has a present bit. A
+product with an absent operand is absent. An add with one absent operand
+returns the other operand bit for bit, and an all-absent sum stays absent. An
+absent lane leaves its accumulation-memory element untouched. A drained word
+of the unified memory that holds no present lane is not written. A present
+word's absent lanes are written as ``+0``.
+
+Contraction
+-----------
+
+Steps
+~~~~~
+
+A ``CONTRACT`` of depth ``D`` runs the loop levels 0 to ``D - 1`` last loaded
+by ``LOOP`` commands, level ``D - 1`` outermost. Each index vector gives one
+step, in loop order. For each field with a base in the ``CONTRACT`` and an
+increment in each level, the step's value is the base plus the sum over levels
+of index times increment, modulo the field's range. The fields are the A and B
+block addresses, route offsets and hold entries, the accumulation row, the
+lane offset, the drain address, the slot and the PE index.
+
+A valid-rows, valid-columns or output-lanes value starts from the
+``CONTRACT``'s full value and becomes the minimum of itself and a level's tail
+in every level whose index is at its last value and whose tail is not 0.
+
+``pe_first`` is true when every PE_REDUCE level is at index 0 and
+``pe_last`` when every PE_REDUCE level is at its last index. ``acc_first``
+and ``acc_last`` follow the ACC_REDUCE levels in the same way. With no such
+level, both are true.
+
+Operands
+~~~~~~~~
+
+A block is 16 unified-memory words (128 BF16 values) in ``R = 2^rows_log2``
+rows of ``16 / R`` words, row ``r`` at ``address + r * stride``. Source lane
+``s`` of the block is element ``s mod (128 / R)`` of row ``s / (128 / R)``,
+counting elements from the low bits of the row's first word. In a smaller
+build the block has ``LANES`` values and the same row structure in
+``LANES / 8`` words. A lane is present when its row is below the valid rows
+and its element below the valid columns.
+
+Each operand has four hold entries. A step reads its operand from its hold
+entry. The block is fetched only when the entry does not already hold that
+block address, as the entry stands after every earlier step of the same
+command in loop order. Every entry is emptied when a ``CONTRACT`` starts, so
+no data is reused across commands.
+
+Routing. Output lane ``o`` of an operand receives the held lane ``T(q(o))``:
+
+* ``q(o) = o`` for identity,
+* ``q(o) = offset`` for broadcast,
+* ``q(o) = (offset & ~(G - 1)) | (o & (G - 1))`` for row multicast, which
+  copies one group of ``G = 2^group_log2`` consecutive lanes into every group,
+* ``q(o) = (o & ~(G - 1)) | (offset & (G - 1))`` for column multicast, which
+  gives every lane of a group the same lane of that group,
+* ``T(p)`` is ``p`` when transpose rows log2 ``t`` is 0, and otherwise the
+  lane ``r * C + c`` where ``p = c * R + r``, ``R = 2^t`` and ``C = LANES / R``
+  (the lanes seen as an R x C matrix, transposed).
+
+The present bit travels with the lane. Engine ``e`` takes lanes ``4e`` to
+``4e + 3`` of each operand: lane ``4e + i`` of A is row ``i`` of the engine's
+PEs, lane ``4e + j`` of B is column ``j``.
+
+Engine modes
+~~~~~~~~~~~~
+
+Each PE ``(i, j)`` of an engine has four accumulators and four stationary
+registers, one per slot.
+
+Output-stationary (OS). A step with ``pe_first`` sets the slot's accumulator
+of every PE to ``RN(A_i * B_j)`` (absent if an operand is absent), and any
+other step sets it to ``RN(acc + A_i * B_j)``. A step with ``pe_last`` ends
+the slot's tile: the 16 results of each engine become four updates, one per
+PE row ``i``, of accumulation row ``row + i`` with lane ``4e + j`` holding
+PE ``(i, j)``, and, with DRAIN, drain address ``drain + i * pitch``.
+
+Weight-stationary (WS). A preload step loads stationary register ``slot`` of
+PE ``(pe_index, j)`` with B lane ``4e + j``. A compute step produces, for
+each column ``j``, ``((p0 + p1) + p2) + p3`` with ``pi = A_i * B_stat(i, j,
+slot)`` and ``p0`` rounded to FP32 first (each add is one MAC rounding), as
+one update of lane ``4e + j``.
+
+Input-stationary (IS). A preload step loads stationary register ``slot`` of
+PE ``(i, pe_index)`` with A lane ``4e + i``. A compute step produces, for each
+row ``i``, ``((p0 + p1) + p2) + p3`` with ``pj = A_stat(i, j, slot) * B_j``,
+as one update of lane ``4e + i``.
+
+In WS and IS every compute step gives one update of accumulation row ``row``.
+Preload steps give no update.
+
+Reduction
+~~~~~~~~~
+
+With a reduction group of ``2^g`` engines, engines ``e = 2^g * k + r`` for
+``r`` from 0 to ``2^g - 1`` are summed into output lane ``4k + j`` (for lane
+``j`` of each engine). The sum is formed by ``g`` folds. Lane ``x`` of an
+engine is written ``(r, k, j)``, with ``r`` in the top bits. Each fold adds
+the lower half to the upper half, lower plus upper, with the highest bit of
+``r`` first. For ``g = 2`` the sum is ``(e0 + e2) + (e1 + e3)``, where ``eN``
+is the lane of engine ``4k + N``. The reduced vector has ``LANES / 2^g``
+lanes.
+
+Accumulation
+~~~~~~~~~~~~
+
+An update writes reduced lane ``x`` (for ``x`` below the output lanes) to lane
+``8 * lane_offset + x`` of its accumulation row. Its operation is overwrite
+when ``acc_first`` holds and ACCUMULATE is 0, and accumulate
+(``RN(old + new)``) otherwise. An absent lane leaves the element unchanged.
+
+When DRAIN is set and ``acc_last`` holds, the row is drained after the
+update: lanes ``8 * lane_offset`` to ``8 * lane_offset + out_lanes - 1`` are
+converted to the drain format and written as consecutive values from the
+drain address (8 BF16 or 4 FP32 values a word). Lane positions past the
+output lanes in the last word are written as ``+0``. Words past the last one
+are not written. A drained NaN sets ``STATUS.NAN_SEEN`` and
+``IRQ_STATUS.NAN``, and the first such command's index goes to
+``NAN_INDEX``. Issue does not stop.
+
+Updates of the same row take effect in step order, and a drain reads the row
+after every earlier update of the command. The issue stage keeps this order,
+so results do not depend on memory timing.
+
+Where requests meet
+-------------------
+
+============================================= =========================================================
+Case                                          Outcome
+============================================= =========================================================
+Two commands with overlapping regions         Index order, the later one waits for the earlier to retire.
+Two commands with disjoint regions            Order free.
+Two rows of one DMA command on one address    The later row wins.
+Two drains of one CONTRACT on one word        The later step wins.
+Updates of one accumulation row               Step order.
+APB write to ``PREC`` while busy              Refused with PSLVERR, register unchanged.
+``CONFIG`` in the ring                        Applies to commands decoded after it.
+IRQ event and W1C clear in one cycle          The bit stays set.
+Abort and an error in one cycle               Both recorded, abort proceeds.
+Two errors                                    The first in time is recorded, later ones only stop issue.
+============================================= =========================================================
+
+Errors and abort
+----------------
+
+A command with an illegal field is marked illegal at decode and the mark
+travels with it in index order, so every earlier command still issues. An
+error stop happens when an illegal command reaches the head of the
+scoreboard, or when a SLVERR or DECERR response arrives for a DMA transfer or
+a command fetch. The block then:
+
+* records the code and the failing command's index (for a fetch error the
+  index of the first command of the failing burst) in ``ERR_CODE`` and
+  ``ERR_INDEX``,
+* stops issuing, lets every issued command finish, and records in
+  ``ERR_NEXT`` the index of the first command that did not issue,
+* sets ``STATUS.STOPPED`` and ``IRQ_STATUS.ERROR``.
+
+A DMA command that receives an error response still completes its remaining
+bursts, and retires. Error codes: 1 illegal opcode, 2 illegal format,
+3 illegal field, 4 region overlap, 5 unsupported, 8 SLVERR, 9 DECERR,
+10 fetch SLVERR, 11 fetch DECERR.
+
+Abort. Writing 1 to ``CTRL.ABORT`` while enabled sets ``STATUS.ABORTING`` and
+from the next cycle on:
+
+* no new AXI address phase is issued,
+* read data still arriving is accepted and discarded,
+* every write burst whose address was issued completes with all strobes low
+  for the beats not yet sent,
+* no unified-memory or accumulation-memory write takes place,
+* fetch, decode and issue stop and every queue empties.
+
+When every outstanding AXI response has arrived and every unit is idle,
+``STATUS.ABORT_DONE`` and ``IRQ_STATUS.ABORT_DONE`` are set and ABORTING is
+cleared, within 2,000 cycles of the request. Software then writes ``CTRL``
+with ENABLE = 0 and ABORT = 0, which clears ABORT_DONE and STOPPED and
+returns the block to idle. The ring registers keep their values.
+
+Counters
+--------
+
+``MAC_BUSY`` counts cycles in which a compute step is issued to the engines.
+``CONFLICT`` counts cycles in which the issue stage has a step ready except
+for an operand whose fetch lost a bank to any requester, the fetch port's own
+collisions included. ``DMA_STALL`` counts cycles in which the contraction
+queue is empty while the scoreboard head is a ``CONTRACT`` waiting on a DMA
+command, plus cycles in which the issue stage waits for an operand whose fetch
+lost a bank to a DMA port. A cycle that fits both of the last two counts only
+as a DMA stall.
+
+Vector unit
+-----------
+
+The vector unit is not built in this release, and ``VECTOR`` is illegal. The
+rules below fix its behaviour for software and for the scoreboard.
+
+Regions of a ``VECTOR`` command are derived from its tensor operands, up to
+four read and three write regions, each covering the operand's rows at its
+pitch. An elementwise output may use exactly the same addresses as one of its
+inputs (an in-place update), and that case is not an overlap. Any other
+overlap between a write and a read operand is illegal. AdamW, which reads the
+weight, the gradient and both moments and writes the weight and both moments
+in place, is therefore one legal command.
+
+INT8 quantization of a group of 32 values computes ``amax``, the largest
+magnitude. If ``amax`` is 0, every code and the stored scale are 0. Otherwise
+the values and ``amax`` are first multiplied by the same power of two ``2^k``
+(exactly, ``k`` the smallest value that makes ``127 / (amax * 2^k)`` finite),
+then ``scale = RN(amax / 127)`` is stored from the unscaled ``amax`` and each
+code is ``sat(RNE(x' * RN(127 / amax')))`` on the scaled values. NaN in a
+group makes every code of the group 0 and the scale NaN.
+
+Unit interfaces
+---------------
+
+The units talk over the interfaces below, with the types of the package
+``fnp_pkg``. Every valid/ready pair transfers when both are high, and a
+valid payload is held until ready. An interface without ready never stalls,
+and its sender keeps credits.
+
+============================= ============ =============================================
+Interface                     Handshake    Payload
+============================= ============ =============================================
+csr to cmd                    levels       ring registers, ``CTRL``, ``PREC`` write
+cmd to csr                    pulses       status, error record, barrier, NaN, counter
+                                           events
+cmd to dma, fetch             valid/ready  40-bit address, command count (1 to 4)
+dma to cmd, fetch data        valid/ready  256-bit beats in order, error flag
+cmd to dma, load and store    valid/ready  ``dma_cmd_t`` on two queues
+dma to cmd                    pulses       done with tag, error with tag and response
+dma to umem                   valid/ready  write: 2 words, addresses and enables
+                                           read: 2 addresses, data after
+                                           ``UMEM_READ_LATENCY``
+cmd to umem, fetch A and B    valid/ready  ``fetch_req_t``
+umem to dnet, blocks          valid        16 words in request order
+cmd to dnet A and B           valid        ``operand_step_t``, invalidate pulse
+dnet to ce                    valid        4 lanes and present bits per engine
+cmd to ce                     valid        ``ce_ctl_t``, ``DNET_LATENCY`` after the
+                                           operand step
+ce to rnet                    valid        4 FP32 lanes, present bits, ``acc_update_t``
+rnet to acc                   valid        reduced lanes, present bits, ``acc_update_t``
+acc to umem, writeback        valid/ready  up to 32 words, address, word enables
+acc to cmd                    pulses       landed with tag, NaN with tag, credit return
+============================= ============ =============================================

@@ -1,0 +1,261 @@
+// Shared types, command fields and named widths of Fulvetta-NPU
+package fnp_pkg;
+
+  // Sizes of the full build; lane and bank counts of other builds follow from NUM_ENGINES
+  localparam int unsigned MAX_ENGINES = 32;
+  localparam int unsigned MAX_LANES = 4 * MAX_ENGINES;
+  localparam int unsigned LANE_IDX_W = 7;
+  localparam int unsigned PE_DIM = 4;
+  localparam int unsigned SLOTS = 4;
+  localparam int unsigned HOLD_ENTRIES = 4;
+
+  // Numbers
+  localparam int unsigned BF16_W = 16;
+  localparam int unsigned FP32_W = 32;
+  localparam logic [FP32_W-1:0] FP32_CANONICAL_NAN = 32'h7FC0_0000;
+  localparam logic [BF16_W-1:0] BF16_CANONICAL_NAN = 16'h7FC0;
+
+  // Unified memory
+  localparam int unsigned UMEM_WORD_W = 128;
+  localparam int unsigned UMEM_WORD_BYTES = UMEM_WORD_W / 8;
+  localparam int unsigned UMEM_ADDR_W = 16;
+  localparam int unsigned UMEM_BF16_PER_WORD = UMEM_WORD_W / BF16_W;
+  localparam int unsigned BLOCK_WORDS = 16;
+  localparam int unsigned BLOCK_W = BLOCK_WORDS * UMEM_WORD_W;
+  localparam int unsigned WB_MAX_WORDS = 32;
+  localparam int unsigned DMA_PORT_WORDS = 2;
+  localparam int unsigned STAGE_DEPTH = 8;
+  localparam int unsigned WB_ENTRIES = 8;
+  localparam int unsigned VPU_PORT_WORDS = 8;
+
+  // Accumulation memory
+  localparam int unsigned ACC_LANES_PER_BANK = 8;
+  localparam int unsigned ACC_ROW_W = 9;
+  localparam int unsigned ACC_BANK_IDX_W = 4;
+
+  // Fixed latencies that the issue stage plans with
+  localparam int unsigned MAC_LATENCY = 4;
+  localparam int unsigned FADD_LATENCY = 3;
+  localparam int unsigned DNET_LATENCY = 4;
+  localparam int unsigned CE_CHAIN_LATENCY = PE_DIM * MAC_LATENCY + 1;
+  localparam int unsigned CE_OS_DRAIN_DELAY = MAC_LATENCY + 1;
+  localparam int unsigned ACC_UPDATE_GAP = FADD_LATENCY + 3;
+  localparam int unsigned UMEM_READ_LATENCY = 3;
+
+  // Reduction network latency for a lane count, one transpose register and FADD_LATENCY per stage
+  function automatic int unsigned rnet_latency(int unsigned lanes);
+    return 1 + ($clog2(lanes) + 1) * FADD_LATENCY;
+  endfunction
+
+  // AXI and APB
+  localparam int unsigned AXI_ADDR_W = 40;
+  localparam int unsigned AXI_DATA_W = 256;
+  localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int unsigned AXI_ID_W = 4;
+  localparam int unsigned AXI_LEN_W = 8;
+  localparam int unsigned AXI_MAX_READS = 16;
+  localparam int unsigned AXI_MAX_WRITES = 8;
+  localparam int unsigned AXI_READ_BURST_MAX = 16;
+  localparam int unsigned AXI_WRITE_BURST_MAX = 32;
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
+
+  typedef enum logic [1:0] {
+    AXI_RESP_OKAY   = 2'b00,
+    AXI_RESP_EXOKAY = 2'b01,
+    AXI_RESP_SLVERR = 2'b10,
+    AXI_RESP_DECERR = 2'b11
+  } axi_resp_e;
+
+  // Commands
+  localparam int unsigned CMD_BYTES = 64;
+  localparam int unsigned CMD_W = 8 * CMD_BYTES;
+  localparam int unsigned CMD_WORDS = CMD_W / 32;
+  localparam int unsigned CMD_INDEX_W = 32;
+  localparam int unsigned SB_ENTRIES = 8;
+  localparam int unsigned SB_TAG_W = 3;
+  localparam int unsigned LOOP_LEVELS = 6;
+  localparam int unsigned LOOP_LEVEL_W = 3;
+  localparam int unsigned TRIP_W = 16;
+
+  typedef logic [CMD_INDEX_W-1:0] cmd_index_t;
+  typedef logic [SB_TAG_W-1:0] sb_tag_t;
+  typedef logic [UMEM_ADDR_W-1:0] umem_addr_t;
+  typedef logic [AXI_ADDR_W-1:0] dram_addr_t;
+  typedef logic [ACC_ROW_W-1:0] acc_row_t;
+  typedef logic [LANE_IDX_W-1:0] lane_idx_t;
+
+  typedef enum logic [3:0] {
+    OP_NOP       = 4'd0,
+    OP_LOOP      = 4'd1,
+    OP_PARAM     = 4'd2,
+    OP_CONFIG    = 4'd3,
+    OP_CONTRACT  = 4'd4,
+    OP_DMA_LOAD  = 4'd5,
+    OP_DMA_STORE = 4'd6,
+    OP_VECTOR    = 4'd7,
+    OP_BARRIER   = 4'd8
+  } opcode_e;
+
+  // Formats and precision classes
+  typedef enum logic [1:0] {
+    PREC_BF16 = 2'b00,
+    PREC_FP32 = 2'b01,
+    PREC_INT8 = 2'b10,
+    PREC_RESERVED = 2'b11
+  } prec_e;
+
+  typedef enum logic [2:0] {
+    FMT_BF16  = 3'd0,
+    FMT_FP32  = 3'd1,
+    FMT_INT8  = 3'd2,
+    FMT_RSVD  = 3'd3,
+    FMT_ACT   = 3'd4,
+    FMT_WGT   = 3'd5,
+    FMT_GRAD  = 3'd6,
+    FMT_ACCUM = 3'd7
+  } fmt_e;
+
+  typedef struct packed {
+    prec_e accum;
+    prec_e grad;
+    prec_e wgt;
+    prec_e act;
+  } prec_cfg_t;
+
+  // Region declarations
+  typedef enum logic [1:0] {
+    SPACE_NONE = 2'd0,
+    SPACE_DRAM = 2'd1,
+    SPACE_UMEM = 2'd2,
+    SPACE_ACC  = 2'd3
+  } space_e;
+
+  localparam int unsigned REGION_LEN_W = 22;
+  localparam int unsigned REGION_GRANULE_BYTES = 16;
+
+  typedef struct packed {
+    space_e space;
+    logic [REGION_LEN_W-1:0] length;
+    dram_addr_t base;
+  } region_t;
+
+  localparam int unsigned READ_REGIONS = 4;
+  localparam int unsigned WRITE_REGIONS = 3;
+
+  // Dataflow and routing
+  typedef enum logic [1:0] {
+    MODE_OS   = 2'd0,
+    MODE_WS   = 2'd1,
+    MODE_IS   = 2'd2,
+    MODE_RSVD = 2'd3
+  } mode_e;
+
+  typedef enum logic [1:0] {
+    ROUTE_IDENTITY  = 2'd0,
+    ROUTE_BROADCAST = 2'd1,
+    ROUTE_ROW_MCAST = 2'd2,
+    ROUTE_COL_MCAST = 2'd3
+  } pattern_e;
+
+  typedef struct packed {
+    logic [2:0] transpose_log2;
+    pattern_e   pattern;
+    logic [2:0] group_log2;
+    lane_idx_t  offset;
+  } route_t;
+
+  localparam int unsigned ROWS_LOG2_W = 3;
+  localparam int unsigned VALID_ROWS_W = 5;
+  localparam int unsigned VALID_COLS_W = 8;
+
+  typedef struct packed {
+    umem_addr_t addr;
+    logic [ROWS_LOG2_W-1:0] rows_log2;
+    umem_addr_t stride;
+  } fetch_req_t;
+
+  // Operand part of an issued step, one per distribution network
+  typedef struct packed {
+    logic install;
+    logic [1:0] entry;
+    route_t route;
+    logic [ROWS_LOG2_W-1:0] rows_log2;
+    logic [VALID_ROWS_W-1:0] rows_valid;
+    logic [VALID_COLS_W-1:0] cols_valid;
+  } operand_step_t;
+
+  typedef enum logic [1:0] {
+    ACC_OVERWRITE  = 2'd0,
+    ACC_ACCUMULATE = 2'd1,
+    ACC_DRAIN_ONLY = 2'd2,
+    ACC_NONE       = 2'd3
+  } acc_op_e;
+
+  // Accumulation-memory update descriptor, carried as sideband beside the partial sums
+  typedef struct packed {
+    acc_row_t row;
+    acc_op_e op;
+    logic drain;
+    logic drain_fp32;
+    umem_addr_t drain_addr;
+    logic [ACC_BANK_IDX_W-1:0] lane_offset;
+    logic [2:0] reduce_log2;
+    logic [LANE_IDX_W:0] out_lanes;
+    sb_tag_t tag;
+    logic last;
+  } acc_update_t;
+
+  typedef enum logic {
+    STEP_COMPUTE = 1'b0,
+    STEP_PRELOAD = 1'b1
+  } step_kind_e;
+
+  // Engine control of an issued step, DNET_LATENCY cycles after the operand part
+  typedef struct packed {
+    mode_e mode;
+    step_kind_e kind;
+    logic [1:0] slot;
+    logic [1:0] pe_index;
+    logic first;
+    logic last;
+    umem_addr_t drain_pitch;
+    acc_update_t update;
+  } ce_ctl_t;
+
+  // DMA descriptors
+  localparam int unsigned DMA_DIMS = 4;
+  localparam int unsigned DMA_COUNT_W = 16;
+  localparam int unsigned DMA_ROW_BYTES_W = 20;
+  localparam int unsigned DMA_DRAM_STRIDE_W = 32;
+
+  typedef struct packed {
+    dram_addr_t dram_addr;
+    umem_addr_t umem_addr;
+    logic [DMA_ROW_BYTES_W-1:0] row_bytes;
+    logic [2:0][DMA_COUNT_W-1:0] count;
+    logic [2:0][DMA_DRAM_STRIDE_W-1:0] dram_stride;
+    logic [2:0][UMEM_ADDR_W-1:0] umem_stride;
+  } dma_xfer_t;
+
+  typedef struct packed {
+    dma_xfer_t xfer;
+    sb_tag_t tag;
+    cmd_index_t index;
+  } dma_cmd_t;
+
+  // Error codes in ERR_STATUS.CODE
+  typedef enum logic [3:0] {
+    ERR_NONE           = 4'd0,
+    ERR_ILLEGAL_OPCODE = 4'd1,
+    ERR_ILLEGAL_FORMAT = 4'd2,
+    ERR_ILLEGAL_FIELD  = 4'd3,
+    ERR_REGION_OVERLAP = 4'd4,
+    ERR_UNSUPPORTED    = 4'd5,
+    ERR_SLVERR         = 4'd8,
+    ERR_DECERR         = 4'd9,
+    ERR_FETCH_SLVERR   = 4'd10,
+    ERR_FETCH_DECERR   = 4'd11
+  } err_code_e;
+
+endpackage
