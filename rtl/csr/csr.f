@@ -1,0 +1,1 @@
+fnp_csr.sv
