@@ -282,30 +282,30 @@ LOOP
 A ``LOOP`` loads level ``L`` (``w0[14:12]``, 0 to 5, 0 innermost) of the
 loop nest. Every field of a level is a trip count, an increment or a tail.
 
-====== ======== ========================================================
-Word   Bits     Field
-====== ======== ========================================================
-w1     [15:0]   trip count, 1 to 65535
-w1     [16]     PE_REDUCE, the level sums into the PE accumulators (OS)
-w1     [17]     ACC_REDUCE, the level sums into the accumulation memory
-w2     [15:0]   A block address increment (words, modulo 2^16)
-w2     [31:16]  B block address increment
-w3     [6:0]    A route offset increment (modulo ``LANES``)
-w3     [14:8]   B route offset increment
-w3     [24:16]  accumulation row increment (modulo ``ACC_ROWS``)
-w3     [28:25]  lane offset increment (accumulation banks, modulo
-                ``ACC_BANKS``)
-w4     [15:0]   drain address increment (words)
-w4     [17:16]  slot increment (modulo 4)
-w4     [19:18]  A hold-entry increment (modulo 4)
-w4     [21:20]  B hold-entry increment (modulo 4)
-w4     [23:22]  PE index increment (modulo 4)
-w5     [4:0]    A valid-rows tail
-w5     [12:5]   A valid-columns tail
-w5     [17:13]  B valid-rows tail
-w5     [25:18]  B valid-columns tail
-w6     [7:0]    output-lanes tail
-====== ======== ========================================================
+======= ======== ========================================================
+Word    Bits     Field
+======= ======== ========================================================
+w1      [15:0]   trip count, 1 to 65535
+w1      [16]     PE_REDUCE, the level sums into the PE accumulators (OS)
+w1      [17]     ACC_REDUCE, the level sums into the accumulation memory
+w2      [15:0]   A block address increment (words, modulo 2^16)
+w2      [31:16]  B block address increment
+w3      [6:0]    A route offset increment (modulo ``LANES``)
+w3      [14:8]   B route offset increment
+w3      [24:16]  accumulation row increment (modulo ``ACC_ROWS``)
+w3      [28:25]  lane offset increment (accumulation banks, modulo
+                 ``ACC_BANKS``)
+w4      [15:0]   drain address increment (words)
+w4      [17:16]  slot increment (modulo 4)
+w4      [19:18]  A hold-entry increment (modulo 4)
+w4      [21:20]  B hold-entry increment (modulo 4)
+w4      [23:22]  PE index increment (modulo 4)
+w5      [4:0]    A valid-rows tail
+w5      [12:5]   A valid-columns tail
+w5      [17:13]  B valid-rows tail
+w5      [25:18]  B valid-columns tail
+w6      [7:0]    output-lanes tail
+======= ======== ========================================================
 
 A tail of 0 means none. A level with a trip count of 0, or a tail larger than
 the field's full value, is illegal.
@@ -313,49 +313,49 @@ the field's full value, is illegal.
 CONTRACT
 ~~~~~~~~
 
-====== ======== ========================================================
-Word   Bits     Field
-====== ======== ========================================================
-w0     [13:12]  dataflow mode: 0 OS, 1 WS, 2 IS (3 illegal)
-w0     [16]     kind: 0 compute, 1 preload (WS and IS only)
-w0     [17]     ACCUMULATE: the first update of an output adds to the row
-w0     [18]     DRAIN: finished rows are written to the unified memory
-w0     [21:19]  A format
-w0     [24:22]  B format
-w0     [27:25]  accumulation format
-w0     [30:28]  drain format
-w1     [15:0]   A base block address (words)
-w1     [31:16]  B base block address
-w2     [15:0]   A row stride (words)
-w2     [31:16]  B row stride
-w3     [2:0]    A block rows, log2 (0 to 4)
-w3     [5:3]    B block rows, log2
-w3     [8:6]    A transpose rows, log2 (0 no transpose)
-w3     [11:9]   B transpose rows, log2
-w3     [13:12]  A pattern: 0 identity, 1 broadcast, 2 row multicast,
-                3 column multicast
-w3     [15:14]  B pattern
-w3     [18:16]  A group size, log2
-w3     [21:19]  B group size, log2
-w3     [24:22]  reduction group, log2 of engines (0 to log2 ``NUM_ENGINES``)
-w3     [27:25]  loop depth, 1 to 6 levels
-w4     [6:0]    A route offset
-w4     [14:8]   B route offset
-w4     [24:16]  accumulation row
-w4     [28:25]  lane offset (accumulation banks)
-w5     [15:0]   drain address (words)
-w5     [31:16]  drain row pitch (words, OS)
-w6     [4:0]    A valid rows (1 to 16)
-w6     [12:5]   A valid columns (1 to ``128 >> A block rows log2``)
-w6     [17:13]  B valid rows
-w6     [25:18]  B valid columns
-w7     [7:0]    output lanes, 1 to ``LANES >> reduction group log2``
-w7     [9:8]    slot base
-w7     [11:10]  A hold-entry base
-w7     [13:12]  B hold-entry base
-w7     [15:14]  PE index base
-w8-w15          regions R0, R1, W0, W1
-====== ======== ========================================================
+======= ======== ========================================================
+Word    Bits     Field
+======= ======== ========================================================
+w0      [13:12]  dataflow mode: 0 OS, 1 WS, 2 IS (3 illegal)
+w0      [16]     kind: 0 compute, 1 preload (WS and IS only)
+w0      [17]     ACCUMULATE: the first update of an output adds to the row
+w0      [18]     DRAIN: finished rows are written to the unified memory
+w0      [21:19]  A format
+w0      [24:22]  B format
+w0      [27:25]  accumulation format
+w0      [30:28]  drain format
+w1      [15:0]   A base block address (words)
+w1      [31:16]  B base block address
+w2      [15:0]   A row stride (words)
+w2      [31:16]  B row stride
+w3      [2:0]    A block rows, log2 (0 to 4)
+w3      [5:3]    B block rows, log2
+w3      [8:6]    A transpose rows, log2 (0 no transpose)
+w3      [11:9]   B transpose rows, log2
+w3      [13:12]  A pattern: 0 identity, 1 broadcast, 2 row multicast,
+                 3 column multicast
+w3      [15:14]  B pattern
+w3      [18:16]  A group size, log2
+w3      [21:19]  B group size, log2
+w3      [24:22]  reduction group, log2 of engines (0 to log2 ``NUM_ENGINES``)
+w3      [27:25]  loop depth, 1 to 6 levels
+w4      [6:0]    A route offset
+w4      [14:8]   B route offset
+w4      [24:16]  accumulation row
+w4      [28:25]  lane offset (accumulation banks)
+w5      [15:0]   drain address (words)
+w5      [31:16]  drain row pitch (words, OS)
+w6      [4:0]    A valid rows (1 to 16)
+w6      [12:5]   A valid columns (1 to ``128 >> A block rows log2``)
+w6      [17:13]  B valid rows
+w6      [25:18]  B valid columns
+w7      [7:0]    output lanes, 1 to ``LANES >> reduction group log2``
+w7      [9:8]    slot base
+w7      [11:10]  A hold-entry base
+w7      [13:12]  B hold-entry base
+w7      [15:14]  PE index base
+w8-w15  all      regions R0, R1, W0, W1
+======= ======== ========================================================
 
 A format field gives a format directly (0 BF16, 1 FP32, 2 INT8) or a
 precision class whose ``PREC`` field supplies it (4 activation, 5 weight,
@@ -375,24 +375,24 @@ The contraction itself is defined under Contraction.
 DMA_LOAD and DMA_STORE
 ~~~~~~~~~~~~~~~~~~~~~~
 
-====== ======== ========================================================
-Word   Bits     Field
-====== ======== ========================================================
-w1     [31:0]   DRAM byte address [31:0]
-w2     [7:0]    DRAM byte address [39:32]
-w2     [31:16]  unified-memory word address
-w3     [19:0]   row length in bytes, 1 or more
-w4     [15:0]   count of dimension 1, 1 or more
-w4     [31:16]  count of dimension 2
-w5     [15:0]   count of dimension 3
-w5     [31:16]  unified-memory stride of dimension 1 (words)
-w6     [15:0]   unified-memory stride of dimension 2
-w6     [31:16]  unified-memory stride of dimension 3
-w7     [31:0]   DRAM stride of dimension 1 (bytes)
-w8     [31:0]   DRAM stride of dimension 2
-w9     [31:0]   DRAM stride of dimension 3
-w12-w15         regions R0, W0
-====== ======== ========================================================
+======= ======== ========================================================
+Word    Bits     Field
+======= ======== ========================================================
+w1      [31:0]   DRAM byte address [31:0]
+w2      [7:0]    DRAM byte address [39:32]
+w2      [31:16]  unified-memory word address
+w3      [19:0]   row length in bytes, 1 or more
+w4      [15:0]   count of dimension 1, 1 or more
+w4      [31:16]  count of dimension 2
+w5      [15:0]   count of dimension 3
+w5      [31:16]  unified-memory stride of dimension 1 (words)
+w6      [15:0]   unified-memory stride of dimension 2
+w6      [31:16]  unified-memory stride of dimension 3
+w7      [31:0]   DRAM stride of dimension 1 (bytes)
+w8      [31:0]   DRAM stride of dimension 2
+w9      [31:0]   DRAM stride of dimension 3
+w12-w15 all      regions R0, W0
+======= ======== ========================================================
 
 For ``i3`` from 0 to count3 - 1, ``i2`` from 0 to count2 - 1 and ``i1`` from
 0 to count1 - 1 (``i1`` innermost), row ``(i1, i2, i3)`` moves between the
