@@ -1,0 +1,222 @@
+// Streams generated operations through fnp_mac and checks each result bit for bit
+module tb_fnp_mac;
+  import fnp_pkg::*;
+
+  localparam int RESET_AT = 100000;
+  localparam int RESET_CYCLES = 2;
+  localparam int GAP_EVERY = 997;
+
+  logic clk;
+  logic rst_n;
+  logic in_valid;
+  logic [BF16_W-1:0] in_a;
+  logic in_a_present;
+  logic [BF16_W-1:0] in_b;
+  logic in_b_present;
+  logic [FP32_W-1:0] in_c;
+  logic in_c_present;
+  logic out_valid;
+  logic [FP32_W-1:0] out_sum;
+  logic out_present;
+
+  fnp_mac u_dut (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_valid    (in_valid),
+      .i_a        (in_a),
+      .i_a_present(in_a_present),
+      .i_b        (in_b),
+      .i_b_present(in_b_present),
+      .i_c        (in_c),
+      .i_c_present(in_c_present),
+      .o_valid    (out_valid),
+      .o_sum      (out_sum),
+      .o_present  (out_present)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  // Edge count, used to time every result
+  longint edges;
+  initial edges = 0;
+  always @(posedge clk) edges <= edges + 1;
+
+  typedef struct {
+    longint issue_cycle;
+    int index;
+    logic [BF16_W-1:0] a;
+    logic a_present;
+    logic [BF16_W-1:0] b;
+    logic b_present;
+    logic [FP32_W-1:0] c;
+    logic c_present;
+    logic present;
+    logic [FP32_W-1:0] sum;
+  } op_t;
+
+  op_t pending [$];
+  int  errors;
+  int  checked;
+  int  dropped;
+
+  task automatic report(input op_t op, input string what);
+    errors++;
+    if (errors <= 20) begin
+      $error("case %0d: %s (a %b:%h b %b:%h c %b:%h) expected %b:%h, seen %b:%h", op.index, what,
+             op.a_present, op.a, op.b_present, op.b, op.c_present, op.c, op.present, op.sum,
+             out_present, out_sum);
+    end
+  endtask
+
+  // Results are read at the falling edge, half a cycle after they change
+  task automatic check_outputs();
+    op_t op;
+    if (!out_valid) begin
+      if (pending.size() > 0 && edges >= pending[0].issue_cycle + longint'(MAC_LATENCY)) begin
+        op = pending.pop_front();
+        report(op, "no result after MAC_LATENCY cycles");
+      end
+      return;
+    end
+    if (pending.size() == 0) begin
+      errors++;
+      $error("result %h with no operation in flight", out_sum);
+      return;
+    end
+    op = pending.pop_front();
+    if (edges != op.issue_cycle + longint'(MAC_LATENCY)) begin
+      report(op, $sformatf("latency %0d", edges - op.issue_cycle));
+    end else if (out_present !== op.present || out_sum !== op.sum) begin
+      report(op, "wrong result");
+    end
+    checked++;
+  endtask
+
+  int file;
+  int fields;
+  int index;
+  int gap;
+  bit reset_done;
+  op_t next;
+  logic [31:0] word[8];
+  string path;
+
+  initial begin
+    errors = 0;
+    checked = 0;
+    dropped = 0;
+    index = 0;
+    gap = 0;
+    reset_done = 1'b0;
+    rst_n = 1'b0;
+    in_valid = 1'b0;
+    in_a = '0;
+    in_a_present = 1'b0;
+    in_b = '0;
+    in_b_present = 1'b0;
+    in_c = '0;
+    in_c_present = 1'b0;
+
+    if (!$value$plusargs("cases=%s", path)) begin
+      $fatal(1, "TEST FAILED: no +cases=FILE given");
+    end
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      $fatal(1, "TEST FAILED: cannot open %s", path);
+    end
+
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    forever begin
+      @(negedge clk);
+      check_outputs();
+
+      // Reset in mid-traffic drops every operation in flight
+      if (index == RESET_AT && !reset_done) begin
+        rst_n = 1'b0;
+        reset_done = 1'b1;
+        gap = RESET_CYCLES;
+      end else if (!rst_n && gap == 0) begin
+        rst_n = 1'b1;
+      end
+      if (!rst_n) begin
+        dropped += pending.size();
+        pending.delete();
+        in_valid = 1'b0;
+        gap--;
+        continue;
+      end
+
+      // A few idle cycles now and then
+      if (gap > 0) begin
+        gap--;
+        in_valid = 1'b0;
+        in_a = in_a ^ 16'h5A5A;
+        continue;
+      end
+      if (index % GAP_EVERY == GAP_EVERY - 1) begin
+        gap = 1 + (index / GAP_EVERY) % 3;
+      end
+
+      fields = $fscanf(
+          file,
+          "%h %h %h %h %h %h %h %h\n",
+          word[0],
+          word[1],
+          word[2],
+          word[3],
+          word[4],
+          word[5],
+          word[6],
+          word[7]
+      );
+      if (fields != 8) begin
+        break;
+      end
+      next.issue_cycle = edges;
+      next.index = index;
+      next.a_present = word[0][0];
+      next.a = word[1][BF16_W-1:0];
+      next.b_present = word[2][0];
+      next.b = word[3][BF16_W-1:0];
+      next.c_present = word[4][0];
+      next.c = word[5];
+      next.present = word[6][0];
+      next.sum = word[7];
+      pending.push_back(next);
+      in_valid = 1'b1;
+      in_a = next.a;
+      in_a_present = next.a_present;
+      in_b = next.b;
+      in_b_present = next.b_present;
+      in_c = next.c;
+      in_c_present = next.c_present;
+      index++;
+    end
+
+    in_valid = 1'b0;
+    repeat (MAC_LATENCY + 2) begin
+      @(negedge clk);
+      check_outputs();
+    end
+    $fclose(file);
+    if (pending.size() != 0) begin
+      errors++;
+      $error("%0d operations never returned", pending.size());
+    end
+    if (checked + dropped != index || index < 1000) begin
+      errors++;
+      $error("read %0d cases, checked %0d, dropped %0d", index, checked, dropped);
+    end
+    $display("fnp_mac: %0d cases checked, %0d dropped by reset", checked, dropped);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,459 @@
+// Contraction engine of 4 x 4 PEs in output-, weight- or input-stationary mode
+//
+// In OS every PE adds its product to the accumulator of the step's slot, and
+// a tile's last step hands the 16 sums to the slot's drain registers, which
+// leave as four rows of four lanes while the next tile runs. In WS and IS the
+// partial sum walks down a PE column (or along a row), so we delay the
+// streamed operand of row (or column) i by i * MAC_LATENCY cycles to meet it.
+// A history of the last steps gives every delayed stage its own control.
+module fnp_ce
+  import fnp_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Operand lanes from the distribution networks
+    input logic                          i_lanes_valid,
+    input logic [PE_DIM-1:0][BF16_W-1:0] i_a,
+    input logic [PE_DIM-1:0]             i_a_present,
+    input logic [PE_DIM-1:0][BF16_W-1:0] i_b,
+    input logic [PE_DIM-1:0]             i_b_present,
+
+    // Step control, in the cycle of its lanes
+    input logic    i_ctl_valid,
+    input ce_ctl_t i_ctl,
+
+    // Partial sums to the reduction network
+    output logic                                 o_valid,
+    output logic        [PE_DIM-1:0][FP32_W-1:0] o_sum,
+    output logic        [PE_DIM-1:0]             o_present,
+    output acc_update_t                          o_update
+);
+
+  localparam int SLOT_IDX_W = $clog2(SLOTS);
+  localparam int ROW_IDX_W = $clog2(PE_DIM);
+  localparam int HISTORY = PE_DIM * MAC_LATENCY;
+  localparam int HISTORY_IDX_W = $clog2(HISTORY);
+  localparam int DRAIN_DEPTH = SLOTS;
+  localparam int DRAIN_IDX_W = $clog2(DRAIN_DEPTH);
+  localparam int DRAIN_COUNT_W = $clog2(DRAIN_DEPTH + 1);
+  localparam logic [ROW_IDX_W-1:0] LAST_ROW = ROW_IDX_W'(PE_DIM - 1);
+
+  // -----------------------------------------------------------------------
+  // Step history
+
+  // The entry written in cycle t is read in cycle t + k at ptr - k, so tap i
+  // holds the step issued i * MAC_LATENCY cycles ago and tap 0 the current one.
+  logic [HISTORY-1:0] history_valid_r;
+  ce_ctl_t history_step_r[HISTORY];
+  logic [HISTORY_IDX_W-1:0] history_ptr_r;
+
+  logic tap_valid[PE_DIM+1];
+  ce_ctl_t tap_step[PE_DIM+1];
+
+  assign tap_valid[0] = i_ctl_valid;
+  assign tap_step[0]  = i_ctl;
+
+  for (genvar tap = 1; tap <= PE_DIM; tap++) begin : g_tap
+    localparam logic [HISTORY_IDX_W-1:0] DISTANCE = HISTORY_IDX_W'(tap * MAC_LATENCY);
+    logic [HISTORY_IDX_W-1:0] index;
+    assign index = history_ptr_r - DISTANCE;
+    assign tap_valid[tap] = history_valid_r[index];
+    assign tap_step[tap] = history_step_r[index];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      history_valid_r <= '0;
+      history_ptr_r   <= '0;
+    end else begin
+      history_valid_r[history_ptr_r] <= i_ctl_valid;
+      history_ptr_r <= history_ptr_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    history_step_r[history_ptr_r] <= tap_step[0];
+  end
+
+  // Stages that use each tap
+  logic os_issue;
+  logic ws_issue[PE_DIM];
+  logic is_issue[PE_DIM];
+  logic preload;
+  logic result_keep;
+  logic result_drain;
+  logic chain_done;
+
+  assign os_issue = i_ctl_valid && (i_ctl.kind == STEP_COMPUTE) && (i_ctl.mode == MODE_OS);
+  assign preload  = i_ctl_valid && (i_ctl.kind == STEP_PRELOAD);
+
+  for (genvar line = 0; line < PE_DIM; line++) begin : g_issue
+    assign ws_issue[line] = tap_valid[line] && (tap_step[line].kind == STEP_COMPUTE) &&
+        (tap_step[line].mode == MODE_WS);
+    assign is_issue[line] = tap_valid[line] && (tap_step[line].kind == STEP_COMPUTE) &&
+        (tap_step[line].mode == MODE_IS);
+  end
+
+  assign result_keep = tap_valid[1] && (tap_step[1].kind == STEP_COMPUTE) &&
+      (tap_step[1].mode == MODE_OS);
+  assign result_drain = result_keep && tap_step[1].last;
+  assign chain_done = tap_valid[PE_DIM] && (tap_step[PE_DIM].kind == STEP_COMPUTE) &&
+      (tap_step[PE_DIM].mode != MODE_OS);
+
+  // -----------------------------------------------------------------------
+  // Operand skew
+
+  // WS delays A lane i, IS delays B lane i, by i * MAC_LATENCY cycles
+  logic [BF16_W:0] skew_in [PE_DIM];
+  logic [BF16_W:0] skew_out[PE_DIM];
+
+  for (genvar lane = 0; lane < PE_DIM; lane++) begin : g_skew
+    localparam int DEPTH = lane * MAC_LATENCY;
+
+    assign skew_in[lane] = (i_ctl.mode == MODE_WS) ? {i_a_present[lane], i_a[lane]} :
+        {i_b_present[lane], i_b[lane]};
+
+    if (DEPTH == 0) begin : g_direct
+      assign skew_out[lane] = skew_in[lane];
+    end else begin : g_line
+      logic [BF16_W:0] line_r[DEPTH];
+      always_ff @(posedge i_clk) begin
+        line_r[0] <= skew_in[lane];
+        for (int stage = 1; stage < DEPTH; stage++) begin
+          line_r[stage] <= line_r[stage-1];
+        end
+      end
+      assign skew_out[lane] = line_r[DEPTH-1];
+    end
+  end
+
+  // -----------------------------------------------------------------------
+  // PE array
+
+  logic [SLOT_IDX_W-1:0] drain_slot;
+  logic [FP32_W-1:0] pe_sum[PE_DIM][PE_DIM];
+  logic pe_present[PE_DIM][PE_DIM];
+  logic [FP32_W-1:0] pe_drain_sum[PE_DIM][PE_DIM];
+  logic pe_drain_present[PE_DIM][PE_DIM];
+
+  for (genvar row = 0; row < PE_DIM; row++) begin : g_row
+    for (genvar col = 0; col < PE_DIM; col++) begin : g_col
+      logic issue;
+      mode_e mode;
+      logic [SLOT_IDX_W-1:0] slot;
+      logic [BF16_W-1:0] a_value;
+      logic a_present;
+      logic [BF16_W-1:0] b_value;
+      logic b_present;
+      logic [FP32_W-1:0] chain_sum;
+      logic chain_present;
+      logic [FP32_W-1:0] above_sum;
+      logic above_present;
+      logic [FP32_W-1:0] left_sum;
+      logic left_present;
+      logic load;
+      logic [BF16_W-1:0] load_value;
+      logic load_present;
+
+      assign issue = os_issue || ws_issue[row] || is_issue[col];
+
+      // Partial sums from the PE above (WS) and to the left (IS)
+      if (row == 0) begin : g_top
+        assign above_sum = '0;
+        assign above_present = 1'b0;
+      end else begin : g_inner_row
+        assign above_sum = pe_sum[row-1][col];
+        assign above_present = pe_present[row-1][col];
+      end
+      if (col == 0) begin : g_left
+        assign left_sum = '0;
+        assign left_present = 1'b0;
+      end else begin : g_inner_col
+        assign left_sum = pe_sum[row][col-1];
+        assign left_present = pe_present[row][col-1];
+      end
+
+      always_comb begin
+        mode = MODE_OS;
+        slot = i_ctl.slot;
+        {a_present, a_value} = {i_a_present[row], i_a[row]};
+        {b_present, b_value} = {i_b_present[col], i_b[col]};
+        chain_sum = '0;
+        chain_present = 1'b0;
+        if (ws_issue[row]) begin
+          mode = MODE_WS;
+          slot = tap_step[row].slot;
+          {a_present, a_value} = skew_out[row];
+          chain_sum = above_sum;
+          chain_present = above_present;
+        end else if (is_issue[col]) begin
+          mode = MODE_IS;
+          slot = tap_step[col].slot;
+          {b_present, b_value} = skew_out[col];
+          chain_sum = left_sum;
+          chain_present = left_present;
+        end
+      end
+
+      // WS preloads B into PE row pe_index, IS preloads A into PE column pe_index
+      always_comb begin
+        load = 1'b0;
+        {load_present, load_value} = {i_b_present[col], i_b[col]};
+        if (preload && (i_ctl.mode == MODE_WS)) begin
+          load = (i_ctl.pe_index == ROW_IDX_W'(row));
+        end else if (preload && (i_ctl.mode == MODE_IS)) begin
+          load = (i_ctl.pe_index == ROW_IDX_W'(col));
+          {load_present, load_value} = {i_a_present[row], i_a[row]};
+        end
+      end
+
+      fnp_ce_pe #(
+          .SLOT_IDX_W(SLOT_IDX_W)
+      ) u_pe (
+          .i_clk          (i_clk),
+          .i_rst_n        (i_rst_n),
+          .i_issue        (issue),
+          .i_mode         (mode),
+          .i_a            (a_value),
+          .i_a_present    (a_present),
+          .i_b            (b_value),
+          .i_b_present    (b_present),
+          .i_slot         (slot),
+          .i_first        (i_ctl.first),
+          .i_chain_sum    (chain_sum),
+          .i_chain_present(chain_present),
+          .i_load         (load),
+          .i_load_slot    (i_ctl.slot),
+          .i_load_value   (load_value),
+          .i_load_present (load_present),
+          .i_result_keep  (result_keep),
+          .i_result_drain (result_drain),
+          .i_result_slot  (tap_step[1].slot),
+          .i_drain_slot   (drain_slot),
+          .o_sum          (pe_sum[row][col]),
+          .o_present      (pe_present[row][col]),
+          .o_drain_sum    (pe_drain_sum[row][col]),
+          .o_drain_present(pe_drain_present[row][col])
+      );
+    end
+  end
+
+  // -----------------------------------------------------------------------
+  // OS drain queue
+
+  // Tiles leave in the order they ended, one row a cycle. When the queue is
+  // empty a new tile's row 0 goes straight from the MAC outputs, which keeps
+  // the drain at CE_OS_DRAIN_DELAY.
+  logic [SLOT_IDX_W-1:0] queue_slot_r[DRAIN_DEPTH];
+  ce_ctl_t queue_step_r[DRAIN_DEPTH];
+  logic [DRAIN_IDX_W-1:0] queue_head_r;
+  logic [DRAIN_IDX_W-1:0] queue_tail_r;
+  logic [DRAIN_COUNT_W-1:0] queue_count_r;
+  logic [ROW_IDX_W-1:0] head_row_r;
+
+  logic queue_busy;
+  logic bypass;
+  logic push;
+  logic pop;
+  logic drain_emit;
+  logic [ROW_IDX_W-1:0] drain_row;
+  ce_ctl_t drain_step;
+
+  assign queue_busy = (queue_count_r != '0);
+  assign bypass = result_drain && !queue_busy;
+  assign push = result_drain;
+  assign pop = queue_busy && (head_row_r == LAST_ROW);
+  assign drain_emit = queue_busy || bypass;
+  assign drain_row = queue_busy ? head_row_r : '0;
+  assign drain_step = queue_busy ? queue_step_r[queue_head_r] : tap_step[1];
+  assign drain_slot = queue_slot_r[queue_head_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_head_r  <= '0;
+      queue_tail_r  <= '0;
+      queue_count_r <= '0;
+      head_row_r    <= '0;
+    end else begin
+      if (push) begin
+        queue_tail_r <= queue_tail_r + 1'b1;
+      end
+      if (pop) begin
+        queue_head_r <= queue_head_r + 1'b1;
+      end
+      queue_count_r <= queue_count_r + DRAIN_COUNT_W'(push) - DRAIN_COUNT_W'(pop);
+      if (drain_emit) begin
+        head_row_r <= (drain_row == LAST_ROW) ? '0 : drain_row + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (push) begin
+      queue_slot_r[queue_tail_r] <= tap_step[1].slot;
+      queue_step_r[queue_tail_r] <= tap_step[1];
+    end
+  end
+
+  // -----------------------------------------------------------------------
+  // Output
+
+  logic [PE_DIM-1:0][FP32_W-1:0] out_sum;
+  logic [PE_DIM-1:0] out_present;
+  acc_update_t out_update;
+  umem_addr_t row_offset;
+
+  assign row_offset = drain_step.drain_pitch * drain_row;
+
+  always_comb begin
+    out_sum = '0;
+    out_present = '0;
+    out_update = tap_step[PE_DIM].update;
+    if (drain_emit) begin
+      for (int lane = 0; lane < PE_DIM; lane++) begin
+        out_sum[lane] = queue_busy ? pe_drain_sum[drain_row][lane] : pe_sum[0][lane];
+        out_present[lane] = queue_busy ? pe_drain_present[drain_row][lane] : pe_present[0][lane];
+      end
+      out_update = drain_step.update;
+      out_update.row = drain_step.update.row + acc_row_t'(drain_row);
+      out_update.drain_addr = drain_step.update.drain_addr + row_offset;
+      out_update.last = drain_step.update.last && (drain_row == LAST_ROW);
+    end else if (tap_step[PE_DIM].mode == MODE_WS) begin
+      for (int lane = 0; lane < PE_DIM; lane++) begin
+        out_sum[lane] = pe_sum[PE_DIM-1][lane];
+        out_present[lane] = pe_present[PE_DIM-1][lane];
+      end
+    end else begin
+      for (int lane = 0; lane < PE_DIM; lane++) begin
+        out_sum[lane] = pe_sum[lane][PE_DIM-1];
+        out_present[lane] = pe_present[lane][PE_DIM-1];
+      end
+    end
+  end
+
+  logic out_valid_r;
+  logic [PE_DIM-1:0][FP32_W-1:0] out_sum_r;
+  logic [PE_DIM-1:0] out_present_r;
+  acc_update_t out_update_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else begin
+      out_valid_r <= drain_emit || chain_done;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (drain_emit || chain_done) begin
+      out_sum_r     <= out_sum;
+      out_present_r <= out_present;
+      out_update_r  <= out_update;
+    end
+  end
+
+  assign o_valid   = out_valid_r;
+  assign o_sum     = out_sum_r;
+  assign o_present = out_present_r;
+  assign o_update  = out_update_r;
+
+`ifndef SYNTHESIS
+  // Checks
+  initial begin
+    if (CE_CHAIN_LATENCY != HISTORY + 1 || CE_OS_DRAIN_DELAY != MAC_LATENCY + 1) begin
+      $fatal(1, "fnp_ce: latencies of the package do not match the pipeline");
+    end
+  end
+
+  // Steps of the last HISTORY cycles, for the hazard checks below
+  function automatic logic recent_use(input int cycles, input mode_e mode,
+                                      input logic [SLOT_IDX_W-1:0] slot, input logic any_slot);
+    logic found;
+    logic [HISTORY_IDX_W-1:0] index;
+    found = 1'b0;
+    for (int back = 1; back <= cycles; back++) begin
+      index = history_ptr_r - HISTORY_IDX_W'(back);
+      if (back <= HISTORY && history_valid_r[index] &&
+          history_step_r[index].kind == STEP_COMPUTE &&
+          history_step_r[index].mode == mode &&
+          (any_slot || history_step_r[index].slot == slot)) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  logic mode_conflict;
+  always_comb begin
+    mode_conflict = 1'b0;
+    if (i_ctl_valid) begin
+      for (int other = 0; other < 3; other++) begin
+        if (mode_e'(other) != i_ctl.mode && recent_use(HISTORY - 1, mode_e'(other), '0, 1'b1)) begin
+          mode_conflict = 1'b1;
+        end
+      end
+      if (i_ctl.mode != MODE_OS && (queue_busy || result_keep)) begin
+        mode_conflict = 1'b1;
+      end
+    end
+  end
+
+  a_lanes_with_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ctl_valid |-> i_lanes_valid)
+  else $error("fnp_ce: step without operand lanes");
+
+  a_known_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ctl_valid |-> (i_ctl.mode != MODE_RSVD) && !(i_ctl.mode == MODE_OS && preload))
+  else $error("fnp_ce: reserved mode or OS preload");
+
+  a_mode_change_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !mode_conflict)
+  else $error("fnp_ce: mode changed while the engine still held work of another mode");
+
+  // Taken through signals, because an assertion samples signals but not what
+  // a function reads
+  logic slot_too_close;
+  logic preload_in_use;
+  always_comb begin
+    slot_too_close = recent_use(MAC_LATENCY - 1, MODE_OS, i_ctl.slot, 1'b0);
+    preload_in_use =
+        recent_use(MAC_LATENCY * int'(i_ctl.pe_index) - 1, i_ctl.mode, i_ctl.slot, 1'b0);
+  end
+
+  a_slot_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) os_issue |-> !slot_too_close)
+  else $error("fnp_ce: OS step less than MAC_LATENCY cycles after the last step of its slot");
+
+  a_preload_after_use :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) preload |-> !preload_in_use)
+  else $error("fnp_ce: preload overwrote a stationary operand still in use");
+
+  logic slot_pending;
+  always_comb begin
+    slot_pending = 1'b0;
+    for (int entry = 0; entry < DRAIN_DEPTH; entry++) begin
+      if (DRAIN_COUNT_W'(entry) < queue_count_r &&
+          queue_slot_r[queue_head_r+DRAIN_IDX_W'(entry)] == tap_step[1].slot &&
+          !(entry == 0 && pop)) begin
+        slot_pending = 1'b1;
+      end
+    end
+  end
+
+  a_drain_not_overwritten :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) result_drain |-> !slot_pending)
+  else $error("fnp_ce: tile ended before the slot's previous tile was drained");
+
+  a_queue_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      queue_count_r <= DRAIN_COUNT_W'(DRAIN_DEPTH) && !(push && !pop && queue_count_r == DRAIN_COUNT_W'(DRAIN_DEPTH)))
+  else $error("fnp_ce: drain queue overflow");
+
+  a_one_output :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(drain_emit && chain_done))
+  else $error("fnp_ce: OS drain and WS/IS chain result in one cycle");
+`endif
+
+endmodule
