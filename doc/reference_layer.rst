@@ -1,0 +1,99 @@
+Reference TT layer
+==================
+
+The reference layer is the workload that sizes Fulvetta-NPU and the longest
+top-level test. It is a tensor-train layer with a 64-token micro-batch and three
+3-way cores, following "Tensor Neural Network Training Accelerator Architecture
+and Optimization Practice", section 1.1, which writes the layer as
+``Y(i,j) = sum X(i,a) G1(a,k1,b) G2(b,k2,c) G3(c,j,d)``.
+
+Shapes
+------
+
+The 768 features are factored as 8 x 12 x 8. The cores are ``G1`` of
+``r0 x 8 x r1``, ``G2`` of ``r1 x 12 x r2`` and ``G3`` of ``r2 x 8 x r3``,
+with every rank from 1 to 32, so a core holds at most 32 x 12 x 32 values. We
+read the formula with the input bond ``a`` (``r0`` wide) as the input features
+of each token and the three modes ``(k1, k2, k3)`` as the 768 output features,
+with ``r3`` as an extra output bond (1 for a plain layer):
+
+``Y[t, k1, k2, k3, d] = sum over a, b, c of X[t, a] G1[a, k1, b] G2[b, k2, c] G3[c, k3, d]``
+
+Every core is stored as a matrix whose rows are its first bond and whose
+columns run over its mode and then its second bond, so ``G1`` is
+``r0 x (8 r1)``, ``G2`` is ``r1 x (12 r2)`` and ``G3`` is ``r2 x (8 r3)``.
+Intermediates are BF16 and stay in the unified memory. They are stored densely,
+so the result of one step is read by the next with another row length and no
+copy. That needs ``r1`` and ``r2`` to be multiples of 8, because a drained row
+always fills whole 16-byte words.
+
+Forward chain
+-------------
+
+Host software gives the steps in this order. M, K and N are the matrix sizes
+of each contraction, and a K-last operand is stored with its contracted index
+contiguous.
+
+====== =========================== ========================= ================= ======= ========= ========= =================
+Step   Result                      A                         B                 M       K         N         MACs
+====== =========================== ========================= ================= ======= ========= ========= =================
+F1     ``T1 = X G1``               ``X``, K-last             ``G1``, N-last    64      r0        8 r1      512 r0 r1
+F2     ``T2 = T1' G2``             ``T1`` as 512 x r1        ``G2``, N-last    512     r1        12 r2     6144 r1 r2
+F3     ``Y = T2' G3``              ``T2`` as 6144 x r2       ``G3``, N-last    6144    r2        8 r3      49152 r2 r3
+====== =========================== ========================= ================= ======= ========= ========= =================
+
+Backward chain
+--------------
+
+The backward pass starts from ``dY`` (6144 x 8 r3). The gradient of ``G3``
+comes first, because ``dT2`` is written over ``T2`` once that step has read
+it. Regions order the two steps.
+
+====== =========================== ========================= ================= ======= ========= ========= =================
+Step   Result                      A                         B                 M       K         N         MACs
+====== =========================== ========================= ================= ======= ========= ========= =================
+B1     ``dG3 = T2'^T dY``          ``T2``, M-last            ``dY``, N-last    r2      6144      8 r3      49152 r2 r3
+B2     ``dT2 = dY G3^T``           ``dY``, K-last            ``G3``, K-last    6144    8 r3      r2        49152 r2 r3
+B3     ``dG2 = T1'^T dT2'``        ``T1`` as 512 x r1,       ``dT2`` as        r1      512       12 r2     6144 r1 r2
+                                   M-last                    512 x 12 r2
+B4     ``dT1 = dT2' G2^T``         ``dT2`` as 512 x 12 r2    ``G2``, K-last    512     12 r2     r1        6144 r1 r2
+B5     ``dX = dT1' G1^T``          ``dT1`` as 64 x 8 r1      ``G1``, K-last    64      8 r1      r0        512 r0 r1
+B6     ``dG1 = X^T dT1'``          ``X``, M-last             ``dT1`` as        r0      64        8 r1      512 r0 r1
+                                                             64 x 8 r1
+====== =========================== ========================= ================= ======= ========= ========= =================
+
+The same tensor changes layout between steps: ``T2`` is the K-last A of F3
+and the M-last A of B1, and ``X`` is K-last in F1 and M-last in B6. The
+transpose layer handles both without a copy.
+
+At ranks ``r0 = r1 = r2 = 32`` and ``r3 = 1`` the forward pass is 8.4 million
+MACs and the backward pass 16.8 million. The largest working set is then
+``T2`` (384 KiB), ``Y`` and ``dY`` (96 KiB each) and the cores, which fits in
+the 1 MiB unified memory because ``dT2`` reuses the place of ``T2``.
+
+Commands
+--------
+
+Every step is an output-stationary ``CONTRACT`` with its ``LOOP`` levels, split
+where one command would exceed the machine: at most 256 rows of a K-last A
+(the accumulation rows), at most 128 columns of an M-last A and at most 128
+output lanes. Consecutive parts alternate between accumulation rows 0 and 256
+so that they can overlap. The layout of each operand sets its block shape:
+
+=================== ===================================================
+Operand layout      Block and route
+=================== ===================================================
+A M-last            One row of 128 lanes per k, row multicast of 4
+A K-last            16 rows of 8, transpose 16, row multicast of 4
+B N-last            One row of 128 lanes per k, identity
+B K-last            16 rows of 8, transpose 16, row multicast of 16
+=================== ===================================================
+
+The model function ``tt_layer`` builds the loads, the work and the stores of
+the whole layer at ranks of our choice and returns a check of ``Y``, ``dX``
+and the three core gradients against a float64 chain on the same BF16 inputs.
+Because the intermediates are rounded to BF16, this check allows a normwise
+error of 2^-6. The bound of K x 2^-24 is checked on single contractions, where
+the result is FP32. Two top-level cases use it: ``ttlayer_small`` at ranks
+8, 8, 8, 1 and ``ttlayer_r32`` at 32, 32, 32, 1. The second is slow and is
+meant for a separate target.

@@ -1,0 +1,250 @@
+"""Test-case sessions: the APB script, the ring and the DRAM images beside the model."""
+
+import os
+
+import numpy as np
+
+import fnp_model as fm
+from fnp_model import REG
+
+
+class Session:
+    def __init__(self, name, seed=1, ring_base=0x0010_0000, ring_size=1024, latency=250,
+                 backpressure=20):
+        self.name = name
+        self.seed = seed
+        self.rng = np.random.default_rng(seed)
+        self.model = fm.Model()
+        self.init = fm.Dram()
+        self.lines = []
+        self.meta = {"latency": latency, "backpressure": backpressure, "ooo": 1, "seed": seed}
+        self.ring_base = ring_base
+        self.ring_size = ring_size
+        self.head = 0
+        self.tail = 0
+        self.slots = {}
+        self.cycles = 0
+        self.pending = []
+        self.guard = 32
+
+    # DRAM contents placed before the run
+
+    def place(self, address, data):
+        data = np.frombuffer(bytes(data), dtype=np.uint8) if not isinstance(data, np.ndarray) \
+            else data.astype(np.uint8).reshape(-1)
+        for start, length in self.model.dram_suspect:
+            if address < start + length and start < address + len(data):
+                raise fm.CaseError("DRAM at %x is placed where a store writes" % address)
+        self.init.write(address, data)
+        self.model.dram.write(address, data)
+
+    def place_bf16(self, address, values):
+        self.place(address, np.asarray(values, dtype=np.uint16).view(np.uint8))
+
+    def random_bytes(self, count):
+        return self.rng.integers(0, 256, count, dtype=np.uint8)
+
+    # APB script
+
+    def line(self, text):
+        self.lines.append(text)
+
+    def mark(self, text):
+        self.line("MARK " + text)
+
+    def write(self, name, value):
+        self.line("W %03X %08X" % (REG[name] if isinstance(name, str) else name, value & 0xFFFFFFFF))
+
+    def write_refused(self, name, value):
+        self.line("WE %03X %08X" % (REG[name] if isinstance(name, str) else name, value & 0xFFFFFFFF))
+
+    def read(self, name, expect=None, mask=0xFFFFFFFF):
+        offset = REG[name] if isinstance(name, str) else name
+        if expect is None:
+            expect = self.model.reg[name]
+        self.line("R %03X %08X %08X" % (offset, expect & mask, mask))
+
+    def read_refused(self, offset):
+        self.line("RE %03X" % offset)
+
+    def poll(self, name, mask, value, cycles):
+        self.line("POLL %03X %08X %08X %X" % (REG[name], mask, value, cycles))
+
+    def idle(self, cycles):
+        self.line("IDLE %X" % cycles)
+        self.cycles += cycles
+
+    def wait_irq(self, cycles):
+        self.line("WAITIRQ %X" % cycles)
+
+    def errinj(self, first, last, resp, direction):
+        self.line("ERRINJ %X %X %X %s" % (first, last, resp, direction))
+        self.model.injections.append((first, last, resp, direction))
+
+    def errclr(self):
+        self.line("ERRCLR")
+        self.model.injections = []
+
+    def reset(self, cycles=4):
+        self.line("RESET %X" % cycles)
+        self.model.reset()
+
+    # Ring
+
+    def ring_setup(self, tail=0):
+        self.tail = self.head = tail
+        self.model.reg["RING_BASE_LO"] = self.ring_base & 0xFFFFFFC0
+        self.model.reg["RING_BASE_HI"] = (self.ring_base >> 32) & 0xFF
+        self.model.reg["RING_SIZE"] = self.ring_size
+        self.model.reg["RING_TAIL"] = tail
+        self.model.reg["RING_HEAD"] = tail
+        self.write("RING_BASE_LO", self.ring_base & 0xFFFFFFFF)
+        self.write("RING_BASE_HI", self.ring_base >> 32)
+        self.write("RING_SIZE", self.ring_size)
+        self.write("RING_TAIL", tail)
+        self.write("RING_HEAD", tail)
+
+    def enable(self):
+        self.model.reg["CTRL"] = 1
+        self.write("CTRL", 1)
+
+    def push(self, commands):
+        """Write commands into the ring image from the head on. Returns their indices."""
+        indices = []
+        for words in commands:
+            index = self.head
+            slot = index % self.ring_size
+            data = fm.command_bytes(words)
+            if slot in self.slots and self.slots[slot] != data:
+                raise fm.CaseError("ring slot %d would need rewriting" % slot)
+            if slot not in self.slots:
+                self.slots[slot] = data
+                self.place(self.ring_base + 64 * slot, data)
+            self.pending.append(words)
+            indices.append(index)
+            self.head = (self.head + 1) & 0xFFFFFFFF
+        return indices
+
+    def kick(self):
+        """Advance RING_HEAD and let the model run what it fetches."""
+        self.model.reg["RING_HEAD"] = self.head
+        self.write("RING_HEAD", self.head)
+        self.model.run_ring()
+        budget = estimate_cycles(self.pending)
+        self.pending = []
+        self.cycles += budget
+        return budget
+
+    def kick_unfinished(self, commands):
+        """Push and start commands that an abort or reset will cut short.
+
+        The model does not run them. The case calls forget_writes for each command that
+        may have started, and leaves alone the ones that cannot have started by the cut.
+        """
+        indices = self.push(commands)
+        self.pending = []
+        self.model.reg["RING_HEAD"] = self.head
+        self.write("RING_HEAD", self.head)
+        self.model.reg["RING_TAIL"] = self.head
+        return indices
+
+    def forget_writes(self, words):
+        op = words[0] & 0xF
+        decoded = fm.Contract(words) if op == fm.OP_CONTRACT else fm.Dma(words)
+        for space, base, length in decoded.writes:
+            if space == fm.SPACE_DRAM:
+                self.model.dram.forget(base * 16, length * 16)
+                self.model.dram_suspect.append((base * 16, length * 16))
+            elif space == fm.SPACE_UMEM:
+                words_range = (base + np.arange(length)) % fm.UMEM_WORDS
+                self.model.umem.unknown[words_range] = True
+            elif space == fm.SPACE_ACC:
+                rows = np.arange(base // 32, (base + length + 31) // 32) % fm.ACC_ROWS
+                self.model.acc_unknown[rows] = True
+        if op == fm.OP_CONTRACT:
+            self.model.pe_acc_unknown[:] = True
+            self.model.stat_unknown[:] = True
+
+    def run(self, commands, irq=True, check=True):
+        """Push commands and a closing barrier, kick, and wait for the barrier."""
+        self.push(list(commands) + [fm.barrier(irq=irq)])
+        barrier_index = (self.head - 1) & 0xFFFFFFFF
+        budget = self.kick()
+        if irq:
+            self.wait_irq(budget)
+            self.read("IRQ_STATUS", fm.IRQ_BARRIER, fm.IRQ_BARRIER)
+            self.write("IRQ_STATUS", fm.IRQ_BARRIER)
+            self.model.reg["IRQ_STATUS"] &= ~fm.IRQ_BARRIER
+        else:
+            self.poll("BARRIER_INDEX", 0xFFFFFFFF, barrier_index, budget)
+        if check:
+            self.read("BARRIER_INDEX")
+            self.read("BARRIER_COUNT")
+            self.read("ERR_CODE")
+        return barrier_index
+
+    # Images
+
+    def end(self):
+        self.line("END")
+
+    def write_files(self, folder):
+        os.makedirs(folder, exist_ok=True)
+        self.meta.setdefault("watchdog", max(200000, 4 * self.cycles))
+        with open(os.path.join(folder, "dram_init.txt"), "w") as out:
+            out.write("# %s: initial DRAM, 32-byte beats\n" % self.name)
+            for page in sorted(self.init.pages):
+                data = self.init.pages[page]
+                for beat in range(0, 4096, 32):
+                    chunk = data[beat:beat + 32]
+                    if chunk.any():
+                        out.write("%X %s\n" % (page * 4096 + beat, beat_hex(chunk)))
+        beats = set()
+        for address, length in self.model.dram_suspect:
+            first = (address - self.guard) // 32
+            last = (address + length - 1 + self.guard) // 32
+            beats.update(range(first, last + 1))
+        with open(os.path.join(folder, "dram_expect.txt"), "w") as out:
+            out.write("# %s: expected DRAM, unknown bytes masked off\n" % self.name)
+            for beat in sorted(beats):
+                data, unknown = self.model.dram.read(beat * 32, 32)
+                mask = 0
+                for i in range(32):
+                    if not unknown[i]:
+                        mask |= 1 << i
+                out.write("%X %s %08X\n" % (beat * 32, beat_hex(data), mask))
+        with open(os.path.join(folder, "apb.txt"), "w") as out:
+            out.write("# %s\n" % self.name)
+            out.write("\n".join(self.lines) + "\n")
+        with open(os.path.join(folder, "meta.txt"), "w") as out:
+            for key, value in self.meta.items():
+                out.write("%s %s\n" % (key, value))
+
+
+def beat_hex(chunk):
+    return "".join("%02X" % b for b in reversed(chunk.tolist()))
+
+
+# Assumed: STATUS.IDLE is 1 once every fetched command has retired and the ring is
+# empty, whether or not CTRL.ENABLE is set.
+
+
+def estimate_cycles(commands):
+    """Generous cycle budget for a batch: fetch latency, DMA beats and contraction steps."""
+    total = 2000 + 400 * ((len(commands) + 3) // 4)
+    model_levels = {}
+    for words in commands:
+        op = words[0] & 0xF
+        if op == fm.OP_LOOP:
+            model_levels[fm.field(words[0], 14, 12)] = fm.field(words[1], 15, 0)
+        elif op in (fm.OP_DMA_LOAD, fm.OP_DMA_STORE):
+            d = fm.Dma(words)
+            rows = d.counts[0] * d.counts[1] * d.counts[2]
+            total += 600 + rows * (4 + (d.row_bytes + 31) // 32 * 2)
+        elif op == fm.OP_CONTRACT:
+            depth = fm.field(words[3], 27, 25)
+            steps = 1
+            for level in range(min(depth, 6)):
+                steps *= model_levels.get(level, 1)
+            total += 400 + 8 * steps
+    return 3 * total

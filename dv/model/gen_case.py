@@ -1,0 +1,33 @@
+#!/usr/bin/env python3
+"""Write the images of one top-level test case: gen_case.py <case> <folder> [--seed N].
+
+The files follow the shared test-case image format (dram_init.txt, dram_expect.txt,
+apb.txt, meta.txt). This generator uses no extension of it.
+"""
+
+import argparse
+import sys
+
+import cases
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("case", nargs="?")
+    parser.add_argument("folder", nargs="?")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--list", action="store_true", help="print the case names")
+    args = parser.parse_args()
+    if args.list:
+        for name in cases.CASES:
+            print(name)
+        return 0
+    if args.case not in cases.CASES or not args.folder:
+        parser.error("expected a case name and a folder, see --list")
+    session = cases.CASES[args.case](args.seed)
+    session.write_files(args.folder)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
