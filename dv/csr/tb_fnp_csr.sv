@@ -270,7 +270,7 @@ module tb_fnp_csr;
     read_expect(12'h020, 32'hDEAD_BEC0);
     write_ok(12'h024, 32'h0000_01A5);
     read_expect(12'h024, 32'h0000_00A5);
-    check("ring base", o_ring_base[39:0], 32'hDEAD_BEC0);
+    check("ring base", o_ring_base[31:0], 32'hDEAD_BEC0);
     check("ring base high", {24'd0, o_ring_base[39:32]}, 32'hA5);
     write_ok(12'h028, 32'h0000_0040);
     read_expect(12'h028, 32'h40);

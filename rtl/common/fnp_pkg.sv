@@ -17,11 +17,9 @@ package fnp_pkg;
 
   // Unified memory
   localparam int unsigned UMEM_WORD_W = 128;
-  localparam int unsigned UMEM_WORD_BYTES = UMEM_WORD_W / 8;
   localparam int unsigned UMEM_ADDR_W = 16;
   localparam int unsigned UMEM_BF16_PER_WORD = UMEM_WORD_W / BF16_W;
   localparam int unsigned BLOCK_WORDS = 16;
-  localparam int unsigned BLOCK_W = BLOCK_WORDS * UMEM_WORD_W;
   localparam int unsigned WB_MAX_WORDS = 32;
   localparam int unsigned DMA_PORT_WORDS = 2;
   localparam int unsigned STAGE_DEPTH = 8;
@@ -39,7 +37,7 @@ package fnp_pkg;
   localparam int unsigned DNET_LATENCY = 4;
   localparam int unsigned CE_CHAIN_LATENCY = PE_DIM * MAC_LATENCY + 1;
   localparam int unsigned CE_OS_DRAIN_DELAY = MAC_LATENCY + 1;
-  localparam int unsigned ACC_UPDATE_GAP = FADD_LATENCY + 3;
+  localparam int unsigned ACC_UPDATE_GAP = FADD_LATENCY;
   localparam int unsigned UMEM_READ_LATENCY = 3;
 
   // Reduction network latency for a lane count, one transpose register and FADD_LATENCY per stage
@@ -75,7 +73,6 @@ package fnp_pkg;
   localparam int unsigned SB_ENTRIES = 8;
   localparam int unsigned SB_TAG_W = 3;
   localparam int unsigned LOOP_LEVELS = 6;
-  localparam int unsigned LOOP_LEVEL_W = 3;
   localparam int unsigned TRIP_W = 16;
 
   typedef logic [CMD_INDEX_W-1:0] cmd_index_t;
@@ -132,7 +129,6 @@ package fnp_pkg;
   } space_e;
 
   localparam int unsigned REGION_LEN_W = 22;
-  localparam int unsigned REGION_GRANULE_BYTES = 16;
 
   typedef struct packed {
     space_e space;
