@@ -1,0 +1,118 @@
+# Tool commands, and the make functions that run tests, lint and synthesis.
+# Everything that names the simulator, synthesis, router or equivalence
+# checker, or holds their options and messages, stays in this folder.
+
+SIM                ?= poppy
+SYNTH              ?= gatesyn
+ROUTER             ?= laypnr
+EQCHECK            ?= eqcheck
+VERILATOR          ?= verilator
+VERILATOR_COVERAGE ?= verilator_coverage
+SLANG              ?= slang
+SBY                ?= sby
+VERIBLE_FORMAT     ?= verible-verilog-format
+
+# Tools that the CI targets need on PATH
+CI_TOOLS := $(SIM) $(SYNTH) $(VERILATOR) $(SLANG)
+
+JOBS         ?= $(shell nproc 2>/dev/null || echo 2)
+TEST_TIMEOUT ?= 900
+TIMESCALE    := 1ns/1ps
+
+# Simulation models of the PDK macros behind the RAM wrappers. Simulation and
+# lint read them, synthesis takes the macros from their Liberty files.
+MODELS_F     := $(ROOT)/rtl/common/models/models.f
+MODEL_FILES  := $(addprefix $(ROOT)/rtl/common/models/,$(shell cat $(MODELS_F) 2>/dev/null))
+
+# Lines of a log that fail a test, as each simulator prints them
+SIM_FAIL_PATTERN := TEST FAILED|^ERROR|^FATAL|Assertion failed
+VLT_FAIL_PATTERN := TEST FAILED|%Error|%Fatal|Assertion failed
+
+# judge_test,NAME,PATTERN: turns the exit code left in $$status and the log
+# into build/results/NAME.result
+define judge_test
+if [ $$status -eq 0 ] && grep -q 'TEST PASSED' $(BUILD)/test/$(1)/sim.log \
+   && ! grep -Eq '$(2)' $(BUILD)/test/$(1)/sim.log; then result=PASS; else result=FAIL; fi; \
+echo $$result > $(BUILD)/results/$(1).result; \
+echo "$$result $(1) (exit $$status, log $(patsubst $(ROOT)/%,%,$(BUILD))/test/$(1)/sim.log)"; \
+[ $$result = PASS ]
+endef
+
+# Each test also leaves build/test/NAME/outcome: build (it did not compile),
+# timeout, or ran.
+
+# $(call sim_test,NAME,FILELIST,TOP,SEED,EXTRA)
+# Four-state simulation with assertions on. EXTRA holds plusargs, -G and
+# +define+ options.
+sim_args = --timescale $(TIMESCALE) -F $(MODELS_F) -F $(abspath $(2)) --top $(3) --seed $(4) $(5)
+
+define sim_test
+@rm -rf $(BUILD)/test/$(1); mkdir -p $(BUILD)/test/$(1) $(BUILD)/results; \
+rm -f $(BUILD)/results/$(1).result; cd $(BUILD)/test/$(1); \
+timeout $(TEST_TIMEOUT) $(SIM) sim --status run_status.txt --status-ended \
+  $(call sim_args,$(1),$(2),$(3),$(4),$(5)) > sim.log 2>&1; status=$$?; \
+if [ $$status -eq 124 ]; then echo timeout > outcome; \
+elif grep -q '^ran' run_status.txt 2>/dev/null; then echo ran > outcome; \
+else echo build > outcome; fi; cd $(ROOT); \
+$(call judge_test,$(1),$(SIM_FAIL_PATTERN))
+endef
+
+# $(call sim_random_state,SEED,MODULE): simulator options that start every
+# flop and memory of MODULE, and of the modules below it, from a two-state
+# value drawn from SEED. Goes into EXTRA of sim_test.
+sim_random_state = --two-state=random:$(1) --two-state-module $(2)
+
+# Verilator builds the same testbench. Plusargs go to the run, everything
+# else to the build.
+vlt_run_args   = $(filter-out +define+% +incdir+% +libext+%,$(filter +%,$(1)))
+vlt_build_args = $(filter-out $(call vlt_run_args,$(1)),$(1))
+
+# Warnings that testbench code raises under Verilator's default set
+#   none so far
+VLT_TB_WAIVERS :=
+
+ifeq ($(COVERAGE),1)
+VLT_COVERAGE_BUILD := --coverage-line --coverage-user
+VLT_COVERAGE_RUN    = +verilator+coverage+file+$(BUILD)/test/$(1)/coverage.dat
+endif
+
+# $(call vlt_test,NAME,FILELIST,TOP,SEED,EXTRA)
+# Registers and memories start from random values drawn from SEED.
+define vlt_test
+@rm -rf $(BUILD)/test/$(1); mkdir -p $(BUILD)/test/$(1) $(BUILD)/results; \
+rm -f $(BUILD)/results/$(1).result; cd $(BUILD)/test/$(1); \
+if timeout $(TEST_TIMEOUT) $(VERILATOR) --binary --timing --assert --timescale $(TIMESCALE) \
+     -j $(JOBS) --x-assign unique --x-initial unique $(VLT_TB_WAIVERS) $(VLT_COVERAGE_BUILD) \
+     -Mdir obj --top-module $(3) -F $(MODELS_F) -F $(abspath $(2)) $(call vlt_build_args,$(5)) \
+     > sim.log 2>&1; then \
+  timeout $(TEST_TIMEOUT) ./obj/V$(3) +verilator+seed+$(4) +verilator+rand+reset+2 \
+    $(call VLT_COVERAGE_RUN,$(1)) $(call vlt_run_args,$(5)) >> sim.log 2>&1; status=$$?; \
+  if [ $$status -eq 124 ]; then echo timeout > outcome; else echo ran > outcome; fi; \
+else status=$$?; echo build > outcome; fi; cd $(ROOT); \
+$(call judge_test,$(1),$(VLT_FAIL_PATTERN))
+endef
+
+# Lint. The files in lint/ hold the waivers, each with its reason.
+LINT_VLT   := $(ROOT)/lint/verilator.vlt
+LINT_SLANG := $(ROOT)/lint/slang.f
+
+# $(call lint_verilator,FILELIST,TOP,PARAMS)
+lint_verilator = $(VERILATOR) --lint-only -Wall --timescale $(TIMESCALE) $(LINT_VLT) \
+  -F $(MODELS_F) -F $(1) --top-module $(2) $(3)
+
+# $(call lint_slang,FILELIST,TOP,PARAMS)
+lint_slang = $(SLANG) -q --timescale $(TIMESCALE) -Wextra -Werror -f $(LINT_SLANG) -F $(MODELS_F) -F $(1) \
+  --top $(2) $(3)
+
+# $(call elab_check,FILELIST,TOP,PARAMS)
+# Synthesis reads the design and refuses latches, combinational loops and
+# undriven or multiply driven nets. The macro models stand in for the
+# macros and are not judged.
+elab_check = $(SYNTH) lint --top $(2) $(3) --rules chip --no-latches \
+  $(addprefix --ours ,$(MODEL_FILES)) -F $(1)
+
+# Full-size synthesis
+SYNTH_SCRIPT := $(ROOT)/tools/synth.sh
+
+# Stock layout flow with the router in place of OpenROAD
+ROUTER_EXE = $(shell command -v $(ROUTER))
