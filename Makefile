@@ -1,0 +1,174 @@
+# Fulvetta-NPU build, lint and test entry points
+
+ROOT  := $(abspath .)
+BUILD := $(ROOT)/build
+PYTHON ?= python3
+
+include tools/tools.mk
+
+# Unit and top-level tests and proofs register themselves here
+TESTS :=
+FORMAL :=
+-include $(sort $(wildcard dv/*/unit.mk))
+
+.PHONY: all lint test elab formal coverage mutants synth pnr clean filelists check-filelists \
+  unit-lists check-tools
+all: lint test elab
+
+# File lists
+#
+# Units in the order of the top-level file list. rtl/fnp_top.f is written
+# from the unit lists that exist, so the design grows one unit at a time.
+UNITS      := csr dma cmd umem dnet ce rnet acc vpu
+UNIT_LISTS := $(foreach unit,$(UNITS),$(wildcard rtl/$(unit)/$(unit).f))
+TOP_SOURCE := $(wildcard rtl/top/fnp_top.sv)
+TOP_LIST   := $(wildcard rtl/top/top.f)
+TOP_F      := rtl/fnp_top.f
+ALL_LISTS  := rtl/common/common.f rtl/common/models/models.f $(UNIT_LISTS) $(TOP_LIST)
+
+filelists:
+	@{ echo "// Whole design. Written by make from the unit file lists that exist."; \
+	  echo "-F common/common.f"; \
+	  for list in $(patsubst rtl/%,%,$(UNIT_LISTS)); do echo "-F $$list"; done; \
+	  if [ -n "$(TOP_LIST)" ]; then echo "-F top/top.f"; \
+	  elif [ -n "$(TOP_SOURCE)" ]; then echo "top/fnp_top.sv"; fi; \
+	} > $(TOP_F).new; \
+	if cmp -s $(TOP_F).new $(TOP_F); then rm -f $(TOP_F).new; else mv $(TOP_F).new $(TOP_F); \
+	  echo "updated $(TOP_F)"; fi
+
+# Every list names at least one file, and every file it names exists
+check-filelists: filelists
+	@status=0; for list in $(ALL_LISTS) $(TOP_F); do \
+	  dir=$$(dirname $$list); entries=0; \
+	  while read -r word path rest; do \
+	    case "$$word" in ''|//*|\#*) continue ;; -F|-f) file=$$path ;; -*|+*) continue ;; *) file=$$word ;; esac; \
+	    entries=$$((entries + 1)); \
+	    [ -f "$$dir/$$file" ] || { echo "$$list: $$file does not exist"; status=1; }; \
+	  done < $$list; \
+	  [ $$entries -gt 0 ] || { echo "$$list: empty file list"; status=1; }; \
+	done; exit $$status
+
+# $(call require_tools,TOOLS)
+require_tools = for tool in $(1); do command -v $$tool > /dev/null \
+  || { echo "$$tool: not found on PATH"; exit 1; }; done
+
+# Every tool that the CI targets run
+check-tools:
+	@$(call require_tools,$(CI_TOOLS) $(PYTHON))
+	@echo "tools found: $(CI_TOOLS) $(PYTHON)"
+
+# Lint and synthesis read
+#
+# Each build is NAME:FILELIST:TOP:PARAMS with commas between parameters.
+# Until the top level exists, each unit is read alone with its own top.
+COMMON_BUILDS := fifo:rtl/common/common.f:fnp_fifo: \
+                 skid:rtl/common/common.f:fnp_skid: \
+                 rr_arb:rtl/common/common.f:fnp_rr_arb: \
+                 ram_sp_flops:rtl/common/common.f:fnp_ram_sp:-GWORDS=64,-GWIDTH=32 \
+                 ram_sp_umem:rtl/common/common.f:fnp_ram_sp:-GWORDS=2048,-GWIDTH=128 \
+                 ram_1r1w_flops:rtl/common/common.f:fnp_ram_1r1w:-GWORDS=32,-GWIDTH=64 \
+                 ram_1r1w_acc:rtl/common/common.f:fnp_ram_1r1w:-GWORDS=512,-GWIDTH=256
+
+ifneq ($(TOP_SOURCE)$(TOP_LIST),)
+DESIGN_BUILDS := top:$(TOP_F):fnp_top: top4:$(TOP_F):fnp_top:-GNUM_ENGINES=4
+ELAB_BUILDS   := top:$(TOP_F):fnp_top:
+else
+DESIGN_BUILDS := $(foreach list,$(UNIT_LISTS),$(notdir $(basename $(list))):$(BUILD)/lists/$(notdir $(list)):fnp_$(notdir $(basename $(list))):)
+ELAB_BUILDS   := $(DESIGN_BUILDS)
+endif
+
+build_field = $(word $(2),$(subst :, ,$(1)))
+build_params = $(subst $(comma), ,$(call build_field,$(1),4))
+comma := ,
+
+# A unit read alone also needs the package and the common library
+unit-lists:
+	@mkdir -p $(BUILD)/lists; for list in $(UNIT_LISTS); do \
+	  { echo "-F $(ROOT)/rtl/common/common.f"; echo "-F $(ROOT)/$$list"; } > $(BUILD)/lists/$$(basename $$list); done
+
+lint: check-filelists unit-lists
+	@$(call require_tools,$(VERILATOR) $(SLANG))
+	@mkdir -p $(BUILD)/lint; status=0; \
+	$(foreach build,$(COMMON_BUILDS) $(DESIGN_BUILDS), \
+	  name=$(call build_field,$(build),1); \
+	  if $(call lint_verilator,$(call build_field,$(build),2),$(call build_field,$(build),3),$(call build_params,$(build))) \
+	       > $(BUILD)/lint/$$name.verilator.log 2>&1; then echo "lint verilator $$name: clean"; \
+	  else echo "lint verilator $$name: FAILED"; grep -E '^%' $(BUILD)/lint/$$name.verilator.log | head -40; status=1; fi; \
+	  if $(call lint_slang,$(call build_field,$(build),2),$(call build_field,$(build),3),$(call build_params,$(build))) \
+	       > $(BUILD)/lint/$$name.slang.log 2>&1; then echo "lint slang $$name: clean"; \
+	  else echo "lint slang $$name: FAILED"; grep -E 'error|warning' $(BUILD)/lint/$$name.slang.log | head -40; status=1; fi;) \
+	[ -n "$(DESIGN_BUILDS)" ] || { echo "lint: no unit file list exists yet"; status=1; }; \
+	exit $$status
+
+elab: check-filelists unit-lists
+	@$(call require_tools,$(SYNTH))
+	@mkdir -p $(BUILD)/elab; status=0; \
+	$(foreach build,$(COMMON_BUILDS) $(ELAB_BUILDS), \
+	  name=$(call build_field,$(build),1); \
+	  if $(call elab_check,$(call build_field,$(build),2),$(call build_field,$(build),3),$(call build_params,$(build))) \
+	       > $(BUILD)/elab/$$name.log 2>&1; then echo "elab $$name: clean"; \
+	  else echo "elab $$name: FAILED"; grep -E 'ERROR|Warning' $(BUILD)/elab/$$name.log | head -40; status=1; fi;) \
+	[ -n "$(ELAB_BUILDS)" ] || { echo "elab: no unit file list exists yet"; status=1; }; \
+	exit $$status
+
+# Tests
+test:
+	@$(call require_tools,$(SIM) $(VERILATOR))
+	@mkdir -p $(BUILD)/results
+	@rm -f $(BUILD)/results/*.result
+	-@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-,$(TESTS))
+	@$(PYTHON) dv/summarize.py $(BUILD)/results dv/known_failures.txt $(TESTS)
+
+# Line and branch coverage of the RTL over every Verilator test. COVERAGE_MIN
+# (percent) turns the threshold check on.
+COVERAGE_MIN ?=
+coverage:
+	@$(call require_tools,$(VERILATOR_COVERAGE))
+	@rm -f $(BUILD)/test/*/coverage.dat
+	-@$(MAKE) --no-print-directory test COVERAGE=1
+	@mkdir -p $(BUILD)/coverage
+	@data=$$(ls $(BUILD)/test/*/coverage.dat 2>/dev/null); \
+	[ -n "$$data" ] || { echo "coverage: no coverage data was written"; exit 1; }; \
+	$(VERILATOR_COVERAGE) --write-info $(BUILD)/coverage/coverage.info $$data && \
+	$(VERILATOR_COVERAGE) --annotate $(BUILD)/coverage/annotated $$data > $(BUILD)/coverage/annotate.log && \
+	$(PYTHON) scripts/coverage_summary $(BUILD)/coverage/coverage.info $(ROOT)/rtl $(COVERAGE_MIN)
+
+# Proofs: dv/<unit>/formal/NAME.sby, registered with FORMAL += NAME
+formal:
+	@$(call require_tools,$(SBY))
+	@[ -n "$(FORMAL)" ] || { echo "formal: no proof is registered"; exit 1; }
+	@mkdir -p $(BUILD)/formal; status=0; \
+	for name in $(FORMAL); do \
+	  file=$$(ls dv/*/formal/$$name.sby 2>/dev/null | head -1); \
+	  if [ -z "$$file" ]; then echo "FAIL $$name (no dv/*/formal/$$name.sby)"; status=1; continue; fi; \
+	  if (cd $$(dirname $$file) && $(SBY) -f -d $(BUILD)/formal/$$name $$name.sby > $(BUILD)/formal/$$name.log 2>&1) \
+	     && grep -q "^PASS" $(BUILD)/formal/$$name/status; then echo "PASS $$name"; \
+	  else echo "FAIL $$name (log build/formal/$$name.log)"; status=1; fi; \
+	done; exit $$status
+
+# Mutants: dv/mutants/mutants.tsv, each row run against a copy of the tree
+mutants:
+	@$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --root $(ROOT) \
+	  --work $(BUILD)/mutants
+
+# Synthesis of the full-size design, and layout of the four-engine build
+synth: check-filelists
+	@$(call require_tools,$(SYNTH))
+	@[ -n "$(TOP_SOURCE)$(TOP_LIST)" ] || { echo "synth: rtl/top/fnp_top.sv does not exist yet"; exit 1; }
+	@bash $(SYNTH_SCRIPT) $(ROOT) $(BUILD)/synth/full fnp_top $(ROOT)/$(TOP_F)
+
+PNR_ENGINES := 4
+pnr: check-filelists
+	@$(call require_tools,$(SYNTH) $(ROUTER))
+	@[ -n "$(TOP_SOURCE)$(TOP_LIST)" ] || { echo "pnr: rtl/top/fnp_top.sv does not exist yet"; exit 1; }
+	@[ -d "$(FLOW_HOME)" ] || { echo "pnr: FLOW_HOME does not name the layout flow"; exit 1; }
+	@bash $(SYNTH_SCRIPT) $(ROOT) $(BUILD)/synth/engines$(PNR_ENGINES) fnp_top $(ROOT)/$(TOP_F) \
+	  -G NUM_ENGINES=$(PNR_ENGINES)
+	@mkdir -p $(BUILD)/pnr
+	$(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
+	  OPENROAD_EXE=$(ROUTER_EXE) FNP_ROOT=$(ROOT) \
+	  SYNTH_NETLIST_FILES=$(BUILD)/synth/engines$(PNR_ENGINES)/fnp_top.v \
+	  NUM_CORES=$(JOBS) WORK_HOME=$(BUILD)/pnr
+
+clean:
+	rm -rf $(BUILD)

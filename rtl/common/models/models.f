@@ -1,0 +1,4 @@
+fakeram_256x128.sv
+fakeram_256x64.sv
+fakeregfile_128x64.sv
+fakeregfile_64x64.sv
