@@ -1,0 +1,305 @@
+#!/usr/bin/env python3
+"""Random CONTRACT loop nests and their steps as the interface specification defines them.
+
+Writes one case file for the fnp_cmd testbench: the ring image, the ring head,
+and per command the expected steps and the expected block fetches of each
+operand. Steps follow the sections Contraction, Steps and Operands of the
+specification, and nothing here is taken from the RTL.
+"""
+
+import argparse
+import itertools
+import random
+
+ACC_ROWS = 512
+HOLD_ENTRIES = 4
+
+OP_LOOP = 1
+OP_CONFIG = 3
+OP_CONTRACT = 4
+
+# PREC with ACCUM_PREC = FP32, so the accumulator class resolves to FP32
+PREC_ACCUM_FP32 = 0x40
+
+FMT_BF16 = 0
+FMT_FP32 = 1
+FMT_ACT = 4
+FMT_WGT = 5
+FMT_GRAD = 6
+FMT_ACCUM = 7
+
+
+def words_to_hex(words):
+    """A command as 128 hex digits, w15 first."""
+    assert len(words) == 16
+    return "".join(f"{w & 0xFFFFFFFF:08x}" for w in reversed(words))
+
+
+def loop_command(level, lvl):
+    w = [0] * 16
+    w[0] = OP_LOOP | (level << 12)
+    w[1] = lvl["trip"] | (lvl["pe_reduce"] << 16) | (lvl["acc_reduce"] << 17)
+    w[2] = lvl["a_addr"] | (lvl["b_addr"] << 16)
+    w[3] = (lvl["a_offset"] | (lvl["b_offset"] << 8) | (lvl["row"] << 16)
+            | (lvl["lane_offset"] << 25))
+    w[4] = (lvl["drain"] | (lvl["slot"] << 16) | (lvl["a_entry"] << 18)
+            | (lvl["b_entry"] << 20) | (lvl["pe_index"] << 22))
+    w[5] = (lvl["a_rows_tail"] | (lvl["a_cols_tail"] << 5) | (lvl["b_rows_tail"] << 13)
+            | (lvl["b_cols_tail"] << 18))
+    w[6] = lvl["out_tail"]
+    return w
+
+
+def contract_command(c):
+    w = [0] * 16
+    w[0] = (OP_CONTRACT | (c["mode"] << 12) | (c["kind"] << 16) | (c["accumulate"] << 17)
+            | (c["drain"] << 18) | (c["a_fmt"] << 19) | (c["b_fmt"] << 22)
+            | (c["acc_fmt"] << 25) | (c["drain_fmt"] << 28))
+    w[1] = c["a_addr"] | (c["b_addr"] << 16)
+    w[2] = c["a_stride"] | (c["b_stride"] << 16)
+    w[3] = (c["a_rows_log2"] | (c["b_rows_log2"] << 3) | (c["a_transpose"] << 6)
+            | (c["b_transpose"] << 9) | (c["a_pattern"] << 12) | (c["b_pattern"] << 14)
+            | (c["a_group"] << 16) | (c["b_group"] << 19) | (c["reduce"] << 22)
+            | (c["depth"] << 25))
+    w[4] = c["a_offset"] | (c["b_offset"] << 8) | (c["row"] << 16) | (c["lane_offset"] << 25)
+    w[5] = c["drain_addr"] | (c["drain_pitch"] << 16)
+    w[6] = c["a_rows"] | (c["a_cols"] << 5) | (c["b_rows"] << 13) | (c["b_cols"] << 18)
+    w[7] = (c["out_lanes"] | (c["slot"] << 8) | (c["a_entry"] << 10) | (c["b_entry"] << 12)
+            | (c["pe_index"] << 14))
+    return w
+
+
+def random_level(rng, lanes, trip_max):
+    reuse = rng.random() < 0.5
+    return {
+        "trip": rng.randint(1, trip_max),
+        "pe_reduce": int(rng.random() < 0.4),
+        "acc_reduce": int(rng.random() < 0.4),
+        # Small increments give blocks that the hold entries already hold
+        "a_addr": (rng.choice([0, 0, 16, 32, rng.randrange(1 << 16)]) if reuse
+                   else rng.randrange(1 << 16)),
+        "b_addr": rng.choice([0, 0, 16, rng.randrange(1 << 16)]),
+        "a_offset": rng.randrange(128),
+        "b_offset": rng.randrange(128),
+        "row": rng.randrange(ACC_ROWS),
+        "lane_offset": rng.randrange(16),
+        "drain": rng.randrange(1 << 16),
+        "slot": rng.randrange(4),
+        "a_entry": rng.randrange(4),
+        "b_entry": rng.randrange(4),
+        "pe_index": rng.randrange(4),
+        "a_rows_tail": rng.choice([0, 0, rng.randint(1, 16)]),
+        "a_cols_tail": rng.choice([0, 0, rng.randint(1, lanes)]),
+        "b_rows_tail": rng.choice([0, 0, rng.randint(1, 16)]),
+        "b_cols_tail": rng.choice([0, 0, rng.randint(1, lanes)]),
+        "out_tail": rng.choice([0, 0, rng.randint(1, lanes)]),
+    }
+
+
+def random_contract(rng, lanes, depth):
+    lane_log2 = lanes.bit_length() - 1
+    engine_log2 = (lanes // 4).bit_length() - 1
+    rows_log2_max = (lanes // 8).bit_length() - 1
+    a_rows_log2 = rng.randint(0, rows_log2_max)
+    b_rows_log2 = rng.randint(0, rows_log2_max)
+    reduce = rng.randint(0, engine_log2)
+    out_full = lanes >> reduce
+    out_lanes = rng.randint(1, out_full)
+    lane_offset = rng.randint(0, (lanes - out_lanes) // 8)
+    drain = int(rng.random() < 0.5)
+    return {
+        "mode": rng.choice([0, 1, 2]),
+        "kind": 0,
+        "accumulate": int(rng.random() < 0.5),
+        "drain": drain,
+        "a_fmt": rng.choice([FMT_BF16, FMT_ACT]),
+        "b_fmt": rng.choice([FMT_BF16, FMT_WGT, FMT_GRAD]),
+        "acc_fmt": rng.choice([FMT_FP32, FMT_ACCUM]),
+        "drain_fmt": rng.choice([FMT_BF16, FMT_FP32]),
+        "a_addr": rng.randrange(1 << 16),
+        "b_addr": rng.randrange(1 << 16),
+        "a_stride": rng.randrange(1 << 16),
+        "b_stride": rng.randrange(1 << 16),
+        "a_rows_log2": a_rows_log2,
+        "b_rows_log2": b_rows_log2,
+        "a_transpose": rng.randint(0, lane_log2),
+        "b_transpose": rng.randint(0, lane_log2),
+        "a_pattern": rng.randrange(4),
+        "b_pattern": rng.randrange(4),
+        "a_group": rng.randint(0, lane_log2),
+        "b_group": rng.randint(0, lane_log2),
+        "reduce": reduce,
+        "depth": depth,
+        "a_offset": rng.randrange(lanes),
+        "b_offset": rng.randrange(lanes),
+        "row": rng.randrange(ACC_ROWS),
+        "lane_offset": lane_offset,
+        "drain_addr": rng.randrange(1 << 16),
+        "drain_pitch": rng.randrange(1 << 16),
+        "a_rows": rng.randint(1, 1 << a_rows_log2),
+        "a_cols": rng.randint(1, lanes >> a_rows_log2),
+        "b_rows": rng.randint(1, 1 << b_rows_log2),
+        "b_cols": rng.randint(1, lanes >> b_rows_log2),
+        "out_lanes": out_lanes,
+        "slot": rng.randrange(4),
+        "a_entry": rng.randrange(4),
+        "b_entry": rng.randrange(4),
+        "pe_index": rng.randrange(4),
+    }
+
+
+# Field name in the CONTRACT and its range
+SUM_FIELDS = {
+    "a_addr": 1 << 16, "b_addr": 1 << 16, "a_offset": None, "b_offset": None,
+    "a_entry": HOLD_ENTRIES, "b_entry": HOLD_ENTRIES, "row": ACC_ROWS, "lane_offset": None,
+    "drain": 1 << 16, "slot": 4, "pe_index": 4,
+}
+BASE_NAME = {"drain": "drain_addr"}
+EXTENTS = [("a_rows", "a_rows_tail"), ("a_cols", "a_cols_tail"), ("b_rows", "b_rows_tail"),
+           ("b_cols", "b_cols_tail"), ("out_lanes", "out_tail")]
+
+
+def expand(c, levels, lanes):
+    """Steps of one CONTRACT in loop order, and the blocks each operand fetches."""
+    ranges = dict(SUM_FIELDS)
+    ranges["a_offset"] = lanes
+    ranges["b_offset"] = lanes
+    ranges["lane_offset"] = lanes // 8
+    depth = c["depth"]
+    used = levels[:depth]
+    trips = [lvl["trip"] for lvl in used]
+    tags = {"a": [None] * HOLD_ENTRIES, "b": [None] * HOLD_ENTRIES}
+    fetches = {"a": [], "b": []}
+    steps = []
+    vectors = list(itertools.product(*[range(t) for t in reversed(trips)]))
+    for number, outer_first in enumerate(vectors):
+        idx = list(reversed(outer_first))
+        value = {}
+        for name, modulus in ranges.items():
+            total = c[BASE_NAME.get(name, name)]
+            for level, lvl in enumerate(used):
+                total += idx[level] * lvl[name]
+            value[name] = total % modulus
+        at_last = [idx[level] == trips[level] - 1 for level in range(depth)]
+        extent = {}
+        for name, tail_name in EXTENTS:
+            v = c[name]
+            for level, lvl in enumerate(used):
+                if at_last[level] and lvl[tail_name] != 0:
+                    v = min(v, lvl[tail_name])
+            extent[name] = v
+        pe_first = all(idx[l] == 0 for l, lvl in enumerate(used) if lvl["pe_reduce"])
+        pe_last = all(at_last[l] for l, lvl in enumerate(used) if lvl["pe_reduce"])
+        acc_first = all(idx[l] == 0 for l, lvl in enumerate(used) if lvl["acc_reduce"])
+        acc_last = all(at_last[l] for l, lvl in enumerate(used) if lvl["acc_reduce"])
+        install = {}
+        for operand in ("a", "b"):
+            entry = value[f"{operand}_entry"]
+            addr = value[f"{operand}_addr"]
+            install[operand] = int(tags[operand][entry] != addr)
+            if install[operand]:
+                tags[operand][entry] = addr
+                fetches[operand].append(addr)
+        compute = c["kind"] == 0
+        if not compute:
+            op = 3
+        elif acc_first and not c["accumulate"]:
+            op = 0
+        else:
+            op = 1
+        last = number == len(vectors) - 1
+        steps.append([
+            install["a"], value["a_entry"], value["a_offset"], extent["a_rows"], extent["a_cols"],
+            install["b"], value["b_entry"], value["b_offset"], extent["b_rows"], extent["b_cols"],
+            value["slot"], value["pe_index"], int(pe_first), int(pe_last), value["row"], op,
+            int(c["drain"] and acc_last and compute), value["drain"], value["lane_offset"],
+            extent["out_lanes"], int(last and compute),
+        ])
+    return steps, fetches
+
+
+def dense_nest(rng, lanes, mode):
+    """Two levels that reuse their blocks and touch a new row every step."""
+    inner = random_level(rng, lanes, 1)
+    outer = random_level(rng, lanes, 1)
+    for lvl in (inner, outer):
+        lvl.update({"a_addr": 0, "b_addr": 0, "a_entry": 0, "b_entry": 0,
+                    "pe_reduce": 0, "acc_reduce": 0})
+    if mode == 0:
+        # Four slots innermost, K outermost reduced in the PEs
+        inner.update({"trip": 4, "slot": 1, "row": 4})
+        outer.update({"trip": 16, "pe_reduce": 1, "row": 0, "slot": 0})
+    else:
+        inner.update({"trip": 16, "row": 1, "slot": 0})
+        outer.update({"trip": 4, "row": 16, "slot": 0})
+    return [inner, outer]
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--contracts", type=int, default=40)
+    parser.add_argument("--lanes", type=int, default=128)
+    parser.add_argument("--max-steps", type=int, default=400)
+    parser.add_argument("--dense", action="store_true",
+                        help="back-to-back contractions that should issue a step every cycle")
+    parser.add_argument("--mode", type=int, choices=[0, 1, 2],
+                        help="dataflow mode of every dense contraction")
+    args = parser.parse_args()
+
+    rng = random.Random(args.seed)
+    ring = [[OP_CONFIG, PREC_ACCUM_FP32] + [0] * 14]
+    expected = []
+    levels = [random_level(rng, args.lanes, 1) for _ in range(6)]
+    for number, level in enumerate(levels):
+        level["trip"] = 1
+        ring.append(loop_command(number, level))
+    for _ in range(args.contracts if args.dense else 0):
+        mode = rng.choice([0, 1, 2]) if args.mode is None else args.mode
+        nest = dense_nest(rng, args.lanes, mode)
+        for level, lvl in enumerate(nest):
+            levels[level] = lvl
+            ring.append(loop_command(level, lvl))
+        c = random_contract(rng, args.lanes, 2)
+        c["mode"] = mode
+        c["drain"] = 0
+        expected.append(expand(c, [dict(l) for l in levels], args.lanes))
+        ring.append(contract_command(c))
+    for _ in range(0 if args.dense else args.contracts):
+        depth = rng.randint(1, 6)
+        # Reload a random choice of levels, keeping the step count bounded
+        for level in range(6):
+            if rng.random() < 0.6:
+                levels[level] = random_level(rng, args.lanes, 4)
+                ring.append(loop_command(level, levels[level]))
+        while True:
+            count = 1
+            for lvl in levels[:depth]:
+                count *= lvl["trip"]
+            if count <= args.max_steps:
+                break
+            shrink = rng.randrange(depth)
+            levels[shrink]["trip"] = max(1, levels[shrink]["trip"] // 2)
+            ring.append(loop_command(shrink, levels[shrink]))
+        c = random_contract(rng, args.lanes, depth)
+        if c["mode"] != 0 and rng.random() < 0.2:
+            c["kind"] = 1
+        ring.append(contract_command(c))
+        expected.append(expand(c, [dict(l) for l in levels], args.lanes))
+
+    with open(args.out, "w") as out:
+        out.write(f"H {len(ring)}\n")
+        for slot, words in enumerate(ring):
+            out.write(f"C {slot} {words_to_hex(words)}\n")
+        for steps, fetches in expected:
+            for step in steps:
+                out.write("S " + " ".join(str(v) for v in step) + "\n")
+            for operand in ("a", "b"):
+                for addr in fetches[operand]:
+                    out.write(f"F{operand.upper()} {addr}\n")
+        out.write("E\n")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,1348 @@
+// Unit testbench of fnp_cmd with behavioral responders on every port
+module tb_fnp_cmd;
+  import fnp_pkg::*;
+
+  parameter int NUM_ENGINES = 32;
+
+  localparam int LANES = 4 * NUM_ENGINES;
+  localparam int RNET_LATENCY = rnet_latency(LANES);
+  localparam int TIMEOUT = 400000;
+  localparam logic [39:0] RING_BASE = 40'h12_3456_7000;
+
+  logic clk;
+  logic rst_n;
+  int cycle;
+  int errors;
+  string test_name;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // Register side
+  logic enable;
+  logic abort_set;
+  logic ctrl_clear;
+  logic [16:0] ring_size;
+  cmd_index_t ring_head;
+  logic tail_write;
+  cmd_index_t tail_wdata;
+  cmd_index_t ring_tail;
+  logic prec_write;
+  prec_cfg_t prec_wdata;
+  prec_cfg_t prec;
+  logic idle;
+  logic stopped;
+  logic aborting;
+  logic abort_done;
+  logic [3:0] err_code;
+  cmd_index_t err_index;
+  cmd_index_t err_next;
+  logic err_event;
+  logic abort_done_event;
+  logic nan_event;
+  cmd_index_t nan_index;
+  logic barrier_event;
+  cmd_index_t barrier_index;
+  logic barrier_irq;
+  logic mac_busy;
+  logic conflict;
+  logic dma_stall;
+  logic abort;
+  logic dma_quiet;
+  logic datapath_quiet;
+
+  // Command fetch
+  logic fetch_valid;
+  dram_addr_t fetch_addr;
+  logic [2:0] fetch_count;
+  logic fetch_ready;
+  logic fetch_data_valid;
+  logic [AXI_DATA_W-1:0] fetch_data;
+  logic [1:0] fetch_data_resp;
+  logic fetch_data_last;
+  logic fetch_data_ready;
+
+  // DMA
+  logic load_valid;
+  dma_cmd_t load_cmd;
+  logic load_ready;
+  logic store_valid;
+  dma_cmd_t store_cmd;
+  logic store_ready;
+  logic load_done;
+  sb_tag_t load_done_tag;
+  logic store_done;
+  sb_tag_t store_done_tag;
+  logic dma_err;
+  logic [1:0] dma_err_resp;
+  cmd_index_t dma_err_index;
+
+  // Operands and steps
+  logic fetch_a_valid;
+  fetch_req_t fetch_a;
+  logic fetch_a_ready;
+  logic fetch_b_valid;
+  fetch_req_t fetch_b;
+  logic fetch_b_ready;
+  logic block_a_valid;
+  logic block_b_valid;
+  logic fetch_a_conflict;
+  logic fetch_b_conflict;
+  logic step_valid;
+  operand_step_t step_a;
+  operand_step_t step_b;
+  logic invalidate;
+  logic ce_valid;
+  ce_ctl_t ce_ctl;
+  logic landed;
+  sb_tag_t landed_tag;
+  logic nan;
+  sb_tag_t nan_tag;
+  logic wb_credit;
+
+  fnp_cmd #(
+      .NUM_ENGINES(NUM_ENGINES)
+  ) u_dut (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_enable          (enable),
+      .i_abort_set       (abort_set),
+      .i_ctrl_clear      (ctrl_clear),
+      .i_ring_base       (RING_BASE),
+      .i_ring_size       (ring_size),
+      .i_ring_head       (ring_head),
+      .i_tail_write      (tail_write),
+      .i_tail_wdata      (tail_wdata),
+      .o_ring_tail       (ring_tail),
+      .i_prec_write      (prec_write),
+      .i_prec_wdata      (prec_wdata),
+      .o_prec            (prec),
+      .o_idle            (idle),
+      .o_stopped         (stopped),
+      .o_aborting        (aborting),
+      .o_abort_done      (abort_done),
+      .o_err_code        (err_code),
+      .o_err_index       (err_index),
+      .o_err_next        (err_next),
+      .o_err_event       (err_event),
+      .o_abort_done_event(abort_done_event),
+      .o_nan_event       (nan_event),
+      .o_nan_index       (nan_index),
+      .o_barrier_event   (barrier_event),
+      .o_barrier_index   (barrier_index),
+      .o_barrier_irq     (barrier_irq),
+      .o_mac_busy        (mac_busy),
+      .o_conflict        (conflict),
+      .o_dma_stall       (dma_stall),
+      .o_abort           (abort),
+      .i_dma_quiet       (dma_quiet),
+      .i_datapath_quiet  (datapath_quiet),
+      .o_fetch_valid     (fetch_valid),
+      .o_fetch_addr      (fetch_addr),
+      .o_fetch_count     (fetch_count),
+      .i_fetch_ready     (fetch_ready),
+      .i_fetch_data_valid(fetch_data_valid),
+      .i_fetch_data      (fetch_data),
+      .i_fetch_data_resp (fetch_data_resp),
+      .i_fetch_data_last (fetch_data_last),
+      .o_fetch_data_ready(fetch_data_ready),
+      .o_load_valid      (load_valid),
+      .o_load_cmd        (load_cmd),
+      .i_load_ready      (load_ready),
+      .o_store_valid     (store_valid),
+      .o_store_cmd       (store_cmd),
+      .i_store_ready     (store_ready),
+      .i_load_done       (load_done),
+      .i_load_done_tag   (load_done_tag),
+      .i_store_done      (store_done),
+      .i_store_done_tag  (store_done_tag),
+      .i_dma_err         (dma_err),
+      .i_dma_err_resp    (dma_err_resp),
+      .i_dma_err_index   (dma_err_index),
+      .o_fetch_a_valid   (fetch_a_valid),
+      .o_fetch_a         (fetch_a),
+      .i_fetch_a_ready   (fetch_a_ready),
+      .o_fetch_b_valid   (fetch_b_valid),
+      .o_fetch_b         (fetch_b),
+      .i_fetch_b_ready   (fetch_b_ready),
+      .i_block_a_valid   (block_a_valid),
+      .i_block_b_valid   (block_b_valid),
+      .i_fetch_a_conflict(fetch_a_conflict),
+      .i_fetch_b_conflict(fetch_b_conflict),
+      .i_fetch_a_dma_loss(1'b0),
+      .i_fetch_b_dma_loss(1'b0),
+      .o_step_valid      (step_valid),
+      .o_step_a          (step_a),
+      .o_step_b          (step_b),
+      .o_invalidate      (invalidate),
+      .o_ce_valid        (ce_valid),
+      .o_ce_ctl          (ce_ctl),
+      .i_landed          (landed),
+      .i_landed_tag      (landed_tag),
+      .i_nan             (nan),
+      .i_nan_tag         (nan_tag),
+      .i_wb_credit       (wb_credit)
+  );
+
+  // Reported as text so that a run shows every mismatch, not only the first
+  // One real engine on the control stream, so that its own checks judge the
+  // issue rules and its outputs confirm the update times used below
+  logic engine_valid;
+  logic [PE_DIM-1:0][FP32_W-1:0] engine_sum;
+  logic [PE_DIM-1:0] engine_present;
+  acc_update_t engine_update;
+  logic [PE_DIM-1:0][BF16_W-1:0] engine_a;
+  logic [PE_DIM-1:0][BF16_W-1:0] engine_b;
+
+  // Finite operands, since only the timing of the engine matters here
+  assign engine_a = {PE_DIM{16'h3F80}};
+  assign engine_b = {PE_DIM{16'h3F80}};
+
+  fnp_ce u_engine (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n && !abort),
+      .i_lanes_valid(ce_valid),
+      .i_a          (engine_a),
+      .i_a_present  (4'hF),
+      .i_b          (engine_b),
+      .i_b_present  (4'hF),
+      .i_ctl_valid  (ce_valid),
+      .i_ctl        (ce_ctl),
+      .o_valid      (engine_valid),
+      .o_sum        (engine_sum),
+      .o_present    (engine_present),
+      .o_update     (engine_update)
+  );
+
+  task automatic fail(string message);
+    errors++;
+    $display("ERROR: cycle %0d: %s", cycle, message);
+    if (errors >= 20) begin
+      $display("TEST FAILED: too many errors");
+      $finish;
+    end
+  endtask
+
+  // Commands
+  typedef logic [CMD_W-1:0] command_t;
+
+  logic [CMD_W-1:0] ring_mem[int];
+  logic [CMD_W-1:0] dram_slot[int];
+  int published;
+  int fetch_error_slot;
+
+  // Software writes a command into its slot before moving the head past it
+  task automatic publish(int head);
+    for (int index = published; index < head; index++) begin
+      dram_slot[index%int'(ring_size)] = ring_mem[index];
+    end
+    published = head;
+    ring_head <= cmd_index_t'(head);
+  endtask
+
+  function automatic command_t make_words(logic [31:0] w[16]);
+    command_t command;
+    for (int word = 0; word < 16; word++) begin
+      command[32*word+:32] = w[word];
+    end
+    return command;
+  endfunction
+
+  function automatic command_t make_simple(int opcode, logic [31:0] w0_high);
+    logic [31:0] w[16];
+    foreach (w[word]) w[word] = '0;
+    w[0] = w0_high | 32'(opcode);
+    return make_words(w);
+  endfunction
+
+  // Declared region: space, byte base, length in granules
+  typedef struct {
+    int space;
+    logic [39:0] base;
+    int length;
+  } region_s;
+
+  function automatic command_t make_dma(bit store, region_s read, region_s write);
+    logic [31:0] w[16];
+    foreach (w[word]) w[word] = '0;
+    w[0]  = store ? 32'(OP_DMA_STORE) : 32'(OP_DMA_LOAD);
+    w[1]  = 32'h1000;
+    w[3]  = 32'd16;
+    w[4]  = 32'h0001_0001;
+    w[5]  = 32'h0000_0001;
+    w[12] = read.base[31:0];
+    w[13] = {2'(read.space), 22'(read.length), 8'(read.base >> 32)};
+    w[14] = write.base[31:0];
+    w[15] = {2'(write.space), 22'(write.length), 8'(write.base >> 32)};
+    return make_words(w);
+  endfunction
+
+  // One-step contraction in WS with the given regions
+  function automatic command_t make_contract(region_s read, region_s write);
+    logic [31:0] w[16];
+    foreach (w[word]) w[word] = '0;
+    w[0]  = 32'(OP_CONTRACT) | (32'(MODE_WS) << 12) | (32'(FMT_FP32) << 25);
+    w[3]  = 32'd1 << 25;
+    w[6]  = 32'd1 | (32'd1 << 5) | (32'd1 << 13) | (32'd1 << 18);
+    w[7]  = 32'd1;
+    w[8]  = read.base[31:0];
+    w[9]  = {2'(read.space), 22'(read.length), 8'(read.base >> 32)};
+    w[12] = write.base[31:0];
+    w[13] = {2'(write.space), 22'(write.length), 8'(write.base >> 32)};
+    return make_words(w);
+  endfunction
+
+  function automatic region_s region(int space, logic [39:0] base, int length);
+    region_s r;
+    r.space  = space;
+    r.base   = base;
+    r.length = length;
+    return r;
+  endfunction
+
+  // Program as the ordering check sees it: 0 none, 1 load, 2 store, 3 contract
+  int prog_kind[int];
+  region_s prog_read[int];
+  region_s prog_write[int];
+  int program_length;
+
+  task automatic put(command_t command);
+    ring_mem[program_length]  = command;
+    prog_kind[program_length] = 0;
+    program_length++;
+  endtask
+
+  // The DRAM address of a DMA command is its index, so that a mislabelled command shows
+  task automatic put_dma(bit store, region_s read, region_s write);
+    prog_read[program_length] = read;
+    prog_write[program_length] = write;
+    ring_mem[program_length] = make_dma(store, read, write);
+    ring_mem[program_length][32+:32] = program_length;
+    prog_kind[program_length] = store ? 2 : 1;
+    program_length++;
+  endtask
+
+  task automatic put_contract(region_s read, region_s write);
+    prog_read[program_length]  = read;
+    prog_write[program_length] = write;
+    ring_mem[program_length]   = make_contract(read, write);
+    prog_kind[program_length]  = 3;
+    program_length++;
+  endtask
+
+  function automatic bit overlap(region_s a, region_s b);
+    longint a_first = longint'(a.base[39:4]);
+    longint b_first = longint'(b.base[39:4]);
+    return a.space != 0 && a.space == b.space && a_first <= b_first + longint'(b.length) - 1
+        && b_first <= a_first + longint'(a.length) - 1;
+  endfunction
+
+  function automatic bit conflicts(int earlier, int later);
+    return overlap(prog_write[earlier], prog_read[later]) || overlap(
+        prog_write[earlier], prog_write[later]) || overlap(prog_read[earlier], prog_write[later]);
+  endfunction
+
+  // Observed issue and retirement
+  int issue_time[int];
+  int done_time[int];
+  int issue_order[$];
+  int in_flight;
+  int max_in_flight;
+  int conflicts_checked;
+
+  task automatic record_issue(int index);
+    if (issue_time.exists(index)) begin
+      fail($sformatf("command %0d issued twice", index));
+    end
+    issue_time[index] = cycle;
+    issue_order.push_back(index);
+    in_flight++;
+    if (in_flight > max_in_flight) max_in_flight = in_flight;
+    for (int earlier = 0; earlier < index; earlier++) begin
+      if (prog_kind.exists(earlier) && prog_kind[earlier] != 0 && conflicts(earlier, index)) begin
+        conflicts_checked++;
+        if (!done_time.exists(earlier)) begin
+          fail($sformatf("command %0d issued before conflicting command %0d retired", index, earlier
+               ));
+        end
+      end
+    end
+  endtask
+
+  task automatic record_done(int index);
+    done_time[index] = cycle;
+    in_flight--;
+  endtask
+
+  // Command fetch responder
+  typedef struct {
+    int due;
+    longint addr;
+    int count;
+  } fetch_request_s;
+
+  fetch_request_s fetch_queue[$];
+  int beat_number;
+  int fetch_latency_max;
+  longint fetch_bursts[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_ready <= 1'b0;
+      fetch_data_valid <= 1'b0;
+      fetch_queue.delete();
+      beat_number = 0;
+    end else begin
+      if (fetch_valid && fetch_ready) begin
+        fetch_request_s request;
+        request.due   = cycle + 4 + $urandom_range(fetch_latency_max);
+        request.addr  = longint'(fetch_addr);
+        request.count = int'(fetch_count);
+        if (fetch_addr < RING_BASE || fetch_addr + 64 * fetch_count > RING_BASE + 64 * ring_size)
+          fail($sformatf("fetch at %h outside the ring", fetch_addr));
+        if ((fetch_addr & 40'hFFF) + 64 * fetch_count > 4096)
+          fail($sformatf("fetch at %h crosses 4 KiB", fetch_addr));
+        fetch_queue.push_back(request);
+        fetch_bursts.push_back(longint'(fetch_addr));
+      end
+      fetch_ready <= $urandom_range(3) != 0;
+
+      if (fetch_data_valid && !fetch_data_ready) begin
+        // hold
+      end else if (fetch_queue.size() != 0 && fetch_queue[0].due <= cycle && $urandom_range(
+              3
+          ) != 0) begin
+        int slot;
+        slot = int'((fetch_queue[0].addr - longint'(RING_BASE)) / 64) + beat_number / 2;
+        fetch_data_valid <= 1'b1;
+        fetch_data <= (beat_number % 2 == 0) ? dram_slot[slot][255:0] : dram_slot[slot][511:256];
+        fetch_data_resp <= (slot == fetch_error_slot) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+        fetch_data_last <= beat_number == 2 * fetch_queue[0].count - 1;
+        beat_number++;
+        if (beat_number == 2 * fetch_queue[0].count) begin
+          beat_number = 0;
+          void'(fetch_queue.pop_front());
+        end
+      end else begin
+        fetch_data_valid <= 1'b0;
+      end
+    end
+  end
+
+  // DMA responder
+  typedef struct {
+    int due;
+    sb_tag_t tag;
+    int index;
+  } done_s;
+
+  done_s load_pending[$];
+  done_s store_pending[$];
+  int dma_latency[int];
+  int dma_error_index;
+  int dma_latency_max;
+
+  function automatic int pick_due(ref done_s pending[$]);
+    for (int item = 0; item < pending.size(); item++) begin
+      if (pending[item].due <= cycle) return item;
+    end
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load_ready <= 1'b0;
+      store_ready <= 1'b0;
+      load_done <= 1'b0;
+      store_done <= 1'b0;
+      dma_err <= 1'b0;
+      load_pending.delete();
+      store_pending.delete();
+    end else begin
+      done_s item;
+      int pick;
+      dma_err <= 1'b0;
+      if (load_valid && load_ready) begin
+        item.index = int'(load_cmd.index);
+        item.tag = load_cmd.tag;
+        item.due = cycle + (dma_latency.exists(item.index) ? dma_latency[item.index] :
+                            2 + $urandom_range(dma_latency_max));
+        load_pending.push_back(item);
+        record_issue(item.index);
+        if (load_cmd.xfer.dram_addr != 40'(item.index)) begin
+          fail($sformatf(
+               "load %0d carries the command of index %0d", item.index, load_cmd.xfer.dram_addr));
+        end
+        if (item.index == dma_error_index) begin
+          dma_err <= 1'b1;
+          dma_err_resp <= AXI_RESP_SLVERR;
+          dma_err_index <= load_cmd.index;
+        end
+      end
+      if (store_valid && store_ready) begin
+        item.index = int'(store_cmd.index);
+        item.tag = store_cmd.tag;
+        item.due = cycle + (dma_latency.exists(item.index) ? dma_latency[item.index] :
+                            2 + $urandom_range(dma_latency_max));
+        store_pending.push_back(item);
+        record_issue(item.index);
+        if (store_cmd.xfer.dram_addr != 40'(item.index)) begin
+          fail($sformatf(
+               "store %0d carries the command of index %0d", item.index, store_cmd.xfer.dram_addr));
+        end
+      end
+      load_ready  <= $urandom_range(3) != 0;
+      store_ready <= $urandom_range(3) != 0;
+
+      load_done   <= 1'b0;
+      pick = pick_due(load_pending);
+      if (pick >= 0) begin
+        load_done <= 1'b1;
+        load_done_tag <= load_pending[pick].tag;
+        record_done(load_pending[pick].index);
+        load_pending.delete(pick);
+      end
+      store_done <= 1'b0;
+      pick = pick_due(store_pending);
+      if (pick >= 0) begin
+        store_done <= 1'b1;
+        store_done_tag <= store_pending[pick].tag;
+        record_done(store_pending[pick].index);
+        store_pending.delete(pick);
+      end
+    end
+  end
+
+  // Operand block responders, blocks in request order
+  int block_latency_max;
+  bit conflicts_on = 1'b1;
+  int a_due[$];
+  int b_due[$];
+  int a_last_due;
+  int b_last_due;
+  int expected_fa[$];
+  int expected_fb[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_a_ready <= 1'b0;
+      fetch_b_ready <= 1'b0;
+      block_a_valid <= 1'b0;
+      block_b_valid <= 1'b0;
+      fetch_a_conflict <= 1'b0;
+      fetch_b_conflict <= 1'b0;
+      a_due.delete();
+      b_due.delete();
+      a_last_due = 0;
+      b_last_due = 0;
+    end else begin
+      if (fetch_a_valid && fetch_a_ready) begin
+        a_last_due = max(a_last_due + 1, cycle + 3 + $urandom_range(block_latency_max));
+        a_due.push_back(a_last_due);
+        if (expected_fa.size() != 0) begin
+          if (int'(fetch_a.addr) != expected_fa[0])
+            fail($sformatf("A fetch %0d, expected %0d", fetch_a.addr, expected_fa[0]));
+          void'(expected_fa.pop_front());
+        end
+      end
+      if (fetch_b_valid && fetch_b_ready) begin
+        b_last_due = max(b_last_due + 1, cycle + 3 + $urandom_range(block_latency_max));
+        b_due.push_back(b_last_due);
+        if (expected_fb.size() != 0) begin
+          if (int'(fetch_b.addr) != expected_fb[0])
+            fail($sformatf("B fetch %0d, expected %0d", fetch_b.addr, expected_fb[0]));
+          void'(expected_fb.pop_front());
+        end
+      end
+      fetch_a_ready <= $urandom_range(3) != 0;
+      fetch_b_ready <= $urandom_range(3) != 0;
+      block_a_valid <= a_due.size() != 0 && a_due[0] <= cycle;
+      if (a_due.size() != 0 && a_due[0] <= cycle) void'(a_due.pop_front());
+      block_b_valid <= b_due.size() != 0 && b_due[0] <= cycle;
+      if (b_due.size() != 0 && b_due[0] <= cycle) void'(b_due.pop_front());
+      fetch_a_conflict <= conflicts_on && a_due.size() != 0 && $urandom_range(7) == 0;
+      fetch_b_conflict <= conflicts_on && b_due.size() != 0 && $urandom_range(7) == 0;
+    end
+  end
+
+  function automatic int max(int a, int b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // Engines and accumulation memory, timed from the interface rules
+  int os_drain_end;
+  int slot_time[SLOTS];
+  int row_time[int];
+  bit arrival_used[int];
+  int landed_due[$];
+  sb_tag_t landed_due_tag[$];
+  int credit_due[$];
+  int contract_order[$];
+  int contracts_started;
+  int running_contracts[$];
+  int landing_contracts[$];
+  int step_time[$];
+  operand_step_t step_a_seen[$];
+  operand_step_t step_b_seen[$];
+  int expected_step[$][21];
+  int steps_checked;
+  int invalidates;
+
+  int predicted_time[$];
+  int predicted_row[$];
+
+  task automatic arrival(int row, int at);
+    predicted_time.push_back(at - RNET_LATENCY);
+    predicted_row.push_back(row);
+    if (arrival_used.exists(at)) fail($sformatf("two updates reach the accumulator at %0d", at));
+    arrival_used[at] = 1'b1;
+    if (row_time.exists(row) && at - row_time[row] < ACC_UPDATE_GAP)
+      fail($sformatf("row %0d updated at %0d and %0d", row, row_time[row], at));
+    row_time[row] = at;
+  endtask
+
+  task automatic check_step(operand_step_t a, operand_step_t b, ce_ctl_t ctl);
+    int seen[21];
+    int want[21];
+    seen = '{
+        int'(a.install),
+        int'(a.entry),
+        int'(a.route.offset),
+        int'(a.rows_valid),
+        int'(a.cols_valid),
+        int'(b.install),
+        int'(b.entry),
+        int'(b.route.offset),
+        int'(b.rows_valid),
+        int'(b.cols_valid),
+        int'(ctl.slot),
+        int'(ctl.pe_index),
+        int'(ctl.first),
+        int'(ctl.last),
+        int'(ctl.update.row),
+        int'(ctl.update.op),
+        int'(ctl.update.drain),
+        int'(ctl.update.drain_addr),
+        int'(ctl.update.lane_offset),
+        int'(ctl.update.out_lanes),
+        int'(ctl.update.last)
+    };
+    if (expected_step.size() == 0) begin
+      return;
+    end
+    want = expected_step[0];
+    expected_step.delete(0);
+    if (seen != want) begin
+      fail($sformatf("step %0d: seen %p, expected %p", steps_checked, seen, want));
+    end
+    steps_checked++;
+  endtask
+
+  // An abort drops the work of the engines and the accumulation memory, as those units do
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      landed <= 1'b0;
+      wb_credit <= 1'b0;
+      nan <= 1'b0;
+      os_drain_end = 0;
+      foreach (slot_time[slot]) slot_time[slot] = -100;
+      row_time.delete();
+      arrival_used.delete();
+      landed_due.delete();
+      landed_due_tag.delete();
+      credit_due.delete();
+      step_time.delete();
+      step_a_seen.delete();
+      step_b_seen.delete();
+      predicted_time.delete();
+      predicted_row.delete();
+      running_contracts.delete();
+      landing_contracts.delete();
+    end else begin
+      if (engine_valid) begin
+        if (predicted_time.size() == 0) begin
+          fail("engine output with no update expected");
+        end else begin
+          if (predicted_time[0] != cycle || predicted_row[0] != int'(engine_update.row)) begin
+            fail($sformatf(
+                 "engine output row %0d at %0d, expected row %0d at %0d",
+                 engine_update.row,
+                 cycle,
+                 predicted_row[0],
+                 predicted_time[0]
+                 ));
+          end
+          void'(predicted_time.pop_front());
+          void'(predicted_row.pop_front());
+        end
+      end
+      if (invalidate && !abort) begin
+        invalidates++;
+        if (contract_order.size() != 0) begin
+          record_issue(contract_order[contracts_started]);
+          running_contracts.push_back(contract_order[contracts_started]);
+          contracts_started++;
+        end
+      end
+      if (step_valid) begin
+        step_time.push_back(cycle);
+        step_a_seen.push_back(step_a);
+        step_b_seen.push_back(step_b);
+      end
+      if (ce_valid) begin
+        if (step_time.size() == 0 || cycle - step_time[0] != DNET_LATENCY) begin
+          fail($sformatf(
+               "engine control not DNET_LATENCY after its step (%0d)",
+               (step_time.size() != 0) ? step_time[0] : -1
+               ));
+        end
+        check_step(step_a_seen.pop_front(), step_b_seen.pop_front(), ce_ctl);
+        void'(step_time.pop_front());
+        if (ce_ctl.mode == MODE_OS) begin
+          if (cycle - slot_time[ce_ctl.slot] < SLOTS)
+            fail($sformatf("slot %0d reused", ce_ctl.slot));
+          slot_time[ce_ctl.slot] = cycle;
+          if (ce_ctl.last) begin
+            automatic int start = max(cycle + CE_OS_DRAIN_DELAY, os_drain_end);
+            for (int row = 0; row < PE_DIM; row++) begin
+              arrival(int'(ce_ctl.update.row) + row & 511, start + row + RNET_LATENCY);
+              if (ce_ctl.update.drain) credit_due.push_back(start + row + RNET_LATENCY + 10);
+            end
+            os_drain_end = start + PE_DIM;
+            if (ce_ctl.update.last) begin
+              landed_due.push_back(start + PE_DIM + RNET_LATENCY + 8);
+              landed_due_tag.push_back(ce_ctl.update.tag);
+              if (running_contracts.size() != 0) begin
+                landing_contracts.push_back(running_contracts.pop_front());
+              end
+            end
+          end
+        end else if (ce_ctl.kind == STEP_COMPUTE) begin
+          automatic int at = cycle + CE_CHAIN_LATENCY + RNET_LATENCY;
+          arrival(int'(ce_ctl.update.row), at);
+          if (ce_ctl.update.drain) credit_due.push_back(at + 10 + $urandom_range(20));
+          if (ce_ctl.update.last) begin
+            landed_due.push_back(at + 30);
+            landed_due_tag.push_back(ce_ctl.update.tag);
+            if (running_contracts.size() != 0) begin
+              landing_contracts.push_back(running_contracts.pop_front());
+            end
+          end
+        end
+      end
+
+      landed <= 1'b0;
+      if (landed_due.size() != 0 && landed_due[0] <= cycle) begin
+        landed <= 1'b1;
+        landed_tag <= landed_due_tag[0];
+        void'(landed_due.pop_front());
+        void'(landed_due_tag.pop_front());
+        if (landing_contracts.size() != 0) begin
+          record_done(landing_contracts.pop_front());
+        end
+      end
+      wb_credit <= 1'b0;
+      credit_due.sort();
+      if (credit_due.size() != 0 && credit_due[0] <= cycle) begin
+        wb_credit <= 1'b1;
+        void'(credit_due.pop_front());
+      end
+    end
+  end
+
+  // Barrier and error events
+  int barrier_seen[$];
+  bit barrier_irq_seen[$];
+  int err_events;
+  int abort_done_events;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (barrier_event) begin
+        barrier_seen.push_back(int'(barrier_index));
+        barrier_irq_seen.push_back(barrier_irq);
+        if (in_flight != 0) fail("barrier completed with a command in flight");
+      end
+      if (err_event) err_events++;
+      if (abort_done_event) abort_done_events++;
+    end
+  end
+
+  // Scenario helpers
+  task automatic start_ring(int size, int head);
+    ring_size <= 17'(size);
+    @(posedge clk);
+    publish(head);
+    @(posedge clk);
+    enable <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic wait_idle(int limit);
+    int waited = 0;
+    repeat (8) @(posedge clk);
+    while (!(idle && load_pending.size() == 0 && store_pending.size() == 0
+             && landed_due.size() == 0) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= limit) fail("timed out waiting for idle");
+  endtask
+
+  task automatic load_case(string path);
+    int file;
+    string line;
+    string kind;
+    int slot;
+    int head;
+    logic [511:0] data;
+    int values[21];
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      fail($sformatf("cannot open case file %s", path));
+      return;
+    end
+    while ($fgets(
+        line, file
+    ) != 0) begin
+      void'($sscanf(line, "%s", kind));
+      if (kind == "H") begin
+        void'($sscanf(line, "H %d", head));
+        program_length = head;
+      end else if (kind == "C") begin
+        void'($sscanf(line, "C %d %h", slot, data));
+        ring_mem[slot] = data;
+      end else if (kind == "S") begin
+        void'($sscanf(
+            line,
+            "S %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+            values[0],
+            values[1],
+            values[2],
+            values[3],
+            values[4],
+            values[5],
+            values[6],
+            values[7],
+            values[8],
+            values[9],
+            values[10],
+            values[11],
+            values[12],
+            values[13],
+            values[14],
+            values[15],
+            values[16],
+            values[17],
+            values[18],
+            values[19],
+            values[20]
+        ));
+        expected_step.push_back(values);
+      end else if (kind == "FA") begin
+        void'($sscanf(line, "FA %d", slot));
+        expected_fa.push_back(slot);
+      end else if (kind == "FB") begin
+        void'($sscanf(line, "FB %d", slot));
+        expected_fb.push_back(slot);
+      end
+    end
+    $fclose(file);
+  endtask
+
+  // Scenarios
+  int mac_busy_cycles;
+  int compute_steps;
+
+  always @(posedge clk) begin
+    if (rst_n && mac_busy) mac_busy_cycles++;
+    if (rst_n && ce_valid && ce_ctl.kind == STEP_COMPUTE) compute_steps++;
+  end
+
+  int first_step_cycle;
+  int last_step_cycle;
+  int steps_issued;
+
+  always @(posedge clk) begin
+    if (rst_n && step_valid) begin
+      if (steps_issued == 0) first_step_cycle = cycle;
+      last_step_cycle = cycle;
+      steps_issued++;
+    end
+  end
+
+  task automatic test_steps();
+    string path;
+    int total;
+    int min_rate;
+    if (!$value$plusargs("cases=%s", path)) begin
+      fail("no +cases file");
+      return;
+    end
+    load_case(path);
+    total = expected_step.size();
+    if (total == 0) fail("case file holds no steps");
+    start_ring(1024, program_length);
+    wait_idle(TIMEOUT);
+    if (expected_step.size() != 0) fail($sformatf("%0d steps never issued", expected_step.size()));
+    if (expected_fa.size() != 0 || expected_fb.size() != 0) fail("block fetches missing");
+    if (mac_busy_cycles != compute_steps) begin
+      fail($sformatf(
+           "MAC_BUSY counted %0d cycles for %0d compute steps", mac_busy_cycles, compute_steps));
+    end
+    if (predicted_time.size() != 0)
+      fail($sformatf("%0d engine outputs missing", predicted_time.size()));
+    if (prec != prec_cfg_t'(8'h40)) fail($sformatf("PREC shows %h after CONFIG", prec));
+    $display("steps checked: %0d of %0d, %0d issued in %0d cycles", steps_checked, total,
+             steps_issued, last_step_cycle - first_step_cycle + 1);
+    if ($value$plusargs(
+            "min_rate=%d", min_rate
+        ) && steps_issued * 100 < min_rate * (last_step_cycle - first_step_cycle + 1)) begin
+      fail($sformatf("issue rate below %0d%%", min_rate));
+    end
+  endtask
+
+  task automatic test_order();
+    region_s none = region(0, 0, 0);
+    // RAW, WAR and WAW in each space, the first writer slow
+    for (int space = 1; space <= 3; space++) begin
+      logic [39:0] base = 40'(space) << 20;
+      dma_latency[program_length] = 150;
+      put_dma(0, region(1, 40'h8000, 4), region(space, base, 8));
+      put_dma(1, region(space, base + 64, 2), region(1, 40'h9000, 2));
+      put_dma(0, region(1, 40'hA000, 1), region(space, base + 64, 1));
+      put_contract(region(space, base, 1), region(3, 40'h40000 + 40'(512 * space), 2));
+    end
+    put_dma(1, none, none);
+    // Random regions in a small window so that conflicts are common
+    for (int command = 0; command < 120; command++) begin
+      int space = 1 + $urandom_range(2);
+      region_s read = region(space, 40'(64 * $urandom_range(20)), 1 + int'($urandom_range(6)));
+      region_s write = region(
+          1 + int'($urandom_range(2)), 40'(64 * $urandom_range(20)), 1 + int'($urandom_range(6))
+      );
+      if (overlap(read, write)) write.space = 0;
+      case ($urandom_range(
+          3
+      ))
+        0: put_dma(1, read, write);
+        1: put_contract(read, write);
+        default: put_dma(0, read, write);
+      endcase
+    end
+    for (int index = 0; index < program_length; index++) begin
+      if (prog_kind[index] == 3) contract_order.push_back(index);
+    end
+    start_ring(256, program_length);
+    wait_idle(TIMEOUT);
+    if (issue_order.size() != contract_order.size() + count_dma()) begin
+      fail($sformatf("%0d commands issued", issue_order.size()));
+    end
+    if (done_time.size() != issue_order.size()) fail("not every command retired");
+  endtask
+
+  function automatic int count_dma();
+    int count = 0;
+    foreach (prog_kind[index]) if (prog_kind[index] == 1 || prog_kind[index] == 2) count++;
+    return count;
+  endfunction
+
+  task automatic test_full();
+    for (int command = 0; command < 12; command++) begin
+      dma_latency[command] = 300;
+      put_dma(0, region(1, 40'h10000 + 40'(4096 * command), 4), region(2, 40'(1024 * command), 4));
+    end
+    start_ring(16, program_length);
+    wait_idle(TIMEOUT);
+    if (max_in_flight != SB_ENTRIES)
+      fail($sformatf("%0d commands in flight at most", max_in_flight));
+    if (issue_order.size() != 12 || done_time.size() != 12) fail("not every load ran");
+  endtask
+
+  task automatic test_wrap();
+    int head = 0;
+    for (int command = 0; command < 40; command++) begin
+      if (command % 3 == 0)
+        put_dma(0, region(1, 40'(64 * command), 1), region(2, 40'(64 * command), 1));
+      else put(make_simple(int'(OP_NOP), 0));
+    end
+    // Slots are rewritten after the tail passes them
+    ring_size <= 17'd8;
+    @(posedge clk);
+    enable <= 1'b1;
+    while (head < 40) begin
+      @(posedge clk);
+      if (int'(ring_head - ring_tail) < 8 && $urandom_range(3) == 0) begin
+        head = head + 1;
+        publish(head);
+      end
+    end
+    wait_idle(TIMEOUT);
+    if (ring_tail != 40) fail($sformatf("tail %0d after 40 commands", ring_tail));
+    for (int index = 0; index < issue_order.size(); index++) begin
+      if (issue_order[index] != 3 * index) fail("loads out of order");
+    end
+    if (issue_order.size() != 14) fail($sformatf("%0d loads issued", issue_order.size()));
+  endtask
+
+  task automatic test_empty();
+    int fetches = 0;
+    // PREC is written only while idle, and the decoder shows it at once
+    prec_write <= 1'b1;
+    prec_wdata <= prec_cfg_t'(8'h96);
+    @(posedge clk);
+    prec_write <= 1'b0;
+    @(posedge clk);
+    if (prec != prec_cfg_t'(8'h96)) fail($sformatf("PREC shows %h after a write", prec));
+    ring_size <= 17'd64;
+    ring_head <= '0;
+    enable <= 1'b1;
+    repeat (300) begin
+      @(posedge clk);
+      if (fetch_valid) fetches++;
+      if (!idle) fail("not idle with an empty ring");
+    end
+    if (fetches != 0) fail("fetch from an empty ring");
+    if (ring_tail != 0) fail("tail moved on an empty ring");
+  endtask
+
+  task automatic test_illegal();
+    dma_latency[0] = 200;
+    put_dma(0, region(1, 40'h5000, 4), region(2, 40'h800, 4));
+    put_dma(1, region(2, 40'h800, 4), region(1, 40'h6000, 4));
+    put(make_simple(12, 0));
+    put_dma(0, region(1, 40'h7000, 4), region(2, 40'h2000, 4));
+    start_ring(16, program_length);
+    repeat (600) @(posedge clk);
+    if (!issue_time.exists(1) || !done_time.exists(1)) fail("dependent store did not complete");
+    if (issue_time.exists(3)) fail("command after the illegal one issued");
+    if (!stopped) fail("not stopped");
+    if (err_code != ERR_ILLEGAL_OPCODE) fail($sformatf("ERR_CODE %0d", err_code));
+    if (err_index != 2 || err_next != 2)
+      fail($sformatf("ERR_INDEX %0d ERR_NEXT %0d", err_index, err_next));
+    if (err_events != 1) fail($sformatf("%0d error events", err_events));
+  endtask
+
+  task automatic test_dma_error();
+    dma_latency[0]  = 100;
+    dma_error_index = 0;
+    put_dma(0, region(1, 40'h5000, 4), region(2, 40'h800, 4));
+    put_dma(1, region(2, 40'h800, 4), region(1, 40'h6000, 4));
+    put_dma(0, region(1, 40'h7000, 4), region(2, 40'h2000, 4));
+    start_ring(16, program_length);
+    repeat (400) @(posedge clk);
+    if (!done_time.exists(0)) fail("failing load did not retire");
+    if (issue_time.exists(1)) fail("store issued after the error");
+    if (err_code != ERR_SLVERR || err_index != 0 || err_next != 1)
+      fail($sformatf("ERR_CODE %0d ERR_INDEX %0d ERR_NEXT %0d", err_code, err_index, err_next));
+    if (!stopped || err_events != 1) fail("stop not reported once");
+  endtask
+
+  task automatic test_fetch_error();
+    longint burst_first;
+    for (int command = 0; command < 12; command++) put(make_simple(int'(OP_NOP), 0));
+    fetch_error_slot = 6;
+    start_ring(16, program_length);
+    repeat (400) @(posedge clk);
+    burst_first = -1;
+    foreach (fetch_bursts[burst]) begin
+      longint first = (fetch_bursts[burst] - longint'(RING_BASE)) / 64;
+      if (first <= 6) burst_first = first;
+    end
+    if (err_code != ERR_FETCH_SLVERR || longint'(err_index) != burst_first)
+      fail($sformatf(
+           "ERR_CODE %0d ERR_INDEX %0d, burst starts at %0d", err_code, err_index, burst_first));
+    if (!stopped || err_events != 1) fail("stop not reported once");
+  endtask
+
+  task automatic test_barrier();
+    int expected[$];
+    bit expected_irq[$];
+    int head = 0;
+    for (int command = 0; command < 140; command++) begin
+      if (command % 9 == 4) begin
+        put(make_simple(int'(OP_BARRIER), 32'((command % 2) << 8)));
+        expected.push_back(command);
+        expected_irq.push_back(1'(command % 2));
+      end else if (command % 5 == 0) begin
+        put_dma(0, region(1, 40'(64 * command), 1), region(2, 40'(64 * command), 1));
+      end else begin
+        put(make_simple(int'(OP_NOP), 0));
+      end
+    end
+    ring_size <= 17'd64;
+    @(posedge clk);
+    enable <= 1'b1;
+    while (head < 140) begin
+      @(posedge clk);
+      if (int'(ring_head - ring_tail) < 64 - 8) begin
+        head = (head + 8 > 140) ? 140 : head + 8;
+        publish(head);
+      end
+    end
+    wait_idle(TIMEOUT);
+    if (barrier_seen != expected)
+      fail($sformatf("barriers %p, expected %p", barrier_seen, expected));
+    if (barrier_irq_seen != expected_irq) fail("barrier interrupt flags wrong");
+  endtask
+
+  task automatic test_abort();
+    string path;
+    int waited = 0;
+    if (!$value$plusargs("cases=%s", path)) begin
+      fail("no +cases file");
+      return;
+    end
+    load_case(path);
+    expected_step.delete();
+    expected_fa.delete();
+    expected_fb.delete();
+    start_ring(1024, program_length);
+    repeat (300) @(posedge clk);
+    abort_set <= 1'b1;
+    @(posedge clk);
+    abort_set <= 1'b0;
+    while (!abort_done && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!abort_done) fail("abort did not finish within 2000 cycles");
+    repeat (20) @(posedge clk);
+    if (abort_done_events != 1) fail($sformatf("%0d abort done events", abort_done_events));
+    enable <= 1'b0;
+    ctrl_clear <= 1'b1;
+    @(posedge clk);
+    ctrl_clear <= 1'b0;
+    repeat (10) @(posedge clk);
+    if (!idle || abort_done || aborting || stopped) fail("not idle after clear");
+  endtask
+
+  // A CONTRACT at the head waits for a slow load, with nothing else to contract
+  int dma_stall_cycles;
+  int conflict_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n && dma_stall) dma_stall_cycles++;
+    if (rst_n && conflict) conflict_cycles++;
+  end
+
+  task automatic test_stall();
+    int wait_cycles;
+    dma_latency[0] = 300;
+    conflicts_on   = 1'b0;
+    put_dma(0, region(1, 40'h4000, 4), region(2, 40'h800, 4));
+    put_contract(region(2, 40'h800, 1), region(3, 40'h0, 1));
+    contract_order.push_back(1);
+    start_ring(16, program_length);
+    wait_idle(TIMEOUT);
+    wait_cycles = issue_time[1] - issue_time[0];
+    // The queue is empty from a few cycles after the load issues until the contract starts
+    if (dma_stall_cycles < wait_cycles - 20 || dma_stall_cycles > wait_cycles) begin
+      fail($sformatf("DMA_STALL counted %0d cycles for a wait of %0d", dma_stall_cycles, wait_cycles
+           ));
+    end
+    if (conflict_cycles != 0) fail($sformatf("CONFLICT counted %0d cycles", conflict_cycles));
+  endtask
+
+  // RING_TAIL moved while bursts are still returning
+  task automatic test_retail();
+    int tail_at_stop;
+    for (int command = 0; command < 24; command++) begin
+      put_dma(0, region(1, 40'(64 * command), 1), region(2, 40'(64 * command), 1));
+    end
+    fetch_latency_max = 80;
+    start_ring(64, 16);
+    while (ring_tail < 4) @(posedge clk);
+    enable <= 1'b0;
+    tail_at_stop = int'(ring_tail);
+    @(posedge clk);
+    tail_write <= 1'b1;
+    tail_wdata <= 32'd16;
+    @(posedge clk);
+    tail_write <= 1'b0;
+    published = 16;
+    publish(24);
+    @(posedge clk);
+    enable <= 1'b1;
+    wait_idle(TIMEOUT);
+    for (int index = 16; index < 24; index++) begin
+      if (!issue_time.exists(index))
+        fail($sformatf("load %0d after the tail write never ran", index));
+    end
+    foreach (issue_time[index]) begin
+      if (index >= tail_at_stop + 1 && index < 16) begin
+        fail($sformatf("load %0d ran although the tail had moved past it", index));
+      end
+    end
+    if (ring_tail != 24) fail($sformatf("tail %0d at the end", ring_tail));
+  endtask
+
+  // One illegal command at a time, each followed by a clear
+  task automatic test_codes();
+    command_t cases[$];
+    int codes[$];
+    command_t base;
+    command_t command;
+    base = make_contract(region(2, 40'h100, 1), region(3, 40'h0, 1));
+
+    cases.push_back(make_simple(int'(OP_VECTOR), 0));
+    codes.push_back(int'(ERR_UNSUPPORTED));
+    cases.push_back(make_simple(9, 0));
+    codes.push_back(int'(ERR_ILLEGAL_OPCODE));
+    cases.push_back(make_simple(15, 0));
+    codes.push_back(int'(ERR_ILLEGAL_OPCODE));
+    command = make_simple(int'(OP_CONFIG), 0);
+    command[32+:8] = 8'h0C;
+    cases.push_back(command);
+    codes.push_back(int'(ERR_ILLEGAL_FORMAT));
+    command = make_simple(int'(OP_LOOP), 0);
+    cases.push_back(command);
+    codes.push_back(int'(ERR_ILLEGAL_FIELD));
+    command = make_simple(int'(OP_LOOP), 32'(6) << 12);
+    command[32+:16] = 16'd3;
+    cases.push_back(command);
+    codes.push_back(int'(ERR_ILLEGAL_FIELD));
+    command = base;
+    command[13:12] = 2'(MODE_RSVD);
+    cases.push_back(command);
+    codes.push_back(int'(ERR_ILLEGAL_FIELD));
+    command = base;
+    command[13:12] = 2'(MODE_OS);
+    command[16] = 1'b1;
+    cases.push_back(command);
+    codes.push_back(int'(ERR_ILLEGAL_FIELD));
+    command = base;
+    command[3*32+25+:3] = 3'd7;
+    cases.push_back(command);
+    codes.push_back(int'(ERR_ILLEGAL_FIELD));
+    command = base;
+    command[7*32+:8] = 8'(LANES + 1);
+    cases.push_back(command);
+    codes.push_back(int'(ERR_ILLEGAL_FIELD));
+    command = base;
+    command[21:19] = 3'(FMT_INT8);
+    cases.push_back(command);
+    codes.push_back(int'(ERR_ILLEGAL_FORMAT));
+    command = base;
+    command[27:25] = 3'(FMT_RSVD);
+    cases.push_back(command);
+    codes.push_back(int'(ERR_ILLEGAL_FORMAT));
+    command = base;
+    command[18] = 1'b1;
+    command[30:28] = 3'(FMT_INT8);
+    cases.push_back(command);
+    codes.push_back(int'(ERR_ILLEGAL_FORMAT));
+    cases.push_back(make_contract(region(2, 40'h100, 4), region(2, 40'h120, 1)));
+    codes.push_back(int'(ERR_REGION_OVERLAP));
+    cases.push_back(make_contract(region(2, 40'h100, 0), region(3, 40'h0, 1)));
+    codes.push_back(int'(ERR_ILLEGAL_FIELD));
+    command = make_dma(0, region(1, 40'h0, 1), region(2, 40'h0, 1));
+    command[3*32+:20] = '0;
+    cases.push_back(command);
+    codes.push_back(int'(ERR_ILLEGAL_FIELD));
+    command = make_dma(1, region(1, 40'h0, 1), region(2, 40'h0, 1));
+    command[4*32+16+:16] = '0;
+    cases.push_back(command);
+    codes.push_back(int'(ERR_ILLEGAL_FIELD));
+    cases.push_back(make_dma(1, region(2, 40'h40, 2), region(2, 40'h50, 2)));
+    codes.push_back(int'(ERR_REGION_OVERLAP));
+
+    ring_size <= 17'd64;
+    @(posedge clk);
+    foreach (cases[item]) begin
+      int waited = 0;
+      put(cases[item]);
+      publish(program_length);
+      enable <= 1'b1;
+      while (!stopped && waited < 500) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (err_code != 4'(codes[item]) || err_index != cmd_index_t'(item)
+          || err_next != cmd_index_t'(item)) begin
+        fail($sformatf(
+             "case %0d: ERR_CODE %0d ERR_INDEX %0d ERR_NEXT %0d, expected code %0d",
+             item,
+             err_code,
+             err_index,
+             err_next,
+             codes[item]
+             ));
+      end
+      enable <= 1'b0;
+      @(posedge clk);
+      ctrl_clear <= 1'b1;
+      @(posedge clk);
+      ctrl_clear <= 1'b0;
+      repeat (4) @(posedge clk);
+      if (stopped || err_code != 0 || !idle) fail($sformatf("case %0d: clear left a stop", item));
+    end
+    if (err_events != cases.size()) fail($sformatf("%0d error events", err_events));
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    cycle = 0;
+    errors = 0;
+    enable = 1'b0;
+    abort_set = 1'b0;
+    ctrl_clear = 1'b0;
+    ring_size = 17'd1;
+    ring_head = '0;
+    tail_write = 1'b0;
+    tail_wdata = '0;
+    prec_write = 1'b0;
+    prec_wdata = '0;
+    dma_quiet = 1'b1;
+    datapath_quiet = 1'b1;
+    fetch_error_slot = -1;
+    dma_error_index = -1;
+    published = 0;
+    fetch_latency_max = 30;
+    dma_latency_max = 60;
+    block_latency_max = 10;
+    program_length = 0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "steps";
+    if ($test$plusargs("late")) block_latency_max = 60;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    case (test_name)
+      "steps":       test_steps();
+      "order":       test_order();
+      "full":        test_full();
+      "wrap":        test_wrap();
+      "empty":       test_empty();
+      "illegal":     test_illegal();
+      "dma_error":   test_dma_error();
+      "fetch_error": test_fetch_error();
+      "barrier":     test_barrier();
+      "abort":       test_abort();
+      "codes":       test_codes();
+      "retail":      test_retail();
+      "stall":       test_stall();
+      default:       fail($sformatf("unknown test %s", test_name));
+    endcase
+    repeat (10) @(posedge clk);
+    $display("%s: %0d commands issued, %0d retired, at most %0d in flight, %0d barriers",
+             test_name, issue_order.size(), done_time.size(), max_in_flight, barrier_seen.size());
+    $display("error record: code %0d index %0d next %0d, %0d conflicting pairs ordered", err_code,
+             err_index, err_next, conflicts_checked);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #(10 * TIMEOUT * 2);
+    $display("TEST FAILED: time-out");
+    $finish;
+  end
+
+endmodule

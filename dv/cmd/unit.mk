@@ -1,0 +1,80 @@
+# fnp_cmd: directed scenarios and model-checked loop nests, in the simulator and in Verilator
+
+CMD_BUILD := $(BUILD)/cmd
+CMD_TB    := dv/cmd/tb_fnp_cmd.f
+CMD_SEEDS := 1 2 3
+
+# Scenarios that need no case file, and those that also run in Verilator for coverage
+CMD_DIRECTED := order full wrap empty illegal dma_error fetch_error barrier codes retail stall
+CMD_VLT      := order fetch_error barrier codes retail
+
+CMD_TESTS := $(foreach seed,$(CMD_SEEDS),cmd_steps_$(seed)_sim cmd_steps_late_$(seed)_sim) \
+             cmd_steps_small_sim cmd_abort_sim cmd_dense_os_sim cmd_dense_ws_sim \
+             $(addprefix cmd_,$(addsuffix _sim,$(CMD_DIRECTED))) \
+             cmd_steps_1_vlt cmd_steps_small_vlt cmd_abort_vlt \
+             $(addprefix cmd_,$(addsuffix _vlt,$(CMD_VLT)))
+
+TESTS += $(CMD_TESTS)
+
+.PHONY: cmd-cases $(addprefix test-,$(CMD_TESTS))
+
+# Expected steps come from the Python model, written afresh on every run
+cmd-cases:
+	@mkdir -p $(CMD_BUILD)
+	@for seed in $(CMD_SEEDS); do \
+	  $(PYTHON) dv/cmd/step_model.py --out $(CMD_BUILD)/steps_$$seed.txt --seed $$seed || exit 1; \
+	done
+	$(PYTHON) dv/cmd/step_model.py --out $(CMD_BUILD)/steps_small.txt --seed 7 --lanes 16
+	$(PYTHON) dv/cmd/step_model.py --out $(CMD_BUILD)/dense_os.txt --seed 5 --dense --mode 0
+	$(PYTHON) dv/cmd/step_model.py --out $(CMD_BUILD)/dense_ws.txt --seed 6 --dense --mode 1
+
+define cmd_steps_rules
+test-cmd_steps_$(1)_sim: cmd-cases
+	$$(call sim_test,cmd_steps_$(1)_sim,$(CMD_TB),tb_fnp_cmd,$(1),+test=steps +cases=$(CMD_BUILD)/steps_$(1).txt)
+
+test-cmd_steps_late_$(1)_sim: cmd-cases
+	$$(call sim_test,cmd_steps_late_$(1)_sim,$(CMD_TB),tb_fnp_cmd,$(1),+test=steps +late +cases=$(CMD_BUILD)/steps_$(1).txt)
+endef
+
+$(foreach seed,$(CMD_SEEDS),$(eval $(call cmd_steps_rules,$(seed))))
+
+test-cmd_steps_1_vlt: cmd-cases
+	$(call vlt_test,cmd_steps_1_vlt,$(CMD_TB),tb_fnp_cmd,1,+test=steps +late +cases=$(CMD_BUILD)/steps_1.txt)
+
+# Layout build, four engines
+test-cmd_steps_small_sim: cmd-cases
+	$(call sim_test,cmd_steps_small_sim,$(CMD_TB),tb_fnp_cmd,7,-GNUM_ENGINES=4 +test=steps +late +cases=$(CMD_BUILD)/steps_small.txt)
+
+test-cmd_steps_small_vlt: cmd-cases
+	$(call vlt_test,cmd_steps_small_vlt,$(CMD_TB),tb_fnp_cmd,7,-GNUM_ENGINES=4 +test=steps +cases=$(CMD_BUILD)/steps_small.txt)
+
+# Back-to-back contractions in one mode must issue nearly every cycle
+test-cmd_dense_os_sim: cmd-cases
+	$(call sim_test,cmd_dense_os_sim,$(CMD_TB),tb_fnp_cmd,5,+test=steps +min_rate=95 +cases=$(CMD_BUILD)/dense_os.txt)
+
+test-cmd_dense_ws_sim: cmd-cases
+	$(call sim_test,cmd_dense_ws_sim,$(CMD_TB),tb_fnp_cmd,6,+test=steps +min_rate=95 +cases=$(CMD_BUILD)/dense_ws.txt)
+
+test-cmd_abort_sim: cmd-cases
+	$(call sim_test,cmd_abort_sim,$(CMD_TB),tb_fnp_cmd,1,+test=abort +cases=$(CMD_BUILD)/steps_1.txt)
+
+test-cmd_abort_vlt: cmd-cases
+	$(call vlt_test,cmd_abort_vlt,$(CMD_TB),tb_fnp_cmd,2,+test=abort +cases=$(CMD_BUILD)/steps_2.txt)
+
+define cmd_directed_rules
+test-cmd_$(1)_sim:
+	$$(call sim_test,cmd_$(1)_sim,$(CMD_TB),tb_fnp_cmd,1,+test=$(1))
+
+test-cmd_$(1)_vlt:
+	$$(call vlt_test,cmd_$(1)_vlt,$(CMD_TB),tb_fnp_cmd,2,+test=$(1))
+endef
+
+$(foreach test,$(CMD_DIRECTED),$(eval $(call cmd_directed_rules,$(test))))
+
+# Lint of the unit at the full and the layout size
+.PHONY: lint-cmd
+lint-cmd:
+	$(call lint_verilator,dv/cmd/fnp_cmd_lint.f,fnp_cmd,)
+	$(call lint_verilator,dv/cmd/fnp_cmd_lint.f,fnp_cmd,-GNUM_ENGINES=4)
+	$(call lint_slang,dv/cmd/fnp_cmd_lint.f,fnp_cmd,)
+	$(call lint_slang,dv/cmd/fnp_cmd_lint.f,fnp_cmd,-GNUM_ENGINES=4)

@@ -1,0 +1,454 @@
+// Command sequencer
+//
+// Commands flow from the ring fetch through decode into the region
+// scoreboard, which releases them in order to the DMA queues and to the
+// contraction path. There the loop expander turns a CONTRACT into steps,
+// the operand stage requests the blocks they install and the issue stage
+// sends the steps to the networks and engines.
+module fnp_cmd
+  import fnp_pkg::*;
+  import fnp_cmd_pkg::*;
+#(
+    parameter int NUM_ENGINES = 32
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Registers
+    input  logic              i_enable,
+    input  logic              i_abort_set,
+    input  logic              i_ctrl_clear,
+    input  dram_addr_t        i_ring_base,
+    input  logic       [16:0] i_ring_size,
+    input  cmd_index_t        i_ring_head,
+    input  logic              i_tail_write,
+    input  cmd_index_t        i_tail_wdata,
+    output cmd_index_t        o_ring_tail,
+    input  logic              i_prec_write,
+    input  prec_cfg_t         i_prec_wdata,
+    output prec_cfg_t         o_prec,
+    output logic              o_idle,
+    output logic              o_stopped,
+    output logic              o_aborting,
+    output logic              o_abort_done,
+    output logic       [ 3:0] o_err_code,
+    output cmd_index_t        o_err_index,
+    output cmd_index_t        o_err_next,
+    output logic              o_err_event,
+    output logic              o_abort_done_event,
+    output logic              o_nan_event,
+    output cmd_index_t        o_nan_index,
+    output logic              o_barrier_event,
+    output cmd_index_t        o_barrier_index,
+    output logic              o_barrier_irq,
+    output logic              o_mac_busy,
+    output logic              o_conflict,
+    output logic              o_dma_stall,
+
+    output logic o_abort,
+    input  logic i_dma_quiet,
+    input  logic i_datapath_quiet,
+
+    // Command fetch
+    output logic                        o_fetch_valid,
+    output dram_addr_t                  o_fetch_addr,
+    output logic       [           2:0] o_fetch_count,
+    input  logic                        i_fetch_ready,
+    input  logic                        i_fetch_data_valid,
+    input  logic       [AXI_DATA_W-1:0] i_fetch_data,
+    input  logic       [           1:0] i_fetch_data_resp,
+    input  logic                        i_fetch_data_last,
+    output logic                        o_fetch_data_ready,
+
+    // DMA queues
+    output logic             o_load_valid,
+    output dma_cmd_t         o_load_cmd,
+    input  logic             i_load_ready,
+    output logic             o_store_valid,
+    output dma_cmd_t         o_store_cmd,
+    input  logic             i_store_ready,
+    input  logic             i_load_done,
+    input  sb_tag_t          i_load_done_tag,
+    input  logic             i_store_done,
+    input  sb_tag_t          i_store_done_tag,
+    input  logic             i_dma_err,
+    input  logic       [1:0] i_dma_err_resp,
+    input  cmd_index_t       i_dma_err_index,
+
+    // Operand fetch
+    output logic       o_fetch_a_valid,
+    output fetch_req_t o_fetch_a,
+    input  logic       i_fetch_a_ready,
+    output logic       o_fetch_b_valid,
+    output fetch_req_t o_fetch_b,
+    input  logic       i_fetch_b_ready,
+    input  logic       i_block_a_valid,
+    input  logic       i_block_b_valid,
+    input  logic       i_fetch_a_conflict,
+    input  logic       i_fetch_b_conflict,
+    input  logic       i_fetch_a_dma_loss,
+    input  logic       i_fetch_b_dma_loss,
+
+    // Steps
+    output logic          o_step_valid,
+    output operand_step_t o_step_a,
+    output operand_step_t o_step_b,
+    output logic          o_invalidate,
+    output logic          o_ce_valid,
+    output ce_ctl_t       o_ce_ctl,
+
+    // Accumulation memory
+    input logic    i_landed,
+    input sb_tag_t i_landed_tag,
+    input logic    i_nan,
+    input sb_tag_t i_nan_tag,
+    input logic    i_wb_credit
+);
+
+  // Control
+  logic run;
+  logic run_fetch;
+  logic clear;
+  logic abort_start;
+  logic busy;
+  err_code_e err_code;
+
+  // Fetch
+  logic fetch_valid;
+  logic cmd_valid;
+  logic [CMD_W-1:0] cmd_data;
+  cmd_index_t cmd_index;
+  logic cmd_ready;
+  logic fetch_err;
+  err_code_e fetch_err_code;
+  cmd_index_t fetch_err_index;
+  logic fetch_busy;
+
+  // Decode
+  logic item_valid;
+  sb_item_t item;
+  contract_t decoded_contract;
+  dma_cmd_t decoded_dma;
+  logic item_ready;
+  sb_tag_t alloc_tag;
+  logic sb_empty;
+  logic decode_busy;
+  logic next_valid;
+  cmd_index_t next_index;
+
+  // Scoreboard
+  logic contract_valid;
+  contract_t contract;
+  logic contract_ready;
+  logic load_valid;
+  logic store_valid;
+  logic load_ready;
+  logic store_ready;
+  logic head_illegal;
+  err_code_e head_err;
+  cmd_index_t head_index;
+  logic unissued;
+  logic issued_busy;
+  logic head_waits_dma;
+  logic contract_queue_empty;
+  logic contract_done;
+  sb_tag_t contract_done_tag;
+
+  // Contraction path
+  umem_addr_t a_stride;
+  umem_addr_t b_stride;
+  logic loop_busy;
+  logic loop_step_valid;
+  step_t loop_step;
+  logic loop_step_ready;
+  logic operand_step_valid;
+  step_t operand_step;
+  logic operand_step_ready;
+  logic fetch_a_valid;
+  logic fetch_b_valid;
+  logic install_a;
+  logic install_b;
+  logic operand_busy;
+  logic issue_invalidate;
+  logic mac_busy;
+  logic conflict_wait;
+  logic dma_wait;
+  logic issue_busy;
+
+  fnp_cmd_control u_control (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_enable          (i_enable),
+      .i_abort_set       (i_abort_set),
+      .i_ctrl_clear      (i_ctrl_clear),
+      .i_fetch_err       (fetch_err),
+      .i_fetch_err_code  (fetch_err_code),
+      .i_fetch_err_index (fetch_err_index),
+      .i_head_illegal    (head_illegal),
+      .i_head_err        (head_err),
+      .i_head_index      (head_index),
+      .i_dma_err         (i_dma_err),
+      .i_dma_err_resp    (i_dma_err_resp),
+      .i_dma_err_index   (i_dma_err_index),
+      .i_unissued        (unissued),
+      .i_next_valid      (next_valid),
+      .i_next_index      (next_index),
+      .i_ring_tail       (o_ring_tail),
+      .i_issued_busy     (issued_busy),
+      .i_busy            (busy),
+      .i_ring_pending    (i_ring_head != o_ring_tail),
+      .i_dma_quiet       (i_dma_quiet),
+      .i_datapath_quiet  (i_datapath_quiet),
+      .o_run             (run),
+      .o_run_fetch       (run_fetch),
+      .o_clear           (clear),
+      .o_abort           (o_abort),
+      .o_abort_start     (abort_start),
+      .o_idle            (o_idle),
+      .o_stopped         (o_stopped),
+      .o_aborting        (o_aborting),
+      .o_abort_done      (o_abort_done),
+      .o_err_code        (err_code),
+      .o_err_index       (o_err_index),
+      .o_err_next        (o_err_next),
+      .o_err_event       (o_err_event),
+      .o_abort_done_event(o_abort_done_event)
+  );
+
+  assign o_err_code = err_code;
+
+  fnp_cmd_fetch u_fetch (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_clear           (clear),
+      .i_run             (run_fetch),
+      .i_ring_base       (i_ring_base),
+      .i_ring_size       (i_ring_size),
+      .i_ring_head       (i_ring_head),
+      .i_tail_write      (i_tail_write),
+      .i_tail_wdata      (i_tail_wdata),
+      .o_ring_tail       (o_ring_tail),
+      .o_fetch_valid     (fetch_valid),
+      .o_fetch_addr      (o_fetch_addr),
+      .o_fetch_count     (o_fetch_count),
+      .i_fetch_ready     (i_fetch_ready && !o_abort),
+      .i_fetch_data_valid(i_fetch_data_valid),
+      .i_fetch_data      (i_fetch_data),
+      .i_fetch_data_resp (i_fetch_data_resp),
+      .i_fetch_data_last (i_fetch_data_last),
+      .o_fetch_data_ready(o_fetch_data_ready),
+      .o_cmd_valid       (cmd_valid),
+      .o_cmd_data        (cmd_data),
+      .o_cmd_index       (cmd_index),
+      .i_cmd_ready       (cmd_ready),
+      .o_err             (fetch_err),
+      .o_err_code        (fetch_err_code),
+      .o_err_index       (fetch_err_index),
+      .o_busy            (fetch_busy)
+  );
+
+  assign o_fetch_valid = fetch_valid && !o_abort;
+
+  fnp_cmd_decode #(
+      .NUM_ENGINES(NUM_ENGINES)
+  ) u_decode (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_clear        (clear),
+      .i_run          (run),
+      .i_cmd_valid    (cmd_valid),
+      .i_cmd_data     (cmd_data),
+      .i_cmd_index    (cmd_index),
+      .o_cmd_ready    (cmd_ready),
+      .i_prec_write   (i_prec_write),
+      .i_prec_wdata   (i_prec_wdata),
+      .o_prec         (o_prec),
+      .o_item_valid   (item_valid),
+      .o_item         (item),
+      .o_contract     (decoded_contract),
+      .o_dma          (decoded_dma),
+      .i_item_ready   (item_ready),
+      .i_alloc_tag    (alloc_tag),
+      .i_sb_empty     (sb_empty),
+      .o_barrier_event(o_barrier_event),
+      .o_barrier_index(o_barrier_index),
+      .o_barrier_irq  (o_barrier_irq),
+      .o_busy         (decode_busy),
+      .o_next_valid   (next_valid),
+      .o_next_index   (next_index)
+  );
+
+  fnp_cmd_scoreboard u_scoreboard (
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_clear               (clear),
+      .i_run                 (run),
+      .i_item_valid          (item_valid),
+      .i_item                (item),
+      .i_contract            (decoded_contract),
+      .i_dma                 (decoded_dma),
+      .o_item_ready          (item_ready),
+      .o_alloc_tag           (alloc_tag),
+      .o_empty               (sb_empty),
+      .o_contract_valid      (contract_valid),
+      .o_contract            (contract),
+      .i_contract_ready      (contract_ready),
+      .o_load_valid          (load_valid),
+      .o_load_cmd            (o_load_cmd),
+      .i_load_ready          (load_ready),
+      .o_store_valid         (store_valid),
+      .o_store_cmd           (o_store_cmd),
+      .i_store_ready         (store_ready),
+      .i_load_done           (i_load_done),
+      .i_load_done_tag       (i_load_done_tag),
+      .i_store_done          (i_store_done),
+      .i_store_done_tag      (i_store_done_tag),
+      .i_landed              (i_landed),
+      .i_landed_tag          (i_landed_tag),
+      .i_contract_done       (contract_done),
+      .i_contract_done_tag   (contract_done_tag),
+      .i_nan                 (i_nan),
+      .i_nan_tag             (i_nan_tag),
+      .o_nan_event           (o_nan_event),
+      .o_nan_index           (o_nan_index),
+      .o_head_illegal        (head_illegal),
+      .o_head_err            (head_err),
+      .o_head_index          (head_index),
+      .o_unissued            (unissued),
+      .o_issued_busy         (issued_busy),
+      .o_head_waits_dma      (head_waits_dma),
+      .o_contract_queue_empty(contract_queue_empty)
+  );
+
+  assign o_load_valid = load_valid && !o_abort;
+  assign o_store_valid = store_valid && !o_abort;
+  assign load_ready = i_load_ready && !o_abort;
+  assign store_ready = i_store_ready && !o_abort;
+
+  fnp_cmd_loop #(
+      .NUM_ENGINES(NUM_ENGINES)
+  ) u_loop (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_clear         (clear),
+      .i_contract_valid(contract_valid),
+      .i_contract      (contract),
+      .o_contract_ready(contract_ready),
+      .o_step_valid    (loop_step_valid),
+      .o_step          (loop_step),
+      .o_a_stride      (a_stride),
+      .o_b_stride      (b_stride),
+      .i_step_ready    (loop_step_ready),
+      .o_busy          (loop_busy)
+  );
+
+  fnp_cmd_operand u_operand (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_clear        (clear),
+      .i_a_stride     (a_stride),
+      .i_b_stride     (b_stride),
+      .i_step_valid   (loop_step_valid),
+      .i_step         (loop_step),
+      .o_step_ready   (loop_step_ready),
+      .o_step_valid   (operand_step_valid),
+      .o_step         (operand_step),
+      .i_step_ready   (operand_step_ready),
+      .o_fetch_a_valid(fetch_a_valid),
+      .o_fetch_a      (o_fetch_a),
+      .i_fetch_a_ready(i_fetch_a_ready && !o_abort),
+      .o_fetch_b_valid(fetch_b_valid),
+      .o_fetch_b      (o_fetch_b),
+      .i_fetch_b_ready(i_fetch_b_ready && !o_abort),
+      .i_install_a    (install_a),
+      .i_install_b    (install_b),
+      .o_busy         (operand_busy)
+  );
+
+  assign o_fetch_a_valid = fetch_a_valid && !o_abort;
+  assign o_fetch_b_valid = fetch_b_valid && !o_abort;
+
+  fnp_cmd_issue u_issue (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_clear            (clear),
+      .i_step_valid       (operand_step_valid),
+      .i_step             (operand_step),
+      .o_step_ready       (operand_step_ready),
+      .i_block_a_valid    (i_block_a_valid),
+      .i_block_b_valid    (i_block_b_valid),
+      .i_fetch_a_conflict (i_fetch_a_conflict),
+      .i_fetch_b_conflict (i_fetch_b_conflict),
+      .i_fetch_a_dma_loss (i_fetch_a_dma_loss),
+      .i_fetch_b_dma_loss (i_fetch_b_dma_loss),
+      .i_wb_credit        (i_wb_credit),
+      .o_step_valid       (o_step_valid),
+      .o_step_a           (o_step_a),
+      .o_step_b           (o_step_b),
+      .o_invalidate       (issue_invalidate),
+      .o_ce_valid         (o_ce_valid),
+      .o_ce_ctl           (o_ce_ctl),
+      .o_install_a        (install_a),
+      .o_install_b        (install_b),
+      .o_contract_done    (contract_done),
+      .o_contract_done_tag(contract_done_tag),
+      .o_mac_busy         (mac_busy),
+      .o_conflict_wait    (conflict_wait),
+      .o_dma_wait         (dma_wait),
+      .o_busy             (issue_busy)
+  );
+
+  // Hold entries empty at every CONTRACT start and on abort
+  logic abort_invalidate_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      abort_invalidate_r <= 1'b0;
+    end else begin
+      abort_invalidate_r <= abort_start;
+    end
+  end
+
+  assign o_invalidate = issue_invalidate || abort_invalidate_r;
+
+  assign busy = fetch_busy || decode_busy || !sb_empty || loop_busy || operand_busy || issue_busy;
+
+  // Counter events
+  logic queue_stall;
+
+  assign queue_stall = head_waits_dma && contract_queue_empty && !loop_busy && !issue_busy;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_mac_busy  <= 1'b0;
+      o_conflict  <= 1'b0;
+      o_dma_stall <= 1'b0;
+    end else begin
+      o_mac_busy  <= mac_busy;
+      o_dma_stall <= queue_stall || dma_wait;
+      o_conflict  <= conflict_wait && !queue_stall && !dma_wait;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Checks
+  a_fetch_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || o_abort)
+      o_fetch_valid && !i_fetch_ready |=> o_fetch_valid && $stable(
+      o_fetch_addr
+  ))
+  else $error("fnp_cmd: command fetch request dropped before it was taken");
+
+  a_abort_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_abort |-> !o_fetch_valid && !o_load_valid && !o_store_valid && !o_fetch_a_valid
+      && !o_fetch_b_valid)
+  else $error("fnp_cmd: request raised during abort");
+
+  a_abort_done_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_abort_done_event |-> o_abort_done && !o_aborting)
+  else $error("fnp_cmd: abort done event without the abort done state");
+`endif
+
+endmodule

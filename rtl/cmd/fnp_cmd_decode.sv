@@ -1,0 +1,438 @@
+// Command decode
+//
+// The first stage takes one command a cycle from the buffer, applies LOOP
+// and CONFIG to the decoder state, checks fields and copies the loop nest into
+// a CONTRACT. The second stage checks a command's own regions against each
+// other and hands it to the scoreboard, illegal commands included, so that
+// the illegal mark stays in program order. BARRIER waits in the first stage.
+module fnp_cmd_decode
+  import fnp_pkg::*;
+  import fnp_cmd_pkg::*;
+#(
+    parameter int NUM_ENGINES = 32
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic i_clear,
+    input logic i_run,
+
+    input  logic                   i_cmd_valid,
+    input  logic       [CMD_W-1:0] i_cmd_data,
+    input  cmd_index_t             i_cmd_index,
+    output logic                   o_cmd_ready,
+
+    // Precision fields
+    input  logic      i_prec_write,
+    input  prec_cfg_t i_prec_wdata,
+    output prec_cfg_t o_prec,
+
+    // Scoreboard
+    output logic      o_item_valid,
+    output sb_item_t  o_item,
+    output contract_t o_contract,
+    output dma_cmd_t  o_dma,
+    input  logic      i_item_ready,
+    input  sb_tag_t   i_alloc_tag,
+    input  logic      i_sb_empty,
+
+    output logic       o_barrier_event,
+    output cmd_index_t o_barrier_index,
+    output logic       o_barrier_irq,
+
+    output logic       o_busy,
+    output logic       o_next_valid,
+    output cmd_index_t o_next_index
+);
+
+  localparam int LANES = 4 * NUM_ENGINES;
+  localparam int LANE_LOG2 = $clog2(LANES);
+  localparam int ENGINE_LOG2 = $clog2(NUM_ENGINES);
+  localparam int ROWS_LOG2_MAX = $clog2(LANES / UMEM_BF16_PER_WORD);
+  localparam int ROWS_MAX = 16;
+
+  logic [31:0] w[CMD_WORDS];
+  opcode_e opcode;
+
+  for (genvar word = 0; word < CMD_WORDS; word++) begin : g_words
+    assign w[word] = i_cmd_data[32*word+:32];
+  end
+
+  assign opcode = opcode_e'(w[0][3:0]);
+
+  // Decoder state
+  loop_level_t [LOOP_LEVELS-1:0] loop_r;
+  prec_cfg_t prec_r;
+
+  // Second stage
+  logic b_valid_r;
+  sb_item_t b_item_r;
+  contract_t b_contract_r;
+  dma_xfer_t b_xfer_r;
+  logic b_push;
+  logic a_go;
+
+  assign b_push = b_valid_r && i_item_ready;
+  assign a_go   = i_cmd_valid && i_run && !i_clear && (!b_valid_r || b_push);
+
+  // Regions
+  function automatic range_t decode_region(logic [31:4] low, logic [31:0] high);
+    range_t region;
+    logic [GRANULE_W:0] first;
+    first = {1'b0, high[7:0], low[31:4]};
+    region.space = space_e'(high[31:30]);
+    region.first = first;
+    region.last = first + (GRANULE_W + 1)'(high[29:8]) - 1'b1;
+    return region;
+  endfunction
+
+  function automatic logic region_empty(logic [31:8] high);
+    return high[31:30] != SPACE_NONE && high[29:8] == '0;
+  endfunction
+
+  // Limits that a field can never pass at some build sizes
+  function automatic logic above(int unsigned value, int unsigned limit);
+    return value > limit;
+  endfunction
+
+  // Formats through the precision fields, 3 meaning none
+  function automatic logic [1:0] resolve(logic [2:0] code, prec_cfg_t prec);
+    logic [1:0] format;
+    case (fmt_e'(code))
+      FMT_BF16:  format = PREC_BF16;
+      FMT_FP32:  format = PREC_FP32;
+      FMT_INT8:  format = PREC_INT8;
+      FMT_ACT:   format = prec.act;
+      FMT_WGT:   format = prec.wgt;
+      FMT_GRAD:  format = prec.grad;
+      FMT_ACCUM: format = prec.accum;
+      default:   format = PREC_RESERVED;
+    endcase
+    return format;
+  endfunction
+
+  // LOOP
+  loop_level_t level;
+  logic [2:0] level_index;
+  logic loop_bad;
+
+  always_comb begin
+    level_index = w[0][14:12];
+    level.last_index = w[1][15:0] - 1'b1;
+    level.pe_reduce = w[1][16];
+    level.acc_reduce = w[1][17];
+    level.increment.a_addr = w[2][15:0];
+    level.increment.b_addr = w[2][31:16];
+    level.increment.a_offset = w[3][6:0] & lane_idx_t'(LANES - 1);
+    level.increment.b_offset = w[3][14:8] & lane_idx_t'(LANES - 1);
+    level.increment.row = w[3][24:16];
+    level.increment.lane_offset = w[3][28:25] & ACC_BANK_IDX_W'(LANES / 8 - 1);
+    level.increment.drain_addr = w[4][15:0];
+    level.increment.slot = w[4][17:16];
+    level.increment.a_entry = w[4][19:18];
+    level.increment.b_entry = w[4][21:20];
+    level.increment.pe_index = w[4][23:22];
+    level.tail.a_rows = w[5][4:0];
+    level.tail.a_cols = w[5][12:5];
+    level.tail.b_rows = w[5][17:13];
+    level.tail.b_cols = w[5][25:18];
+    level.tail.out_lanes = w[6][7:0];
+    loop_bad = 32'(level_index) >= LOOP_LEVELS || w[1][15:0] == '0
+        || 32'(level.tail.a_rows) > ROWS_MAX || 32'(level.tail.b_rows) > ROWS_MAX
+        || 32'(level.tail.a_cols) > LANES || 32'(level.tail.b_cols) > LANES
+        || 32'(level.tail.out_lanes) > LANES;
+  end
+
+  // CONFIG
+  prec_cfg_t config_prec;
+  logic config_bad;
+
+  assign config_prec = prec_cfg_t'(w[1][7:0]);
+  assign config_bad = config_prec.act == PREC_RESERVED || config_prec.wgt == PREC_RESERVED
+      || config_prec.grad == PREC_RESERVED || config_prec.accum == PREC_RESERVED;
+
+  // CONTRACT
+  contract_t contract;
+  logic shape_bad;
+  logic route_bad;
+  logic extent_bad;
+  logic regions_bad;
+  logic contract_field_bad;
+  logic contract_format_bad;
+  logic [2:0] depth;
+
+  always_comb begin
+    contract = '0;
+    contract.setup.mode = mode_e'(w[0][13:12]);
+    contract.setup.kind = step_kind_e'(w[0][16]);
+    contract.setup.accumulate = w[0][17];
+    contract.setup.drain = w[0][18];
+    contract.setup.drain_fp32 = resolve(w[0][30:28], prec_r) == PREC_FP32;
+    contract.base.a_addr = w[1][15:0];
+    contract.base.b_addr = w[1][31:16];
+    contract.a_stride = w[2][15:0];
+    contract.b_stride = w[2][31:16];
+    contract.setup.a_rows_log2 = w[3][2:0];
+    contract.setup.b_rows_log2 = w[3][5:3];
+    contract.setup.a_route.transpose_log2 = w[3][8:6];
+    contract.setup.b_route.transpose_log2 = w[3][11:9];
+    contract.setup.a_route.pattern = pattern_e'(w[3][13:12]);
+    contract.setup.b_route.pattern = pattern_e'(w[3][15:14]);
+    contract.setup.a_route.group_log2 = w[3][18:16];
+    contract.setup.b_route.group_log2 = w[3][21:19];
+    contract.setup.reduce_log2 = w[3][24:22];
+    depth = w[3][27:25];
+    contract.base.a_offset = w[4][6:0] & lane_idx_t'(LANES - 1);
+    contract.base.b_offset = w[4][14:8] & lane_idx_t'(LANES - 1);
+    contract.base.row = w[4][24:16];
+    contract.base.lane_offset = w[4][28:25];
+    contract.base.drain_addr = w[5][15:0];
+    contract.setup.drain_pitch = w[5][31:16];
+    contract.full.a_rows = w[6][4:0];
+    contract.full.a_cols = w[6][12:5];
+    contract.full.b_rows = w[6][17:13];
+    contract.full.b_cols = w[6][25:18];
+    contract.full.out_lanes = w[7][7:0];
+    contract.base.slot = w[7][9:8];
+    contract.base.a_entry = w[7][11:10];
+    contract.base.b_entry = w[7][13:12];
+    contract.base.pe_index = w[7][15:14];
+
+    // Levels past the depth run once and add nothing
+    for (int index = 0; index < LOOP_LEVELS; index++) begin
+      if (index < int'(depth)) begin
+        contract.levels[index] = loop_r[index];
+      end
+    end
+
+    shape_bad = contract.setup.mode == MODE_RSVD
+        || (contract.setup.kind == STEP_PRELOAD && contract.setup.mode == MODE_OS)
+        || depth == '0 || 32'(depth) > LOOP_LEVELS
+        || 32'(contract.setup.a_rows_log2) > ROWS_LOG2_MAX
+        || 32'(contract.setup.b_rows_log2) > ROWS_LOG2_MAX
+        || 32'(contract.setup.reduce_log2) > ENGINE_LOG2;
+
+    route_bad = above(32'(contract.setup.a_route.transpose_log2), LANE_LOG2) ||
+        above(32'(contract.setup.b_route.transpose_log2), LANE_LOG2) ||
+        above(32'(contract.setup.a_route.group_log2), LANE_LOG2) ||
+        above(32'(contract.setup.b_route.group_log2), LANE_LOG2);
+
+    extent_bad = contract.full.a_rows == '0
+        || 32'(contract.full.a_rows) > (1 << contract.setup.a_rows_log2)
+        || contract.full.b_rows == '0
+        || 32'(contract.full.b_rows) > (1 << contract.setup.b_rows_log2)
+        || contract.full.a_cols == '0
+        || 32'(contract.full.a_cols) > (LANES >> contract.setup.a_rows_log2)
+        || contract.full.b_cols == '0
+        || 32'(contract.full.b_cols) > (LANES >> contract.setup.b_rows_log2)
+        || contract.full.out_lanes == '0
+        || 32'(contract.full.out_lanes) > (LANES >> contract.setup.reduce_log2)
+        || 32'(contract.base.lane_offset) * 8 + 32'(contract.full.out_lanes) > LANES;
+
+    regions_bad = region_empty(w[9][31:8]) || region_empty(w[11][31:8]) ||
+        region_empty(w[13][31:8]) || region_empty(w[15][31:8]);
+
+    contract_field_bad = shape_bad || route_bad || extent_bad || regions_bad;
+
+    contract_format_bad = resolve(w[0][21:19], prec_r) != PREC_BF16 ||
+        resolve(w[0][24:22], prec_r) != PREC_BF16 || resolve(w[0][27:25], prec_r) != PREC_FP32 ||
+        (contract.setup.drain && resolve(w[0][30:28], prec_r) != PREC_BF16 &&
+         resolve(w[0][30:28], prec_r) != PREC_FP32);
+  end
+
+  // DMA_LOAD and DMA_STORE
+  dma_xfer_t xfer;
+  logic dma_bad;
+
+  always_comb begin
+    xfer.dram_addr = {w[2][7:0], w[1]};
+    xfer.umem_addr = w[2][31:16];
+    xfer.row_bytes = w[3][19:0];
+    xfer.count[0] = w[4][15:0];
+    xfer.count[1] = w[4][31:16];
+    xfer.count[2] = w[5][15:0];
+    xfer.umem_stride[0] = w[5][31:16];
+    xfer.umem_stride[1] = w[6][15:0];
+    xfer.umem_stride[2] = w[6][31:16];
+    xfer.dram_stride[0] = w[7];
+    xfer.dram_stride[1] = w[8];
+    xfer.dram_stride[2] = w[9];
+    dma_bad = xfer.row_bytes == '0 || xfer.count[0] == '0 || xfer.count[1] == '0
+        || xfer.count[2] == '0 || region_empty(w[13][31:8]) || region_empty(w[15][31:8]);
+  end
+
+  // Scoreboard item of the first stage
+  sb_item_t item;
+  logic to_scoreboard;
+  logic consume;
+  logic barrier_go;
+
+  always_comb begin
+    item = '0;
+    item.index = i_cmd_index;
+    item.err = ERR_NONE;
+    item.kind = SB_ILLEGAL;
+    to_scoreboard = 1'b1;
+    case (opcode)
+      OP_NOP, OP_PARAM, OP_BARRIER: begin
+        to_scoreboard = 1'b0;
+      end
+      OP_LOOP: begin
+        to_scoreboard = loop_bad;
+        item.err = ERR_ILLEGAL_FIELD;
+      end
+      OP_CONFIG: begin
+        to_scoreboard = config_bad;
+        item.err = ERR_ILLEGAL_FORMAT;
+      end
+      OP_CONTRACT: begin
+        item.kind = SB_CONTRACT;
+        item.reads[0] = decode_region(w[8][31:4], w[9]);
+        item.reads[1] = decode_region(w[10][31:4], w[11]);
+        item.writes[0] = decode_region(w[12][31:4], w[13]);
+        item.writes[1] = decode_region(w[14][31:4], w[15]);
+        if (contract_format_bad) begin
+          item.err = ERR_ILLEGAL_FORMAT;
+        end else if (contract_field_bad) begin
+          item.err = ERR_ILLEGAL_FIELD;
+        end
+      end
+      OP_DMA_LOAD, OP_DMA_STORE: begin
+        item.kind = (opcode == OP_DMA_LOAD) ? SB_LOAD : SB_STORE;
+        item.reads[0] = decode_region(w[12][31:4], w[13]);
+        item.writes[0] = decode_region(w[14][31:4], w[15]);
+        if (dma_bad) begin
+          item.err = ERR_ILLEGAL_FIELD;
+        end
+      end
+      OP_VECTOR: begin
+        item.err = ERR_UNSUPPORTED;
+      end
+      default: begin
+        item.err = ERR_ILLEGAL_OPCODE;
+      end
+    endcase
+    if (item.err != ERR_NONE) begin
+      item.kind = SB_ILLEGAL;
+    end
+  end
+
+  // A barrier leaves once nothing before it is unretired
+  assign barrier_go = opcode == OP_BARRIER && !b_valid_r && i_sb_empty;
+  assign consume = a_go && (opcode != OP_BARRIER || barrier_go);
+  assign o_cmd_ready = consume;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      loop_r <= '0;
+      prec_r <= '0;
+    end else begin
+      if (consume && opcode == OP_LOOP && !loop_bad) begin
+        loop_r[level_index] <= level;
+      end
+      if (consume && opcode == OP_CONFIG && !config_bad) begin
+        prec_r <= config_prec;
+      end else if (i_prec_write) begin
+        prec_r <= i_prec_wdata;
+      end
+    end
+  end
+
+  assign o_prec = prec_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_barrier_event <= 1'b0;
+    end else begin
+      o_barrier_event <= consume && opcode == OP_BARRIER;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (consume && opcode == OP_BARRIER) begin
+      o_barrier_index <= i_cmd_index;
+      o_barrier_irq   <= w[0][8];
+    end
+  end
+
+  // Second stage
+  logic own_overlap;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      b_valid_r <= 1'b0;
+    end else if (consume && to_scoreboard) begin
+      b_valid_r <= 1'b1;
+    end else if (b_push) begin
+      b_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (consume && to_scoreboard) begin
+      b_item_r <= item;
+      b_contract_r <= contract;
+      b_xfer_r <= xfer;
+    end
+  end
+
+  always_comb begin
+    own_overlap = 1'b0;
+    for (int write = 0; write < WRITE_REGIONS; write++) begin
+      for (int read = 0; read < READ_REGIONS; read++) begin
+        if (ranges_overlap(b_item_r.writes[write], b_item_r.reads[read])) begin
+          own_overlap = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    o_item = b_item_r;
+    if (b_item_r.kind != SB_ILLEGAL && own_overlap) begin
+      o_item.kind = SB_ILLEGAL;
+      o_item.err  = ERR_REGION_OVERLAP;
+    end
+    if (o_item.kind == SB_ILLEGAL) begin
+      o_item.reads  = '0;
+      o_item.writes = '0;
+    end
+  end
+
+  assign o_item_valid = b_valid_r;
+
+  always_comb begin
+    o_contract = b_contract_r;
+    o_contract.setup.tag = i_alloc_tag;
+  end
+
+  assign o_dma.xfer = b_xfer_r;
+  assign o_dma.tag = i_alloc_tag;
+  assign o_dma.index = b_item_r.index;
+
+  assign o_busy = b_valid_r;
+  assign o_next_valid = b_valid_r || i_cmd_valid;
+  assign o_next_index = b_valid_r ? b_item_r.index : i_cmd_index;
+
+`ifndef SYNTHESIS
+  // Checks
+  a_item_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      o_item_valid && !i_item_ready |=> o_item_valid && $stable(
+      o_item
+  ))
+  else $error("fnp_cmd_decode: item dropped or changed before the scoreboard took it");
+
+  a_illegal_has_code :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_item_valid |-> (o_item.kind == SB_ILLEGAL) == (o_item.err != ERR_NONE))
+  else $error("fnp_cmd_decode: illegal kind and error code disagree");
+
+  a_barrier_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_barrier_event |-> $past(
+      i_sb_empty && !b_valid_r
+  ))
+  else $error("fnp_cmd_decode: barrier left with an unretired command before it");
+`endif
+
+endmodule

@@ -1,0 +1,271 @@
+// Ring fetch and command buffer
+//
+// We read up to four commands per burst and never ask for more than the
+// buffer can take, so returning beats are always accepted. RING_TAIL moves
+// when the second beat of a command arrives. A burst with an error response
+// reports the index of its first command and stops the fetcher until clear.
+module fnp_cmd_fetch
+  import fnp_pkg::*;
+#(
+    parameter int BUFFER_DEPTH = 8
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic i_clear,
+    input logic i_run,
+
+    // Ring registers
+    input  dram_addr_t        i_ring_base,
+    input  logic       [16:0] i_ring_size,
+    input  cmd_index_t        i_ring_head,
+    input  logic              i_tail_write,
+    input  cmd_index_t        i_tail_wdata,
+    output cmd_index_t        o_ring_tail,
+
+    // Burst requests to the DMA
+    output logic             o_fetch_valid,
+    output dram_addr_t       o_fetch_addr,
+    output logic       [2:0] o_fetch_count,
+    input  logic             i_fetch_ready,
+
+    input  logic                  i_fetch_data_valid,
+    input  logic [AXI_DATA_W-1:0] i_fetch_data,
+    input  logic [           1:0] i_fetch_data_resp,
+    input  logic                  i_fetch_data_last,
+    output logic                  o_fetch_data_ready,
+
+    // Commands to decode
+    output logic                   o_cmd_valid,
+    output logic       [CMD_W-1:0] o_cmd_data,
+    output cmd_index_t             o_cmd_index,
+    input  logic                   i_cmd_ready,
+
+    output logic       o_err,
+    output err_code_e  o_err_code,
+    output cmd_index_t o_err_index,
+    output logic       o_busy
+);
+
+  localparam int COUNT_W = $clog2(BUFFER_DEPTH + 1);
+  localparam int BURST_MAX = 4;
+  localparam int COMMANDS_PER_PAGE = 4096 / CMD_BYTES;
+
+  cmd_index_t fetch_index_r;
+  cmd_index_t tail_r;
+  logic [COUNT_W-1:0] outstanding_r;
+  logic req_valid_r;
+  dram_addr_t req_addr_r;
+  logic [2:0] req_count_r;
+  logic high_half_r;
+  logic [AXI_DATA_W-1:0] low_half_r;
+  logic burst_start_r;
+  cmd_index_t burst_first_r;
+  logic failed_r;
+
+  logic fifo_rst_n;
+  logic fifo_push;
+  logic fifo_ready;
+  logic [COUNT_W-1:0] fifo_count;
+  logic [CMD_W-1:0] fifo_in;
+  logic [CMD_W-1:0] fifo_out;
+
+  // Request size
+  cmd_index_t pending;
+  logic [16:0] slot;
+  logic [16:0] to_ring_end;
+  logic [5:0] page_slot;
+  logic [6:0] to_page_end;
+  logic [COUNT_W:0] free_slots;
+  logic [2:0] count;
+  logic load_request;
+  logic request_taken;
+
+  function automatic logic [2:0] limit4(logic [31:0] value);
+    return (value >= 32'(BURST_MAX)) ? 3'(BURST_MAX) : value[2:0];
+  endfunction
+
+  assign pending = i_ring_head - fetch_index_r;
+  assign slot = 17'(fetch_index_r) & (i_ring_size - 17'd1);
+  assign to_ring_end = i_ring_size - slot;
+  assign page_slot = i_ring_base[11:6] + slot[5:0];
+  assign to_page_end = 7'(COMMANDS_PER_PAGE) - {1'b0, page_slot};
+  assign free_slots = (COUNT_W + 1)'(BUFFER_DEPTH) - (COUNT_W + 1)'(outstanding_r)
+      - (COUNT_W + 1)'(fifo_count);
+
+  always_comb begin
+    count = limit4(pending);
+    if (limit4(32'(to_ring_end)) < count) begin
+      count = limit4(32'(to_ring_end));
+    end
+    if (limit4(32'(to_page_end)) < count) begin
+      count = limit4(32'(to_page_end));
+    end
+    if (limit4(32'(free_slots)) < count) begin
+      count = limit4(32'(free_slots));
+    end
+  end
+
+  assign request_taken = req_valid_r && i_fetch_ready;
+  assign load_request  = !req_valid_r && i_run && !failed_r && !i_clear && count != '0;
+
+  // Requests
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_valid_r   <= 1'b0;
+      fetch_index_r <= '0;
+    end else if (i_tail_write) begin
+      req_valid_r   <= 1'b0;
+      fetch_index_r <= i_tail_wdata;
+    end else if (i_clear) begin
+      req_valid_r   <= 1'b0;
+      fetch_index_r <= tail_r;
+    end else if (load_request) begin
+      req_valid_r   <= 1'b1;
+      fetch_index_r <= fetch_index_r + CMD_INDEX_W'(count);
+    end else if (request_taken) begin
+      req_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load_request) begin
+      req_addr_r  <= i_ring_base + AXI_ADDR_W'({slot, 6'b0});
+      req_count_r <= count;
+    end
+  end
+
+  assign o_fetch_valid = req_valid_r;
+  assign o_fetch_addr  = req_addr_r;
+  assign o_fetch_count = req_count_r;
+
+  // Returning beats
+  logic beat;
+  logic beat_error;
+  logic command_done;
+  logic [COUNT_W-1:0] outstanding_nxt;
+  logic [COUNT_W-1:0] stale_r;
+  logic stale;
+
+  assign o_fetch_data_ready = 1'b1;
+  assign beat = i_fetch_data_valid && outstanding_r != '0;
+  assign stale = stale_r != '0;
+  assign beat_error = beat && !failed_r && !stale && (i_fetch_data_resp == AXI_RESP_SLVERR
+      || i_fetch_data_resp == AXI_RESP_DECERR);
+  assign command_done = beat && high_half_r;
+  assign fifo_push = command_done && !failed_r && !stale && !beat_error && !i_clear;
+  assign outstanding_nxt = outstanding_r + (request_taken ? COUNT_W'(req_count_r) : '0)
+      - (command_done ? COUNT_W'(1) : '0);
+  assign fifo_in = {i_fetch_data, low_half_r};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      outstanding_r <= '0;
+      stale_r       <= '0;
+      high_half_r   <= 1'b0;
+      burst_start_r <= 1'b1;
+      failed_r      <= 1'b0;
+    end else begin
+      outstanding_r <= outstanding_nxt;
+
+      // Commands still on their way when the tail is moved belong to the old position
+      if (i_tail_write) begin
+        stale_r <= outstanding_nxt;
+      end else if (command_done && stale) begin
+        stale_r <= stale_r - 1'b1;
+      end
+
+      if (beat) begin
+        high_half_r   <= !high_half_r;
+        burst_start_r <= i_fetch_data_last;
+      end
+      if (beat_error) begin
+        failed_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (beat && !high_half_r) begin
+      low_half_r <= i_fetch_data;
+    end
+    if (beat && burst_start_r) begin
+      burst_first_r <= tail_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tail_r <= '0;
+    end else if (i_tail_write) begin
+      tail_r <= i_tail_wdata;
+    end else if (fifo_push) begin
+      tail_r <= tail_r + 1'b1;
+    end
+  end
+
+  assign o_ring_tail = tail_r;
+  assign o_err = beat_error;
+  assign o_err_code = (i_fetch_data_resp == AXI_RESP_SLVERR) ? ERR_FETCH_SLVERR : ERR_FETCH_DECERR;
+  assign o_err_index = burst_start_r ? tail_r : burst_first_r;
+
+  // Command buffer
+  assign fifo_rst_n = i_rst_n && !i_clear && !i_tail_write;
+
+  fnp_fifo #(
+      .DEPTH(BUFFER_DEPTH),
+      .WIDTH(CMD_W)
+  ) u_buffer (
+      .i_clk  (i_clk),
+      .i_rst_n(fifo_rst_n),
+      .i_valid(fifo_push),
+      .o_ready(fifo_ready),
+      .i_data (fifo_in),
+      .o_valid(o_cmd_valid),
+      .i_ready(i_cmd_ready),
+      .o_data (fifo_out),
+      .o_count(fifo_count)
+  );
+
+  // Commands arrive in index order, so the head is as far behind the tail as the buffer is full
+  assign o_cmd_index = tail_r - CMD_INDEX_W'(fifo_count);
+  assign o_cmd_data = fifo_out;
+  assign o_busy = req_valid_r || outstanding_r != '0 || o_cmd_valid;
+
+`ifndef SYNTHESIS
+  // Checks
+  a_request_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      o_fetch_valid && !i_fetch_ready |=> o_fetch_valid && $stable(
+      o_fetch_addr
+  ) && $stable(
+      o_fetch_count
+  ))
+  else $error("fnp_cmd_fetch: request dropped or changed before it was taken");
+
+  a_request_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_fetch_valid |-> o_fetch_count inside {[1 : BURST_MAX]})
+  else $error("fnp_cmd_fetch: burst count %0d out of range", o_fetch_count);
+
+  a_request_in_page :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_fetch_valid |-> 13'(o_fetch_addr[11:0]) + 13'(o_fetch_count) * 13'(CMD_BYTES) <= 13'd4096)
+  else $error("fnp_cmd_fetch: burst crosses a 4 KiB boundary");
+
+  a_buffer_never_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_push |-> fifo_ready)
+  else $error("fnp_cmd_fetch: command arrived with the buffer full");
+
+  a_stale_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stale_r <= outstanding_r)
+  else $error("fnp_cmd_fetch: more stale commands than commands in flight");
+
+  a_credit_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(outstanding_r) + 32'(fifo_count) <= BUFFER_DEPTH)
+  else $error("fnp_cmd_fetch: more commands requested than the buffer holds");
+
+`endif
+
+endmodule

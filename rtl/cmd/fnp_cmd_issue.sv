@@ -1,0 +1,476 @@
+// Issue stage, the only stall point of the contraction path
+//
+// Steps leave the step FIFO in loop order, at most one a cycle. Every update
+// that a step causes reaches the reduction network at a cycle we know at
+// issue, so we keep the recent update rows with their times and hold a step
+// whose row would come too soon after the same row. Times are kept relative
+// to the current cycle and count down. Engine control follows the operand
+// step by exactly DNET_LATENCY cycles.
+module fnp_cmd_issue
+  import fnp_pkg::*;
+  import fnp_cmd_pkg::*;
+#(
+    parameter int STEP_DEPTH = 16
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic i_clear,
+
+    input  logic  i_step_valid,
+    input  step_t i_step,
+    output logic  o_step_ready,
+
+    // Blocks and bank losses from the unified memory
+    input logic i_block_a_valid,
+    input logic i_block_b_valid,
+    input logic i_fetch_a_conflict,
+    input logic i_fetch_b_conflict,
+    input logic i_fetch_a_dma_loss,
+    input logic i_fetch_b_dma_loss,
+    input logic i_wb_credit,
+
+    // Steps to the networks and engines
+    output logic          o_step_valid,
+    output operand_step_t o_step_a,
+    output operand_step_t o_step_b,
+    output logic          o_invalidate,
+    output logic          o_ce_valid,
+    output ce_ctl_t       o_ce_ctl,
+
+    output logic    o_install_a,
+    output logic    o_install_b,
+    output logic    o_contract_done,
+    output sb_tag_t o_contract_done_tag,
+
+    output logic o_mac_busy,
+    output logic o_conflict_wait,
+    output logic o_dma_wait,
+    output logic o_busy
+);
+
+  // Cycles after the issue decision, which is one cycle before o_step_valid
+  localparam int CE_AT = 1 + DNET_LATENCY;
+  localparam int CHAIN_OUT_AT = CE_AT + CE_CHAIN_LATENCY;
+  localparam int OS_DRAIN_AT = CE_AT + CE_OS_DRAIN_DELAY;
+  localparam int OS_RESULT_AT = CE_AT + MAC_LATENCY;
+  localparam int TIME_W = 7;
+  localparam int HISTORY = ACC_UPDATE_GAP - 1;
+  localparam int SLOT_WINDOW = SLOTS - 1;
+  localparam int BLOCK_COUNT_W = $clog2(STAGE_DEPTH + 1);
+  localparam int WB_COUNT_W = $clog2(WB_ENTRIES + 1);
+
+  typedef logic [TIME_W-1:0] time_t;
+
+  function automatic time_t count_down(time_t value);
+    return (value == '0) ? '0 : value - 1'b1;
+  endfunction
+
+  // Step FIFO
+  logic fifo_valid;
+  step_t head;
+  logic issue;
+  logic [$clog2(STEP_DEPTH+1)-1:0] fifo_count;
+  logic fifo_rst_n;
+
+  assign fifo_rst_n = i_rst_n && !i_clear;
+
+  fnp_fifo #(
+      .DEPTH(STEP_DEPTH),
+      .WIDTH($bits(step_t))
+  ) u_steps (
+      .i_clk  (i_clk),
+      .i_rst_n(fifo_rst_n),
+      .i_valid(i_step_valid),
+      .o_ready(o_step_ready),
+      .i_data (i_step),
+      .o_valid(fifo_valid),
+      .i_ready(issue),
+      .o_data (head),
+      .o_count(fifo_count)
+  );
+
+  // Stage state
+  logic [BLOCK_COUNT_W-1:0] a_blocks_r;
+  logic [BLOCK_COUNT_W-1:0] b_blocks_r;
+  logic [WB_COUNT_W-1:0] wb_credits_r;
+  logic invalidated_r;
+  logic mode_known_r;
+  mode_e last_mode_r;
+  time_t engine_busy_r;
+  time_t compute_busy_r;
+  time_t drain_end_r;
+  time_t slot_drain_end_r[SLOTS];
+  logic [SLOT_WINDOW-1:0] slot_used_r;
+  logic [SLOT_W-1:0] slot_seen_r[SLOT_WINDOW];
+  logic [HISTORY-1:0] history_valid_r;
+  acc_row_t history_row_r[HISTORY];
+  time_t history_time_r[HISTORY];
+  logic a_conflict_seen_r;
+  logic b_conflict_seen_r;
+  logic a_dma_seen_r;
+  logic b_dma_seen_r;
+
+  // What the head step would cause
+  logic os_mode;
+  logic compute;
+  logic chain_update;
+  logic os_update;
+  logic drains;
+  logic [2:0] credits_needed;
+  time_t drain_start;
+  time_t update_time[PE_DIM];
+  acc_row_t update_row[PE_DIM];
+  logic [PE_DIM-1:0] update_valid;
+
+  assign os_mode = head.setup.mode == MODE_OS;
+  assign compute = head.setup.kind == STEP_COMPUTE;
+  assign chain_update = !os_mode && compute;
+  assign os_update = os_mode && head.pe_last;
+  assign drains = head.setup.drain && head.acc_last;
+  assign drain_start = (drain_end_r > time_t'(OS_DRAIN_AT)) ? drain_end_r : time_t'(OS_DRAIN_AT);
+
+  always_comb begin
+    credits_needed = '0;
+    if (drains && chain_update) begin
+      credits_needed = 3'd1;
+    end else if (drains && os_update) begin
+      credits_needed = 3'(PE_DIM);
+    end
+  end
+
+  always_comb begin
+    for (int row = 0; row < PE_DIM; row++) begin
+      update_valid[row] = os_update || (chain_update && row == 0);
+      update_row[row]   = head.fields.row + acc_row_t'(row);
+      update_time[row]  = os_update ? drain_start + time_t'(row) : time_t'(CHAIN_OUT_AT);
+    end
+  end
+
+  // Hazards
+  logic blocks_ready;
+  logic credits_ready;
+  logic slot_free;
+  logic row_free;
+  logic engines_ready;
+  logic drain_slot_free;
+  logic needs_invalidate;
+  logic others_ready;
+
+  assign blocks_ready = (!head.install_a || a_blocks_r != '0)
+      && (!head.install_b || b_blocks_r != '0);
+  assign credits_ready = WB_COUNT_W'(credits_needed) <= wb_credits_r;
+
+  always_comb begin
+    slot_free = 1'b1;
+    for (int past = 0; past < SLOT_WINDOW; past++) begin
+      if (os_mode && slot_used_r[past] && slot_seen_r[past] == head.fields.slot) begin
+        slot_free = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    row_free = 1'b1;
+    for (int row = 0; row < PE_DIM; row++) begin
+      for (int past = 0; past < HISTORY; past++) begin
+        if (update_valid[row] && history_valid_r[past] && history_row_r[past] == update_row[row]
+            && update_time[row] - history_time_r[past] < time_t'(ACC_UPDATE_GAP)) begin
+          row_free = 1'b0;
+        end
+      end
+    end
+  end
+
+  // A mode change waits for every step to leave the engines, a preload for
+  // every compute step, because it may overwrite a stationary register in use
+  always_comb begin
+    engines_ready = 1'b1;
+    if (mode_known_r && head.setup.mode != last_mode_r && engine_busy_r >= time_t'(CE_AT)) begin
+      engines_ready = 1'b0;
+    end
+    if (!compute && compute_busy_r >= time_t'(CE_AT)) begin
+      engines_ready = 1'b0;
+    end
+  end
+
+  // The slot's drain registers must be read out before the tile end overwrites them
+  assign drain_slot_free = !os_update
+      || slot_drain_end_r[head.fields.slot] <= time_t'(OS_RESULT_AT);
+
+  assign needs_invalidate = head.first && !invalidated_r;
+  assign others_ready = fifo_valid && !i_clear && !needs_invalidate
+      && credits_ready && slot_free && row_free && engines_ready && drain_slot_free;
+  assign issue = others_ready && blocks_ready;
+
+  // State updates
+  time_t busy_until;
+
+  // Every step holds the engines for the length of the chain, the time the
+  // engines themselves wait before they accept another mode
+  always_comb begin
+    busy_until = time_t'(CHAIN_OUT_AT);
+    if (os_update && drain_start + time_t'(PE_DIM - 1) > time_t'(CHAIN_OUT_AT)) begin
+      busy_until = drain_start + time_t'(PE_DIM - 1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      a_blocks_r <= '0;
+      b_blocks_r <= '0;
+      invalidated_r <= 1'b0;
+      mode_known_r <= 1'b0;
+      engine_busy_r <= '0;
+      compute_busy_r <= '0;
+      drain_end_r <= '0;
+      slot_used_r <= '0;
+      history_valid_r <= '0;
+      a_conflict_seen_r <= 1'b0;
+      b_conflict_seen_r <= 1'b0;
+      a_dma_seen_r <= 1'b0;
+      b_dma_seen_r <= 1'b0;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        slot_drain_end_r[slot] <= '0;
+      end
+    end else begin
+      a_blocks_r <= a_blocks_r + BLOCK_COUNT_W'(i_block_a_valid)
+          - BLOCK_COUNT_W'(issue && head.install_a);
+      b_blocks_r <= b_blocks_r + BLOCK_COUNT_W'(i_block_b_valid)
+          - BLOCK_COUNT_W'(issue && head.install_b);
+
+      // Bank losses stick until the block they delayed arrives
+      a_conflict_seen_r <= i_fetch_a_conflict || (a_conflict_seen_r && !i_block_a_valid);
+      b_conflict_seen_r <= i_fetch_b_conflict || (b_conflict_seen_r && !i_block_b_valid);
+      a_dma_seen_r <= i_fetch_a_dma_loss || (a_dma_seen_r && !i_block_a_valid);
+      b_dma_seen_r <= i_fetch_b_dma_loss || (b_dma_seen_r && !i_block_b_valid);
+
+      if (needs_invalidate && fifo_valid) begin
+        invalidated_r <= 1'b1;
+      end else if (issue && head.last) begin
+        invalidated_r <= 1'b0;
+      end
+
+      engine_busy_r <= count_down(engine_busy_r);
+      compute_busy_r <= count_down(compute_busy_r);
+      drain_end_r <= count_down(drain_end_r);
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        slot_drain_end_r[slot] <= count_down(slot_drain_end_r[slot]);
+      end
+      for (int past = 0; past < HISTORY; past++) begin
+        history_time_r[past] <= count_down(history_time_r[past]);
+      end
+
+      slot_used_r <= {slot_used_r[SLOT_WINDOW-2:0], issue && os_mode};
+      slot_seen_r[0] <= head.fields.slot;
+      for (int past = 1; past < SLOT_WINDOW; past++) begin
+        slot_seen_r[past] <= slot_seen_r[past-1];
+      end
+
+      if (issue) begin
+        mode_known_r <= 1'b1;
+        last_mode_r  <= head.setup.mode;
+        if (busy_until > engine_busy_r) begin
+          engine_busy_r <= busy_until - 1'b1;
+        end
+        if (compute && busy_until > compute_busy_r) begin
+          compute_busy_r <= busy_until - 1'b1;
+        end
+        if (os_update) begin
+          drain_end_r <= drain_start + time_t'(PE_DIM - 1);
+          slot_drain_end_r[head.fields.slot] <= drain_start + time_t'(PE_DIM - 1);
+        end
+      end
+
+      // Newest updates first, older ones shift down
+      if (issue && os_update) begin
+        for (int row = 0; row < PE_DIM; row++) begin
+          history_valid_r[row] <= 1'b1;
+          history_row_r[row]   <= update_row[PE_DIM-1-row];
+          history_time_r[row]  <= update_time[PE_DIM-1-row] - 1'b1;
+        end
+        for (int past = PE_DIM; past < HISTORY; past++) begin
+          history_valid_r[past] <= history_valid_r[past-PE_DIM];
+          history_row_r[past]   <= history_row_r[past-PE_DIM];
+          history_time_r[past]  <= count_down(history_time_r[past-PE_DIM]);
+        end
+      end else if (issue && chain_update) begin
+        history_valid_r[0] <= 1'b1;
+        history_row_r[0]   <= update_row[0];
+        history_time_r[0]  <= update_time[0] - 1'b1;
+        for (int past = 1; past < HISTORY; past++) begin
+          history_valid_r[past] <= history_valid_r[past-1];
+          history_row_r[past]   <= history_row_r[past-1];
+          history_time_r[past]  <= count_down(history_time_r[past-1]);
+        end
+      end
+    end
+  end
+
+  // Writeback credits
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      wb_credits_r <= WB_COUNT_W'(WB_ENTRIES);
+    end else begin
+      wb_credits_r <= wb_credits_r + WB_COUNT_W'(i_wb_credit)
+          - (issue ? WB_COUNT_W'(credits_needed) : '0);
+    end
+  end
+
+  // Step outputs
+  operand_step_t step_a;
+  operand_step_t step_b;
+  ce_ctl_t ctl;
+
+  always_comb begin
+    step_a.install = head.install_a;
+    step_a.entry = head.fields.a_entry;
+    step_a.route = head.setup.a_route;
+    step_a.route.offset = head.fields.a_offset;
+    step_a.rows_log2 = head.setup.a_rows_log2;
+    step_a.rows_valid = head.extent.a_rows;
+    step_a.cols_valid = head.extent.a_cols;
+
+    step_b.install = head.install_b;
+    step_b.entry = head.fields.b_entry;
+    step_b.route = head.setup.b_route;
+    step_b.route.offset = head.fields.b_offset;
+    step_b.rows_log2 = head.setup.b_rows_log2;
+    step_b.rows_valid = head.extent.b_rows;
+    step_b.cols_valid = head.extent.b_cols;
+
+    ctl.mode = head.setup.mode;
+    ctl.kind = head.setup.kind;
+    ctl.slot = head.fields.slot;
+    ctl.pe_index = head.fields.pe_index;
+    ctl.first = head.pe_first;
+    ctl.last = head.pe_last;
+    ctl.drain_pitch = head.setup.drain_pitch;
+    ctl.update.row = head.fields.row;
+    if (!compute) begin
+      ctl.update.op = ACC_NONE;
+    end else if (head.acc_first && !head.setup.accumulate) begin
+      ctl.update.op = ACC_OVERWRITE;
+    end else begin
+      ctl.update.op = ACC_ACCUMULATE;
+    end
+    ctl.update.drain = drains && compute;
+    ctl.update.drain_fp32 = head.setup.drain_fp32;
+    ctl.update.drain_addr = head.fields.drain_addr;
+    ctl.update.lane_offset = head.fields.lane_offset;
+    ctl.update.reduce_log2 = head.setup.reduce_log2;
+    ctl.update.out_lanes = head.extent.out_lanes;
+    ctl.update.tag = head.setup.tag;
+    ctl.update.last = head.last && compute;
+  end
+
+  logic step_valid_r;
+  logic invalidate_r;
+  ce_ctl_t ctl_r;
+  logic [DNET_LATENCY-1:0] ce_valid_r;
+  ce_ctl_t ce_ctl_r[DNET_LATENCY];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      step_valid_r <= 1'b0;
+      invalidate_r <= 1'b0;
+      ce_valid_r   <= '0;
+    end else begin
+      step_valid_r <= issue;
+      invalidate_r <= needs_invalidate && fifo_valid;
+      ce_valid_r   <= {ce_valid_r[DNET_LATENCY-2:0], step_valid_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      o_step_a <= step_a;
+      o_step_b <= step_b;
+      ctl_r <= ctl;
+    end
+    ce_ctl_r[0] <= ctl_r;
+    for (int stage = 1; stage < DNET_LATENCY; stage++) begin
+      ce_ctl_r[stage] <= ce_ctl_r[stage-1];
+    end
+  end
+
+  assign o_step_valid = step_valid_r;
+  assign o_invalidate = invalidate_r;
+  assign o_ce_valid = ce_valid_r[DNET_LATENCY-1];
+  assign o_ce_ctl = ce_ctl_r[DNET_LATENCY-1];
+  assign o_install_a = issue && head.install_a;
+  assign o_install_b = issue && head.install_b;
+
+  // A preload CONTRACT retires when its last step has left the engines
+  logic [CHAIN_OUT_AT-1:0] done_valid_r;
+  sb_tag_t done_tag_r[CHAIN_OUT_AT];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      done_valid_r <= '0;
+    end else begin
+      done_valid_r <= {done_valid_r[CHAIN_OUT_AT-2:0], issue && head.last && !compute};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    done_tag_r[0] <= head.setup.tag;
+    for (int stage = 1; stage < CHAIN_OUT_AT; stage++) begin
+      done_tag_r[stage] <= done_tag_r[stage-1];
+    end
+  end
+
+  assign o_contract_done = done_valid_r[CHAIN_OUT_AT-1];
+  assign o_contract_done_tag = done_tag_r[CHAIN_OUT_AT-1];
+
+  // Counter causes
+  logic waits_on_a;
+  logic waits_on_b;
+
+  assign waits_on_a = head.install_a && a_blocks_r == '0;
+  assign waits_on_b = head.install_b && b_blocks_r == '0;
+  assign o_mac_busy = issue && compute;
+  assign o_dma_wait = others_ready
+      && ((waits_on_a && a_dma_seen_r) || (waits_on_b && b_dma_seen_r));
+  assign o_conflict_wait = others_ready
+      && ((waits_on_a && a_conflict_seen_r) || (waits_on_b && b_conflict_seen_r));
+  assign o_busy = fifo_count != '0 || step_valid_r || ce_valid_r != '0 || done_valid_r != '0
+      || engine_busy_r != '0;
+
+`ifndef SYNTHESIS
+  // Checks
+  a_ce_follows_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      o_step_valid |-> ##DNET_LATENCY o_ce_valid)
+  else $error("fnp_cmd_issue: engine control did not follow its step");
+
+  a_block_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(a_blocks_r) <= STAGE_DEPTH && 32'(b_blocks_r) <= STAGE_DEPTH)
+  else $error("fnp_cmd_issue: more blocks staged than STAGE_DEPTH");
+
+  a_wb_credit_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wb_credits_r) <= WB_ENTRIES)
+  else $error("fnp_cmd_issue: writeback credits above WB_ENTRIES");
+
+  a_slot_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      issue && os_mode |-> slot_free)
+  else $error("fnp_cmd_issue: slot %0d reused within %0d cycles", head.fields.slot, SLOTS);
+
+  a_row_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) issue |-> row_free)
+  else $error("fnp_cmd_issue: accumulation row update too close to the previous one");
+
+  a_updates_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      issue && update_valid[0] && history_valid_r[0] |-> update_time[0] > history_time_r[0])
+  else $error("fnp_cmd_issue: update scheduled before an earlier one");
+
+  a_first_after_invalidate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      issue && head.first |-> invalidated_r)
+  else $error("fnp_cmd_issue: first step of a command without an invalidate");
+`endif
+
+endmodule
