@@ -245,8 +245,13 @@ module fnp_ce
   // Tiles leave in the order they ended, one row a cycle. When the queue is
   // empty a new tile's row 0 goes straight from the MAC outputs, which keeps
   // the drain at CE_OS_DRAIN_DELAY.
+  typedef struct packed {
+    umem_addr_t drain_pitch;
+    acc_update_t update;
+  } drain_entry_t;
+
   logic [SLOT_IDX_W-1:0] queue_slot_r[DRAIN_DEPTH];
-  ce_ctl_t queue_step_r[DRAIN_DEPTH];
+  drain_entry_t queue_step_r[DRAIN_DEPTH];
   logic [DRAIN_IDX_W-1:0] queue_head_r;
   logic [DRAIN_IDX_W-1:0] queue_tail_r;
   logic [DRAIN_COUNT_W-1:0] queue_count_r;
@@ -258,7 +263,7 @@ module fnp_ce
   logic pop;
   logic drain_emit;
   logic [ROW_IDX_W-1:0] drain_row;
-  ce_ctl_t drain_step;
+  drain_entry_t drain_step;
 
   assign queue_busy = (queue_count_r != '0);
   assign bypass = result_drain && !queue_busy;
@@ -266,7 +271,8 @@ module fnp_ce
   assign pop = queue_busy && (head_row_r == LAST_ROW);
   assign drain_emit = queue_busy || bypass;
   assign drain_row = queue_busy ? head_row_r : '0;
-  assign drain_step = queue_busy ? queue_step_r[queue_head_r] : tap_step[1];
+  assign drain_step = queue_busy ? queue_step_r[queue_head_r]
+                                  : '{drain_pitch: tap_step[1].drain_pitch, update: tap_step[1].update};
   assign drain_slot = queue_slot_r[queue_head_r];
 
   always_ff @(posedge i_clk) begin
@@ -292,7 +298,7 @@ module fnp_ce
   always_ff @(posedge i_clk) begin
     if (push) begin
       queue_slot_r[queue_tail_r] <= tap_step[1].slot;
-      queue_step_r[queue_tail_r] <= tap_step[1];
+      queue_step_r[queue_tail_r] <= '{drain_pitch: tap_step[1].drain_pitch, update: tap_step[1].update};
     end
   end
 

@@ -155,7 +155,7 @@ module fnp_csr
     shadow_nxt      = '0;
 
     if (i_pwrite) begin
-      unique case ({i_paddr[APB_ADDR_W-1:2], 2'b00})
+      case ({i_paddr[APB_ADDR_W-1:2], 2'b00})
         ADDR_CTRL, ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE, ADDR_RING_HEAD: error_nxt = 1'b0;
         ADDR_PREC: error_nxt = !i_idle || !prec_ok;
         ADDR_RING_BASE_LO, ADDR_RING_BASE_HI, ADDR_RING_TAIL: error_nxt = enable_r;
@@ -170,7 +170,7 @@ module fnp_csr
       shadow_load_nxt = !counter_hi;
       shadow_nxt = counter_r[counter_select][COUNTER_W-1:APB_DATA_W];
     end else begin
-      unique case ({i_paddr[APB_ADDR_W-1:2], 2'b00})
+      case ({i_paddr[APB_ADDR_W-1:2], 2'b00})
         ADDR_ID: rdata_nxt = ID_VALUE;
         ADDR_VERSION: rdata_nxt = VERSION_VALUE;
         ADDR_CTRL: rdata_nxt = {30'd0, abort_r, enable_r};
