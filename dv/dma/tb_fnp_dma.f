@@ -1,0 +1,5 @@
+-F ../../rtl/common/common.f
+-F ../../rtl/dma/dma.f
+tb_dma_axi_mem.sv
+tb_dma_umem.sv
+tb_fnp_dma.sv

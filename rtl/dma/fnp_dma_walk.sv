@@ -1,0 +1,144 @@
+// Four-dimensional row walker of one DMA queue
+//
+// We take one command at a time and hand out its rows in order, one a
+// cycle, with the DRAM and unified-memory start of each. Every address is
+// kept as a running sum per dimension, so a row costs one add per address
+// and never a multiply.
+module fnp_dma_walk
+  import fnp_pkg::*;
+  import fnp_dma_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Command in
+    input  logic      i_cmd_valid,
+    output logic      o_cmd_ready,
+    input  dma_xfer_t i_cmd,
+
+    // Rows out
+    output logic     o_row_valid,
+    input  logic     i_row_ready,
+    output dma_row_t o_row,
+
+    output logic o_idle
+);
+
+  localparam int unsigned DIMS = DMA_DIMS - 1;
+
+  typedef logic [DMA_COUNT_W-1:0] count_t;
+
+  logic active_r;
+  logic active_nxt;
+  logic [DMA_ROW_BYTES_W-1:0] row_bytes_r;
+  count_t [DIMS-1:0] last_index_r;
+  count_t [DIMS-1:0] index_r;
+  count_t [DIMS-1:0] index_nxt;
+  dram_addr_t [DIMS-1:0] dram_stride_r;
+  umem_addr_t [DIMS-1:0] umem_stride_r;
+
+  // Start of the current row and of the current runs of dimensions 2 and 3
+  dram_addr_t [DIMS-1:0] dram_start_r;
+  dram_addr_t [DIMS-1:0] dram_start_nxt;
+  umem_addr_t [DIMS-1:0] umem_start_r;
+  umem_addr_t [DIMS-1:0] umem_start_nxt;
+
+  logic [DIMS-1:0] at_last;
+  logic take_cmd;
+  logic advance;
+
+  assign o_cmd_ready = !active_r;
+  assign take_cmd = i_cmd_valid && o_cmd_ready;
+  assign advance = o_row_valid && i_row_ready;
+
+  for (genvar dim = 0; dim < DIMS; dim++) begin : g_last
+    assign at_last[dim] = (index_r[dim] == last_index_r[dim]);
+  end
+
+  assign o_row_valid = active_r;
+  assign o_row.last = &at_last;
+  assign o_row.row_bytes = row_bytes_r;
+  assign o_row.umem_addr = umem_start_r[0];
+  assign o_row.dram_addr = dram_start_r[0];
+  assign o_idle = !active_r;
+
+  // Next row
+  always_comb begin
+    active_nxt = active_r;
+    index_nxt = index_r;
+    dram_start_nxt = dram_start_r;
+    umem_start_nxt = umem_start_r;
+
+    if (take_cmd) begin
+      active_nxt = 1'b1;
+      index_nxt  = '0;
+      for (int dim = 0; dim < DIMS; dim++) begin
+        dram_start_nxt[dim] = i_cmd.dram_addr;
+        umem_start_nxt[dim] = i_cmd.umem_addr;
+      end
+    end else if (advance) begin
+      if (!at_last[0]) begin
+        index_nxt[0] = index_r[0] + 1'b1;
+        dram_start_nxt[0] = dram_start_r[0] + dram_stride_r[0];
+        umem_start_nxt[0] = umem_start_r[0] + umem_stride_r[0];
+      end else if (!at_last[1]) begin
+        index_nxt[0] = '0;
+        index_nxt[1] = index_r[1] + 1'b1;
+        dram_start_nxt[0] = dram_start_r[1] + dram_stride_r[1];
+        dram_start_nxt[1] = dram_start_r[1] + dram_stride_r[1];
+        umem_start_nxt[0] = umem_start_r[1] + umem_stride_r[1];
+        umem_start_nxt[1] = umem_start_r[1] + umem_stride_r[1];
+      end else if (!at_last[2]) begin
+        index_nxt = '0;
+        index_nxt[2] = index_r[2] + 1'b1;
+        for (int dim = 0; dim < DIMS; dim++) begin
+          dram_start_nxt[dim] = dram_start_r[2] + dram_stride_r[2];
+          umem_start_nxt[dim] = umem_start_r[2] + umem_stride_r[2];
+        end
+      end else begin
+        active_nxt = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r <= 1'b0;
+      index_r  <= '0;
+    end else begin
+      active_r <= active_nxt;
+      index_r  <= index_nxt;
+    end
+  end
+
+  // Command fields and addresses, loaded with the command
+  always_ff @(posedge i_clk) begin
+    dram_start_r <= dram_start_nxt;
+    umem_start_r <= umem_start_nxt;
+    if (take_cmd) begin
+      row_bytes_r <= i_cmd.row_bytes;
+      for (int dim = 0; dim < DIMS; dim++) begin
+        last_index_r[dim]  <= i_cmd.count[dim] - 1'b1;
+        dram_stride_r[dim] <= AXI_ADDR_W'(i_cmd.dram_stride[dim]);
+        umem_stride_r[dim] <= i_cmd.umem_stride[dim];
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Checks
+  a_cmd_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_cmd |-> i_cmd.row_bytes != '0 && i_cmd.count[0] != '0 && i_cmd.count[1] != '0 &&
+      i_cmd.count[2] != '0)
+  else $error("fnp_dma_walk: command with a zero row length or count");
+
+  a_row_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_row_valid && !i_row_ready |=> o_row_valid && $stable(
+      o_row
+  ))
+  else $error("fnp_dma_walk: row dropped or changed before it was taken");
+`endif
+
+endmodule
