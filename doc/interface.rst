@@ -634,8 +634,9 @@ from the next cycle on:
 
 * no new AXI address phase is issued,
 * read data still arriving is accepted and discarded,
-* every write burst whose address was issued completes with all strobes low
-  for the beats not yet sent,
+* every write burst whose address was issued completes, and every W beat
+  presented after the request has all strobes low (a beat already presented
+  keeps its payload until it is accepted, as AXI requires),
 * no unified-memory or accumulation-memory write takes place,
 * fetch, decode and issue stop and every queue empties.
 
