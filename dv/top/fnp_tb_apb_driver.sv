@@ -1,0 +1,370 @@
+// APB4 requester that runs a case's apb.txt script, and owns reset
+module fnp_tb_apb_driver
+  import fnp_pkg::*;
+#(
+    parameter int unsigned FIRST_RESET_CYCLES = 16
+) (
+    input logic i_clk,
+    input logic i_start,
+
+    output logic o_rst_n,
+
+    // APB requester
+    output logic [APB_ADDR_W-1:0] o_paddr,
+    output logic                  o_psel,
+    output logic                  o_penable,
+    output logic                  o_pwrite,
+    output logic [APB_DATA_W-1:0] o_pwdata,
+    output logic [           3:0] o_pstrb,
+    output logic [           2:0] o_pprot,
+    input  logic [APB_DATA_W-1:0] i_prdata,
+    input  logic                  i_pready,
+    input  logic                  i_pslverr,
+    input  logic                  i_irq,
+
+    // Memory controls
+    output logic             o_inject_valid,
+    output logic             o_inject_clear,
+    output dram_addr_t       o_inject_first,
+    output dram_addr_t       o_inject_last,
+    output logic       [1:0] o_inject_resp,
+    output logic             o_inject_write,
+    output logic             o_abort_active,
+
+    output logic o_done
+);
+
+  localparam logic [APB_ADDR_W-1:0] CTRL_OFFSET = 12'h008;
+  localparam int unsigned CTRL_ENABLE = 0;
+  localparam int unsigned CTRL_ABORT = 1;
+  localparam int unsigned ACCESS_TIMEOUT = 16;
+
+  logic enabled;
+  int line_number;
+  string script;
+
+  // Responses are sampled before the edge, so the driver never races the completer
+  clocking sample @(posedge i_clk);
+    input i_prdata;
+    input i_pready;
+    input i_pslverr;
+    input i_irq;
+  endclocking
+
+  function automatic string where();
+    return $sformatf("%s:%0d", script, line_number);
+  endfunction
+
+  // One transfer, setup phase in the current cycle. Returns after the edge
+  // that ends the access phase.
+  task automatic apb_access(input logic write, input logic [APB_ADDR_W-1:0] address,
+                            input logic [APB_DATA_W-1:0] data, output logic [APB_DATA_W-1:0] rdata,
+                            output logic error);
+    int waited;
+    o_psel <= 1'b1;
+    o_penable <= 1'b0;
+    o_pwrite <= write;
+    o_paddr <= address;
+    o_pwdata <= write ? data : '0;
+    o_pstrb <= write ? 4'hF : 4'h0;
+    @(sample);
+    o_penable <= 1'b1;
+    waited = 0;
+    do begin
+      @(sample);
+      waited++;
+    end while (sample.i_pready !== 1'b1 && waited < ACCESS_TIMEOUT);
+    if (sample.i_pready !== 1'b1) begin
+      fnp_tb_pkg::tb_error($sformatf("%s: PREADY never came", where()));
+    end
+    rdata = sample.i_prdata;
+    error = sample.i_pslverr;
+    o_penable <= 1'b0;
+
+    // Track enable and abort for the memory's abort checks
+    if (write && address == CTRL_OFFSET && !error) begin
+      if (data[CTRL_ABORT] && enabled) o_abort_active <= 1'b1;
+      if (!data[CTRL_ABORT]) o_abort_active <= 1'b0;
+      enabled = data[CTRL_ENABLE];
+    end
+  endtask
+
+  // The select stays high between back-to-back transfers and drops before
+  // any other command. Two writes of o_psel in one time step are avoided
+  // because their order is not kept by every simulator.
+  task automatic apb_release();
+    o_psel <= 1'b0;
+    o_penable <= 1'b0;
+    o_pwrite <= 1'b0;
+  endtask
+
+  task automatic run_reset(input int unsigned cycles);
+    o_rst_n <= 1'b0;
+    o_abort_active <= 1'b0;
+    enabled = 1'b0;
+    repeat (cycles) @(sample);
+    o_rst_n <= 1'b1;
+  endtask
+
+  task automatic run_script();
+    int file;
+    string line;
+    string keyword;
+    string text;
+    logic [63:0] arg0;
+    logic [63:0] arg1;
+    logic [63:0] arg2;
+    logic [63:0] arg3;
+    string direction;
+    int fields;
+    logic [APB_DATA_W-1:0] rdata;
+    logic error;
+    longint unsigned cycles;
+    bit stop;
+
+    file = $fopen(script, "r");
+    if (file == 0) begin
+      fnp_tb_pkg::tb_error($sformatf("cannot open %s", script));
+      return;
+    end
+    line_number = 0;
+    stop = 0;
+    while (!stop && !$feof(
+        file
+    )) begin
+      line = "";
+      if ($fgets(line, file) == 0) break;
+      line_number++;
+      line = fnp_tb_pkg::strip_line(line);
+      if (fnp_tb_pkg::is_blank_or_comment(line)) continue;
+      void'($sscanf(line, "%s", keyword));
+      if (!(keyword inside {"W", "WE", "R", "RE", "POLL"})) apb_release();
+
+      case (keyword)
+        "W", "WE": begin
+          fields = $sscanf(line, "%s %h %h", keyword, arg0, arg1);
+          if (fields != 3) begin
+            fnp_tb_pkg::tb_error($sformatf("%s: bad line '%s'", where(), line));
+            continue;
+          end
+          apb_access(1'b1, arg0[APB_ADDR_W-1:0], arg1[APB_DATA_W-1:0], rdata, error);
+          if (error != (keyword == "WE")) begin
+            fnp_tb_pkg::tb_error($sformatf(
+                                 "%s: write %03h <- %08h answered PSLVERR=%0b",
+                                 where(),
+                                 arg0[APB_ADDR_W-1:0],
+                                 arg1[APB_DATA_W-1:0],
+                                 error
+                                 ));
+          end
+        end
+
+        "R": begin
+          fields = $sscanf(line, "%s %h %h %h", keyword, arg0, arg1, arg2);
+          if (fields != 4) begin
+            fnp_tb_pkg::tb_error($sformatf("%s: bad line '%s'", where(), line));
+            continue;
+          end
+          apb_access(1'b0, arg0[APB_ADDR_W-1:0], '0, rdata, error);
+          if (error || $isunknown(
+                  rdata
+              ) || (rdata & arg2[APB_DATA_W-1:0]) != arg1[APB_DATA_W-1:0]) begin
+            fnp_tb_pkg::tb_error($sformatf(
+                                 "%s: read %03h expected %08h mask %08h, seen %08h PSLVERR=%0b",
+                                 where(),
+                                 arg0[APB_ADDR_W-1:0],
+                                 arg1[APB_DATA_W-1:0],
+                                 arg2[APB_DATA_W-1:0],
+                                 rdata,
+                                 error
+                                 ));
+          end
+        end
+
+        "RE": begin
+          fields = $sscanf(line, "%s %h", keyword, arg0);
+          if (fields != 2) begin
+            fnp_tb_pkg::tb_error($sformatf("%s: bad line '%s'", where(), line));
+            continue;
+          end
+          apb_access(1'b0, arg0[APB_ADDR_W-1:0], '0, rdata, error);
+          if (!error) begin
+            fnp_tb_pkg::tb_error($sformatf(
+                                 "%s: read %03h expected PSLVERR, seen data %08h",
+                                 where(),
+                                 arg0[APB_ADDR_W-1:0],
+                                 rdata
+                                 ));
+          end
+        end
+
+        "POLL": begin
+          fields = $sscanf(line, "%s %h %h %h %h", keyword, arg0, arg1, arg2, arg3);
+          if (fields != 5) begin
+            fnp_tb_pkg::tb_error($sformatf("%s: bad line '%s'", where(), line));
+            continue;
+          end
+          cycles = 0;
+          forever begin
+            apb_access(1'b0, arg0[APB_ADDR_W-1:0], '0, rdata, error);
+            cycles += 2;
+            if (!error && (rdata & arg1[APB_DATA_W-1:0]) == arg2[APB_DATA_W-1:0]) break;
+            if (cycles >= arg3) begin
+              fnp_tb_pkg::tb_error($sformatf(
+                                   "%s: POLL %03h mask %08h for %08h gave up after %0d cycles, last %08h PSLVERR=%0b",
+                                   where(),
+                                   arg0[APB_ADDR_W-1:0],
+                                   arg1[APB_DATA_W-1:0],
+                                   arg2[APB_DATA_W-1:0],
+                                   cycles,
+                                   rdata,
+                                   error
+                                   ));
+              break;
+            end
+          end
+        end
+
+        "WAITIRQ": begin
+          fields = $sscanf(line, "%s %h", keyword, arg0);
+          if (fields != 2) begin
+            fnp_tb_pkg::tb_error($sformatf("%s: bad line '%s'", where(), line));
+            continue;
+          end
+          cycles = 0;
+          while (sample.i_irq !== 1'b1 && cycles < arg0) begin
+            @(sample);
+            cycles++;
+          end
+          if (sample.i_irq !== 1'b1) begin
+            fnp_tb_pkg::tb_error($sformatf("%s: no interrupt within %0d cycles", where(), arg0));
+          end
+        end
+
+        "IDLE": begin
+          fields = $sscanf(line, "%s %h", keyword, arg0);
+          if (fields != 2) begin
+            fnp_tb_pkg::tb_error($sformatf("%s: bad line '%s'", where(), line));
+            continue;
+          end
+          repeat (int'(arg0)) @(sample);
+        end
+
+        "RESET": begin
+          fields = $sscanf(line, "%s %h", keyword, arg0);
+          if (fields != 2 || arg0 == 0) begin
+            fnp_tb_pkg::tb_error($sformatf("%s: bad line '%s'", where(), line));
+            continue;
+          end
+          run_reset(int'(arg0));
+        end
+
+        "ERRINJ": begin
+          fields = $sscanf(line, "%s %h %h %h %s", keyword, arg0, arg1, arg2, direction);
+          if (fields != 5 || !(arg2 inside {2, 3}) || !(direction inside {"R", "W"})) begin
+            fnp_tb_pkg::tb_error($sformatf("%s: bad line '%s'", where(), line));
+            continue;
+          end
+          o_inject_valid <= 1'b1;
+          o_inject_first <= arg0[AXI_ADDR_W-1:0];
+          o_inject_last  <= arg1[AXI_ADDR_W-1:0];
+          o_inject_resp  <= arg2[1:0];
+          o_inject_write <= (direction == "W");
+          @(sample);
+          o_inject_valid <= 1'b0;
+        end
+
+        "ERRCLR": begin
+          o_inject_clear <= 1'b1;
+          @(sample);
+          o_inject_clear <= 1'b0;
+        end
+
+        "MARK": begin
+          text = (line.len() > 5) ? line.substr(5, line.len() - 1) : "";
+          $display("MARK %0t: %s", $time, text);
+        end
+
+        "END": stop = 1;
+
+        default: fnp_tb_pkg::tb_error($sformatf("%s: unknown command '%s'", where(), line));
+      endcase
+    end
+    apb_release();
+    if (!stop) fnp_tb_pkg::tb_error($sformatf("%s: script ends without END", script));
+    $fclose(file);
+  endtask
+
+  initial begin
+    o_rst_n = 1'b0;
+    o_psel = 1'b0;
+    o_penable = 1'b0;
+    o_pwrite = 1'b0;
+    o_paddr = '0;
+    o_pwdata = '0;
+    o_pstrb = '0;
+    o_pprot = '0;
+    o_inject_valid = 1'b0;
+    o_inject_clear = 1'b0;
+    o_inject_first = '0;
+    o_inject_last = '0;
+    o_inject_resp = '0;
+    o_inject_write = 1'b0;
+    o_abort_active = 1'b0;
+    o_done = 1'b0;
+    enabled = 1'b0;
+
+    if (!$value$plusargs("case=%s", script)) script = ".";
+    script = {script, "/apb.txt"};
+
+    wait (i_start);
+    @(sample);
+    run_reset(FIRST_RESET_CYCLES);
+    run_script();
+    o_done <= 1'b1;
+  end
+
+  // Completer protocol as the requester sees it
+  a_ready_in_access :
+  assert property (@(posedge i_clk) disable iff (!o_rst_n) o_psel && o_penable |-> i_pready)
+  else begin
+    $error("PREADY low in an access phase");
+    fnp_tb_pkg::error_count++;
+  end
+
+  a_quiet_outside_access :
+  assert property (@(posedge i_clk) disable iff (!o_rst_n)
+    !(o_psel && o_penable) |-> !i_pready && !i_pslverr)
+  else begin
+    $error("PREADY or PSLVERR outside an access phase");
+    fnp_tb_pkg::error_count++;
+  end
+
+  a_error_reads_zero :
+  assert property (@(posedge i_clk) disable iff (!o_rst_n)
+    o_psel && o_penable && !o_pwrite && i_pslverr |-> i_prdata == '0)
+  else begin
+    $error("read answered with PSLVERR returns %08h, not zero", i_prdata);
+    fnp_tb_pkg::error_count++;
+  end
+
+  a_response_known :
+  assert property (@(posedge i_clk) disable iff (!o_rst_n) !$isunknown(
+      {i_pready, i_pslverr, i_irq}
+  ))
+  else begin
+    $error("PREADY, PSLVERR or IRQ unknown");
+    fnp_tb_pkg::error_count++;
+  end
+
+  a_read_data_known :
+  assert property (@(posedge i_clk) disable iff (!o_rst_n)
+    o_psel && o_penable && !o_pwrite |-> !$isunknown(
+      i_prdata
+  ))
+  else begin
+    $error("PRDATA unknown in a read access phase");
+    fnp_tb_pkg::error_count++;
+  end
+
+endmodule

@@ -1,0 +1,61 @@
+# Top-level tests. Each case folder is written at test time into build/top/<case>.
+
+TOP_BUILD := $(BUILD)/top
+TOP_FILES := dv/top/top.f
+TOP_TB    := tb_fnp_top
+TOP_SEED  ?= 1
+
+# Build size, as -G options of the testbench (empty for the full build). The
+# Verilator runs use the four-engine build because the full build does not
+# finish compiling within the test time limit, so they take only cases that
+# do not depend on the engine count.
+TOP_PARAMS     ?=
+TOP_VLT_PARAMS ?= -GNUM_ENGINES=4
+
+# Hand-written smoke cases come from dv/top/smoke_cases.py, every other case
+# from the reference model. Add a case by adding its name to TOP_CASES.
+TOP_SMOKE_CASES := smoke_regs smoke_pslverr smoke_dma smoke_dma_bp smoke_dma_oldest_last
+TOP_MODEL_CASES := dma_roundtrip contract_os contract_ws contract_is contract_reduce padding_nan \
+                   numerics ordering illegal_after_store illegal_codes dma_errors fetch_error \
+                   abort_traffic reset_load prec_busy registers barrier_laps ttlayer_small \
+                   ttlayer_r32
+TOP_CASES       := $(TOP_SMOKE_CASES) $(TOP_MODEL_CASES)
+TOP_VLT_CASES   := smoke_dma_bp reset_load dma_errors
+
+top_generator = $(if $(filter $(1),$(TOP_SMOKE_CASES)),dv/top/smoke_cases.py,dv/model/gen_case.py)
+
+# Random start state. The simulator starts every flop of fnp_top from a
+# two-state value drawn from the test seed, through sim_random_state from the
+# tool include, and Verilator randomizes every variable at time 0
+# (vlt_test). Reset then has to clear every control state, which the reset
+# values read back by the cases and the testbench's reset assertions check.
+# Without sim_random_state the simulator run cannot meet that, so it fails.
+top_random_state = $(if $(value sim_random_state),$(call sim_random_state,$(TOP_SEED),fnp_top))
+TOP_RANDOM_STATE_CHECK = $(if $(value sim_random_state),true,\
+  { echo "FAIL $(1): no random start state for the simulator (sim_random_state)"; \
+    echo FAIL > $(BUILD)/results/$(1).result; false; })
+
+# Verilator would stop at the first failed assertion and print no summary
+TOP_VLT_RUN := +verilator+error+limit+1000
+
+define top_case_rules
+TESTS += top_$(1)
+.PHONY: test-top_$(1)
+test-top_$(1): filelists
+	@mkdir -p $$(TOP_BUILD) $$(BUILD)/results
+	@$$(call TOP_RANDOM_STATE_CHECK,top_$(1))
+	$$(PYTHON) $$(call top_generator,$(1)) $(1) $$(TOP_BUILD)/$(1)
+	$$(call sim_test,top_$(1),$$(TOP_FILES),$$(TOP_TB),$$(TOP_SEED),+case=$$(TOP_BUILD)/$(1) $$(TOP_PARAMS) $$(top_random_state))
+endef
+
+define top_vlt_case_rules
+TESTS += top_vlt_$(1)
+.PHONY: test-top_vlt_$(1)
+test-top_vlt_$(1): filelists
+	@mkdir -p $$(TOP_BUILD)
+	$$(PYTHON) $$(call top_generator,$(1)) $(1) $$(TOP_BUILD)/vlt_$(1)
+	$$(call vlt_test,top_vlt_$(1),$$(TOP_FILES),$$(TOP_TB),$$(TOP_SEED),+case=$$(TOP_BUILD)/vlt_$(1) $$(TOP_VLT_RUN) $$(TOP_VLT_PARAMS))
+endef
+
+$(foreach case,$(TOP_CASES),$(eval $(call top_case_rules,$(case))))
+$(foreach case,$(TOP_VLT_CASES),$(eval $(call top_vlt_case_rules,$(case))))
