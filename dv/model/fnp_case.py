@@ -26,6 +26,7 @@ class Session:
         self.cycles = 0
         self.pending = []
         self.guard = 32
+        self.figures = {}
 
     # DRAM contents placed before the run
 
@@ -69,6 +70,14 @@ class Session:
 
     def poll(self, name, mask, value, cycles):
         self.line("POLL %03X %08X %08X %X" % (REG[name], mask, value, cycles))
+
+    def print_counter(self, name, label):
+        """Both halves of a 64-bit counter, LO first, as one METRIC line."""
+        self.line("PRINT64 %03X %s" % (REG[name + "_LO"], label))
+
+    def figure(self, label, value):
+        """A figure of the model that the performance check compares with the METRIC lines."""
+        self.figures[label] = value
 
     def idle(self, cycles):
         self.line("IDLE %X" % cycles)
@@ -219,6 +228,11 @@ class Session:
         with open(os.path.join(folder, "meta.txt"), "w") as out:
             for key, value in self.meta.items():
                 out.write("%s %s\n" % (key, value))
+        if self.figures:
+            with open(os.path.join(folder, "perf.txt"), "w") as out:
+                out.write("# %s: figures of the reference model\n" % self.name)
+                for label, value in self.figures.items():
+                    out.write("%s %s\n" % (label, value))
 
 
 def beat_hex(chunk):

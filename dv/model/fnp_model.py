@@ -816,7 +816,8 @@ class Model:
     def run_contract(self, index, c):
         mode = c.mode
         touched_reads, acc_cells, drain_words = [], [], []
-        log = {"index": index, "updates": 0, "nan": False}
+        log = {"index": index, "updates": 0, "nan": False, "steps": 0, "compute_steps": 0,
+               "macs": 0}
         for step in self.steps(c):
             a, pa, ua, a_words = self.operand(c, step, "a")
             b, pb, ub, b_words = self.operand(c, step, "b")
@@ -826,8 +827,11 @@ class Model:
             b, pb, ub = b.reshape(NUM_ENGINES, 4), pb.reshape(NUM_ENGINES, 4), ub.reshape(NUM_ENGINES, 4)
             slot = step["slot"]
             updates = []
+            log["steps"] += 1
             if mode == MODE_OS:
                 prod = pa[:, :, None] & pb[:, None, :]
+                log["compute_steps"] += 1
+                log["macs"] += int(prod.sum())
                 if (prod & (ua[:, :, None] | ub[:, None, :])).any():
                     raise CaseError("command %d multiplies undefined data" % index)
                 av = np.broadcast_to(a[:, :, None], prod.shape)
@@ -883,8 +887,10 @@ class Model:
                     raise CaseError("command %d multiplies undefined data" % index)
                 total = np.full((NUM_ENGINES, 4), -0.0, np.float32)
                 total_present = np.zeros((NUM_ENGINES, 4), bool)
+                log["compute_steps"] += 1
                 for k in range(4):
                     prod = xp[:, k, :] & yp[:, k, :]
+                    log["macs"] += int(prod.sum())
                     total, total_present = mac(xs[:, k, :], ys[:, k, :], prod, total, total_present)
                 updates.append((step["row"], step["drain"], total.reshape(-1),
                                 total_present.reshape(-1)))

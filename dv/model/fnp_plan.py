@@ -430,12 +430,13 @@ TT_MODES = (8, 12, 8)
 TT_TOKENS = 64
 
 
-def tt_layer(session, lay, ranks):
+def tt_layer(session, lay, ranks, passes=False):
     """Forward and backward of the reference TT layer as OS contractions.
 
     ranks is (r0, r1, r2, r3). Intermediates are stored densely, so r1 and r2 must be
     multiples of 8 and 8 * r3 a multiple of 8. Returns the load commands, the work, the
-    stores and a check of the final results.
+    stores and a check of the final results. With passes, the work is a list of the
+    forward and the backward commands.
     """
     r0, r1, r2, r3 = ranks
     d1, d2, d3 = TT_MODES
@@ -487,6 +488,7 @@ def tt_layer(session, lay, ranks):
     work += plan_os_chunked(xm, "mk", g1m, "kn", t1)
     work += plan_os_chunked(reshaped(t1, t * d1, r1), "mk", g2m, "kn", t2)
     work += plan_os_chunked(reshaped(t2, t * d1 * d2, r2), "mk", g3m, "kn", y)
+    forward_length = len(work)
     # Backward, G3 first so that dT2 can reuse the place of T2
     work += plan_os_chunked(reshaped(t2, t * d1 * d2, r2), "km", dym, "kn", dg3)
     work += plan_os_chunked(dym, "mk", g3m, "nk", dt2)
@@ -496,6 +498,8 @@ def tt_layer(session, lay, ranks):
     dt1_wide = reshaped(dt1, t, d1 * r1)
     work += plan_os_chunked(dt1_wide, "mk", g1m, "nk", dx)
     work += plan_os_chunked(xm, "km", dt1_wide, "kn", dg1)
+    if passes:
+        work = [work[:forward_length], work[forward_length:]]
     results = {"Y": y, "dX": dx, "dG1": dg1, "dG2": dg2, "dG3": dg3}
     stores = [lay.store(m) for m in results.values()]
 

@@ -2,13 +2,21 @@
 """Write the images of one top-level test case: gen_case.py <case> <folder> [--seed N].
 
 The files follow the shared test-case image format (dram_init.txt, dram_expect.txt,
-apb.txt, meta.txt). This generator uses no extension of it.
+apb.txt, meta.txt), with these additions for the performance cases (perf_*):
+
+  PRINT <offset> <label>       apb.txt: read a register and print "METRIC <label> <value>"
+                               in decimal. PSLVERR or an unknown bit is an error.
+  PRINT64 <lo offset> <label>  apb.txt: read a 64-bit counter, LO and then HI, and print it
+                               as one METRIC line.
+  perf.txt                     "<label> <value>" lines of figures from the model, such as
+                               the MAC count of a measured window, for dv/top/perf_check.py.
 """
 
 import argparse
 import sys
 
 import cases
+import perf_cases  # noqa: F401, registers the perf_ cases
 
 
 def main():

@@ -120,6 +120,8 @@ module fnp_tb_apb_driver
     logic [APB_DATA_W-1:0] rdata;
     logic error;
     longint unsigned cycles;
+    logic [63:0] counter;
+    logic error_seen;
     bit stop;
 
     file = $fopen(script, "r");
@@ -138,7 +140,7 @@ module fnp_tb_apb_driver
       line = fnp_tb_pkg::strip_line(line);
       if (fnp_tb_pkg::is_blank_or_comment(line)) continue;
       void'($sscanf(line, "%s", keyword));
-      if (!(keyword inside {"W", "WE", "R", "RE", "POLL"})) apb_release();
+      if (!(keyword inside {"W", "WE", "R", "RE", "POLL", "PRINT", "PRINT64"})) apb_release();
 
       case (keyword)
         "W", "WE": begin
@@ -223,6 +225,50 @@ module fnp_tb_apb_driver
               break;
             end
           end
+        end
+
+        // Counter reads for the performance checks, printed as METRIC lines
+        "PRINT": begin
+          fields = $sscanf(line, "%s %h %s", keyword, arg0, text);
+          if (fields != 3) begin
+            fnp_tb_pkg::tb_error($sformatf("%s: bad line '%s'", where(), line));
+            continue;
+          end
+          apb_access(1'b0, arg0[APB_ADDR_W-1:0], '0, rdata, error);
+          if (error || $isunknown(rdata)) begin
+            fnp_tb_pkg::tb_error($sformatf(
+                                 "%s: read %03h for %s gave %08h PSLVERR=%0b",
+                                 where(),
+                                 arg0[APB_ADDR_W-1:0],
+                                 text,
+                                 rdata,
+                                 error
+                                 ));
+          end
+          $display("METRIC %s %0d", text, rdata);
+        end
+
+        "PRINT64": begin
+          fields = $sscanf(line, "%s %h %s", keyword, arg0, text);
+          if (fields != 3) begin
+            fnp_tb_pkg::tb_error($sformatf("%s: bad line '%s'", where(), line));
+            continue;
+          end
+          apb_access(1'b0, arg0[APB_ADDR_W-1:0], '0, rdata, error);
+          counter[31:0] = rdata;
+          error_seen = error || $isunknown(rdata);
+          apb_access(1'b0, arg0[APB_ADDR_W-1:0] + APB_ADDR_W'(4), '0, rdata, error);
+          counter[63:32] = rdata;
+          if (error_seen || error || $isunknown(rdata)) begin
+            fnp_tb_pkg::tb_error($sformatf(
+                                 "%s: 64-bit read at %03h for %s gave %016h with an error",
+                                 where(),
+                                 arg0[APB_ADDR_W-1:0],
+                                 text,
+                                 counter
+                                 ));
+          end
+          $display("METRIC %s %0d", text, counter);
         end
 
         "WAITIRQ": begin

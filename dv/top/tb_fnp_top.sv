@@ -401,6 +401,7 @@ module tb_fnp_top;
     repeat (4) @(posedge clk);
     $display("Ran %0d cycles, %0d reads and %0d writes outstanding at the end", cycles,
              reads_outstanding, writes_outstanding);
+    $display("METRIC run_cycles %0d", cycles);
     differing = compare_dram();
 
     // Final DRAM image in the dram_init format, for debugging
@@ -426,8 +427,10 @@ module tb_fnp_top;
       abort_quiet  <= 1'b0;
     end else if (!abort_quiet) begin
       if (abort_cycles <= ABORT_BOUND) abort_cycles <= abort_cycles + 1;
-      if (reads_outstanding == 0 && writes_outstanding == 0 && !arvalid && !awvalid && !wvalid)
+      if (reads_outstanding == 0 && writes_outstanding == 0 && !arvalid && !awvalid && !wvalid) begin
         abort_quiet <= 1'b1;
+        $display("METRIC abort_axi_quiet_cycles %0d", abort_cycles);
+      end
     end
   end
 

@@ -59,3 +59,29 @@ endef
 
 $(foreach case,$(TOP_CASES),$(eval $(call top_case_rules,$(case))))
 $(foreach case,$(TOP_VLT_CASES),$(eval $(call top_vlt_case_rules,$(case))))
+
+# Performance cases. Each runs like a model case, and then dv/top/perf_check.py
+# compares its METRIC lines with the targets of the requirements and writes
+# the result, so a missed target fails the test. The figures also go to
+# build/perf/<case>.txt. perf-sweep runs the full stride sweep, which takes
+# too long for make test.
+TOP_PERF_CASES := perf_dense perf_transpose perf_stride perf_stream perf_abort perf_ttlayer
+TOP_PERF_SWEEP := perf_stride_full
+TOP_PERF_CHECK := dv/top/perf_check.py
+
+define top_perf_rules
+.PHONY: test-top_$(1)
+test-top_$(1): filelists
+	@mkdir -p $$(TOP_BUILD) $$(BUILD)/results $$(BUILD)/perf
+	@$$(call TOP_RANDOM_STATE_CHECK,top_$(1))
+	$$(PYTHON) dv/model/gen_case.py $(1) $$(TOP_BUILD)/$(1)
+	-$$(call sim_test,top_$(1),$$(TOP_FILES),$$(TOP_TB),$$(TOP_SEED),+case=$$(TOP_BUILD)/$(1) $$(TOP_PARAMS) $$(top_random_state))
+	@$$(PYTHON) $$(TOP_PERF_CHECK) $(1) --case $$(TOP_BUILD)/$(1) --log $$(BUILD)/test/top_$(1)/sim.log \
+	  --result $$(BUILD)/results/top_$(1).result --report $$(BUILD)/perf/$(1).txt
+endef
+
+TESTS += $(addprefix top_,$(TOP_PERF_CASES))
+$(foreach case,$(TOP_PERF_CASES) $(TOP_PERF_SWEEP),$(eval $(call top_perf_rules,$(case))))
+
+.PHONY: perf-sweep
+perf-sweep: $(addprefix test-top_,$(TOP_PERF_SWEEP))

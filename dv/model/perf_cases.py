@@ -1,0 +1,291 @@
+"""Performance cases. Each also checks its results bit for bit through DRAM."""
+
+import numpy as np
+
+import fnp_model as fm
+import fnp_plan as fp
+from cases import OS, big_job, build_contraction, case, copy_job, finish, start
+from fnp_case import Session
+
+CTRL_ENABLE = 1 << 0
+CTRL_COUNTER_CLEAR = 1 << 2
+COUNTERS = (("CYCLES", "cycles"), ("MAC_BUSY", "mac_busy"), ("CONFLICT", "conflict"),
+            ("DMA_STALL", "dma_stall"))
+
+
+def resident_session(name, seed, **kwargs):
+    """Session for work on resident operands.
+
+    The memory answers in order and without backpressure, so that two runs of the same
+    work see the same command fetches and their cycles can be compared. The streaming
+    case keeps the default memory.
+    """
+    s = Session(name, seed, latency=250, backpressure=0, **kwargs)
+    s.meta["ooo"] = 0
+    return s
+
+
+def measure(s, label, commands):
+    """Run commands between a counter clear and a barrier, then print the four counters.
+
+    The clear is written just before RING_HEAD, so the window holds the fetch of the
+    first commands as well as the work. The model's MAC count goes into perf.txt.
+    """
+    s.push(list(commands) + [fm.barrier(irq=True)])
+    s.write("CTRL", CTRL_ENABLE | CTRL_COUNTER_CLEAR)
+    first = len(s.model.contract_log)
+    budget = s.kick()
+    s.wait_irq(budget)
+    for name, suffix in COUNTERS:
+        s.print_counter(name, label + "_" + suffix)
+    s.read("IRQ_STATUS", fm.IRQ_BARRIER, fm.IRQ_BARRIER)
+    s.write("IRQ_STATUS", fm.IRQ_BARRIER)
+    s.model.reg["IRQ_STATUS"] &= ~fm.IRQ_BARRIER
+    s.read("BARRIER_INDEX")
+    s.read("ERR_CODE")
+    log = s.model.contract_log[first:]
+    s.figure(label + "_macs", sum(entry["macs"] for entry in log))
+    s.figure(label + "_steps", sum(entry["compute_steps"] for entry in log))
+
+
+# Utilization
+
+
+def dense_case(name, seed, shapes):
+    """OS contractions with every operand loaded before the measured window."""
+    s = resident_session(name, seed)
+    lay = fp.Layout(s, 0x0100_0000, umem_base=0x0000)
+    plans, loads, stores = [], [], []
+    row0 = 0
+    for a_layout, b_layout, M, N, K in shapes:
+        plan, load, store = build_contraction(s, lay, (OS, a_layout, b_layout, M, N, K, 0, False),
+                                              row0)
+        row0 = (row0 + 16 * fp.ceil_div(M, 16)) % fm.ACC_ROWS
+        plans.append(plan)
+        loads += load
+        stores += store
+    start(s)
+    s.mark(name + " operands")
+    s.run(loads)
+    for (a_layout, b_layout, M, N, K), plan in zip(shapes, plans):
+        label = "%s_%s" % (a_layout, b_layout)
+        s.mark("%s %dx%dx%d" % (label, M, N, K))
+        measure(s, label, plan.commands)
+    s.run(stores)
+    s.errors = [plan.check(s.model) for plan in plans]
+    return finish(s)
+
+
+@case
+def perf_dense(seed):
+    """One dense OS contraction, 128 x 128 x 256, K-last A and K-major B."""
+    return dense_case("perf_dense", seed, [("mk", "kn", 128, 128, 256)])
+
+
+@case
+def perf_transpose(seed):
+    """The same contraction with a K-last (transposed fetch) and an M-last A operand."""
+    return dense_case("perf_transpose", seed, [("mk", "kn", 64, 128, 128),
+                                               ("km", "kn", 64, 128, 128)])
+
+
+# Bank conflicts
+
+
+STRIDE_A = 0x0000
+STRIDE_B = 0x2000
+STRIDE_AREA = 4096 + 16
+STRIDE_OUT = 0x4000
+STRIDE_BLOCKS = 64
+SUBSET_STRIDES = (1, 2, 3, 4, 7, 8, 16, 17, 31, 32, 33, 64)
+
+
+def stride_contract(window, stride, transposed, steps):
+    """OS contraction that fetches a new A and a new B block at every step.
+
+    Plain: each block is 16 consecutive words, and successive blocks are one row stride
+    apart, as in an M-last operand. Transposed: each block is 16 rows of one word at the
+    row stride, read through the transpose layer, and successive blocks are one word
+    apart, as in a K-last operand. Level 0 goes round the four slots and hold entries,
+    level 1 walks on through 64 blocks and level 2 walks them again, so every step
+    fetches and no step waits for the adder of the step before.
+    """
+    rows_log2 = 4 if transposed else 0
+    fields = {}
+    for side, base in (("a", STRIDE_A), ("b", STRIDE_B)):
+        fields.update({side + "_addr": base, side + "_stride": stride,
+                       side + "_rows_log2": rows_log2, side + "_transpose": rows_log2,
+                       side + "_pattern": fm.IDENTITY, side + "_rows": 1 << rows_log2,
+                       side + "_cols": fm.LANES >> rows_log2})
+    step_inc = 1 if transposed else stride
+    # Rows are reused every 32 windows. Each window has its own drain area.
+    row = (16 * window) % fm.ACC_ROWS
+    drain = STRIDE_OUT + 256 * window
+    return [
+        fm.loop(0, 4, a_inc=step_inc, b_inc=step_inc, a_hold_inc=1, b_hold_inc=1, slot_inc=1,
+                row_inc=4, drain_inc=64),
+        fm.loop(1, STRIDE_BLOCKS // 4, pe_reduce=1, a_inc=4 * step_inc, b_inc=4 * step_inc),
+        fm.loop(2, steps // STRIDE_BLOCKS, pe_reduce=1),
+        fm.contract(mode=OS, drain=1, depth=3, row=row, drain_addr=drain, drain_pitch=16,
+                    out_lanes=fm.LANES, r0=fm.umem_region(STRIDE_A, STRIDE_AREA),
+                    r1=fm.umem_region(STRIDE_B, STRIDE_AREA), w0=fm.acc_region(row, 16),
+                    w1=fm.umem_region(drain, 256), **fields),
+    ]
+
+
+def stride_case(name, seed, strides, steps):
+    s = resident_session(name, seed)
+    lay = fp.Layout(s, 0x0100_0000)
+    loads = []
+    for base in (STRIDE_A, STRIDE_B):
+        source = lay.take_dram(STRIDE_AREA * 16)
+        s.place_bf16(source, lay.background(STRIDE_AREA * 8))
+        loads.append(fm.dma_load(source, base, STRIDE_AREA * 16))
+    windows = [(stride, transposed) for stride in strides for transposed in (False, True)]
+    assert STRIDE_OUT + 256 * len(windows) <= fm.UMEM_WORDS
+    start(s)
+    s.mark(name + " operands")
+    s.run(loads)
+    for window, (stride, transposed) in enumerate(windows):
+        label = "stride%02d_%s" % (stride, "transposed" if transposed else "plain")
+        s.mark(label)
+        measure(s, label, stride_contract(window, stride, transposed, steps))
+    out_words = 256 * len(windows)
+    out_dram = lay.take_dram(out_words * 16 + 64) + 32
+    s.run([fm.dma_store(out_dram, STRIDE_OUT, out_words * 16)])
+    return finish(s)
+
+
+@case
+def perf_stride(seed):
+    """Bank conflicts at twelve row strides from 1 to 64, plain and transposed."""
+    return stride_case("perf_stride", seed, SUBSET_STRIDES, 2048)
+
+
+@case
+def perf_stride_full(seed):
+    """Bank conflicts at every row stride from 1 to 64, plain and transposed. Slow."""
+    return stride_case("perf_stride_full", seed, range(1, 65), 2048)
+
+
+# Streaming through ping-pong halves
+
+
+STREAM_TOKENS = 64
+STREAM_K = 256
+STREAM_N = 128
+STREAM_TILES = 18
+STREAM_HALVES = (dict(weights=0x1000, out=0x3000, row=0), dict(weights=0x9000, out=0xB000, row=128))
+
+
+@case
+def perf_stream(seed):
+    """Y = X W with X resident and W, larger than the unified memory, streamed in tiles.
+
+    Tile i of W (256 x 128, 64 KiB) is loaded into half i mod 2 while the engines work on
+    the other half, and the result tile is stored from the same half. The ring order lets
+    the load of tile i + 2 issue as soon as tile i retires: L0 L1 C0 C1, then S(i-2) L(i)
+    C(i) for every further tile.
+    """
+    s = Session("perf_stream", seed)
+    lay = fp.Layout(s, 0x0100_0000, umem_base=0x0000)
+    rng = s.rng
+    x, load_x = lay.matrix(fp.random_bf16(rng, (STREAM_TOKENS, STREAM_K)),
+                           alloc_rows=STREAM_TOKENS + 16)
+    tile_bytes = STREAM_K * STREAM_N * 2
+    out_bytes = STREAM_TOKENS * STREAM_N * 2
+    weights_dram = lay.take_dram(tile_bytes * STREAM_TILES)
+    out_dram = lay.take_dram(out_bytes * STREAM_TILES + 64) + 32
+    loads, contracts, stores = [], [], []
+    for tile in range(STREAM_TILES):
+        half = STREAM_HALVES[tile % 2]
+        values = fp.random_bf16(rng, (STREAM_K, STREAM_N), 1 / 16)
+        s.place_bf16(weights_dram + tile * tile_bytes, values.reshape(-1))
+        w = fp.Matrix(values, half["weights"], STREAM_N // 8, STREAM_K)
+        c = fp.Matrix(np.zeros((STREAM_TOKENS, STREAM_N), np.uint16), half["out"], STREAM_N // 8,
+                      STREAM_TOKENS)
+        c.per_word = 8
+        loads.append(fm.dma_load(weights_dram + tile * tile_bytes, w.base, tile_bytes))
+        contracts.append(fp.plan_os(x, "mk", w, "kn", c, row0=half["row"]).commands)
+        stores.append(fm.dma_store(out_dram + tile * out_bytes, c.base, out_bytes))
+    work = loads[0:2] + contracts[0] + contracts[1]
+    for tile in range(2, STREAM_TILES):
+        work += [stores[tile - 2], loads[tile]] + contracts[tile]
+    work += stores[-2:]
+    start(s)
+    s.mark("perf_stream resident operand")
+    s.run(load_x)
+    s.mark("perf_stream %d tiles" % STREAM_TILES)
+    measure(s, "stream", work)
+    s.figure("stream_bytes", tile_bytes * STREAM_TILES)
+    return finish(s)
+
+
+# Reference layer
+
+
+@case
+def perf_ttlayer(seed):
+    """Reference layer at the largest ranks, with forward and backward measured apart."""
+    s = resident_session("perf_ttlayer", seed, ring_size=4096)
+    lay = fp.Layout(s, 0x0100_0000, umem_base=0x0000)
+    loads, (forward, backward), stores, check = fp.tt_layer(s, lay, (32, 32, 32, 1), passes=True)
+    start(s)
+    s.mark("perf_ttlayer operands")
+    s.run(loads)
+    s.mark("perf_ttlayer forward")
+    measure(s, "forward", forward)
+    s.mark("perf_ttlayer backward")
+    measure(s, "backward", backward)
+    s.run(stores)
+    s.tt_errors = check(s.model)
+    s.errors = list(s.tt_errors.values())
+    return finish(s)
+
+
+# Abort
+
+
+@case
+def perf_abort(seed):
+    """Abort with a long load, a contraction and stores in flight, timed by CYCLES.
+
+    The testbench prints the cycles from the abort write to a quiet AXI port. The script
+    reads CYCLES just before the abort write and again once ABORT_DONE reads as set, so
+    that difference is an upper bound that includes the APB accesses and the polling.
+    """
+    s = Session("perf_abort", seed)
+    lay = fp.Layout(s, 0x0100_0000)
+    load, store, _ = copy_job(s, lay, 300, rows=4)
+    start(s, fm.IRQ_BARRIER | fm.IRQ_ABORT_DONE)
+    s.run([load, store])
+
+    loads, work, late_store = big_job(s, lay, 128)
+    early_load, early_store, _ = copy_job(s, lay, 4096)
+    # The late store waits for a contraction that waits for a 128 KiB load, so it cannot
+    # have started when the abort arrives
+    batch = [early_load, early_store] + loads + work + [late_store]
+    s.mark("abort in traffic")
+    s.kick_unfinished(batch)
+    for words in batch[:-1]:
+        if words[0] & 0xF in (fm.OP_CONTRACT, fm.OP_DMA_LOAD, fm.OP_DMA_STORE):
+            s.forget_writes(words)
+    s.model.dram_suspect.append(((late_store[14] | (late_store[15] & 0xFF) << 32),
+                                 fm.field(late_store[15], 29, 8) * 16))
+    s.idle(600)
+    s.print_counter("CYCLES", "abort_request_cycles")
+    s.write("CTRL", 3)
+    s.poll("STATUS", fm.STATUS_ABORT_DONE, fm.STATUS_ABORT_DONE, 2500)
+    s.print_counter("CYCLES", "abort_done_cycles")
+    s.read("IRQ_STATUS", fm.IRQ_ABORT_DONE, fm.IRQ_ABORT_DONE)
+    s.write("CTRL", 0)
+    s.read("STATUS", fm.STATUS_IDLE, 0xF)
+    s.write("IRQ_STATUS", fm.IRQ_ABORT_DONE)
+    s.model.reg["IRQ_STATUS"] = 0
+
+    s.mark("run after abort")
+    s.ring_setup(tail=s.head)
+    s.enable()
+    load, store, _ = copy_job(s, lay, 500, rows=2)
+    s.run([load, store])
+    return finish(s)

@@ -1,0 +1,223 @@
+#!/usr/bin/env python3
+"""Judge a performance case: its METRIC lines against the targets of the requirements."""
+
+import argparse
+import pathlib
+import re
+import sys
+
+MACS_PER_CYCLE = 512
+
+# Targets of the requirements, use cases 2, 3 and 5. They are never fitted to results.
+UTILIZATION_MIN = 0.85
+CONFLICT_MAX = 0.03
+DMA_STALL_MAX = 0.05
+ABORT_CYCLES_MAX = 2000
+
+METRIC_LINE = re.compile(r"^METRIC (\S+) (\d+)\s*$")
+
+
+class CheckError(Exception):
+    pass
+
+
+def read_metrics(log):
+    metrics = {}
+    for line in log.read_text(errors="replace").splitlines():
+        if not line.startswith("METRIC"):
+            continue
+        match = METRIC_LINE.match(line)
+        if not match:
+            raise CheckError("unparsed line in %s: %r" % (log, line))
+        label, value = match.group(1), int(match.group(2))
+        if label in metrics:
+            raise CheckError("%s printed twice" % label)
+        metrics[label] = value
+    return metrics
+
+
+def read_figures(path):
+    figures = {}
+    if not path.exists():
+        return figures
+    for line in path.read_text().splitlines():
+        if not line.strip() or line.startswith("#"):
+            continue
+        label, value = line.split()
+        figures[label] = int(value)
+    return figures
+
+
+class Judge:
+    """Rows of the report. Only rows with a target decide the result."""
+
+    def __init__(self, metrics, figures):
+        self.metrics = metrics
+        self.figures = figures
+        self.rows = []
+
+    def value(self, label):
+        if label in self.metrics:
+            return self.metrics[label]
+        if label in self.figures:
+            return self.figures[label]
+        raise CheckError("no figure %s in the log or perf.txt" % label)
+
+    def ratio(self, numerator, denominator):
+        bottom = self.value(denominator)
+        if bottom == 0:
+            raise CheckError("%s is zero" % denominator)
+        return self.value(numerator) / bottom
+
+    def info(self, name, text):
+        self.rows.append((name, text, "", None))
+
+    def at_least(self, name, measured, target, text):
+        self.rows.append((name, text, ">= %s" % target, measured >= target))
+
+    def below(self, name, measured, target, text):
+        self.rows.append((name, text, "< %s" % target, measured < target))
+
+    def at_most(self, name, measured, target, text):
+        self.rows.append((name, text, "<= %s" % target, measured <= target))
+
+    # Shared groups of rows
+
+    def window(self, label, judge_utilization=True, judged=()):
+        """Utilization and the counters of one measured window, but for those judged apart."""
+        cycles = self.value(label + "_cycles")
+        macs = self.value(label + "_macs")
+        utilization = macs / (MACS_PER_CYCLE * cycles)
+        text = "%.4f (%d MACs, %d cycles)" % (utilization, macs, cycles)
+        if judge_utilization:
+            self.at_least(label + " utilization", utilization, UTILIZATION_MIN, text)
+        else:
+            self.info(label + " utilization", text)
+        busy = self.value(label + "_mac_busy")
+        self.info(label + " MAC_BUSY/cycles", "%.4f (%d)" % (busy / cycles, busy))
+        if busy:
+            self.info(label + " MACs/(512 MAC_BUSY)", "%.4f" % (macs / (MACS_PER_CYCLE * busy)))
+        for counter in ("conflict", "dma_stall"):
+            if counter in judged:
+                continue
+            count = self.value("%s_%s" % (label, counter))
+            self.info("%s %s/cycles" % (label, counter.upper()), "%.4f (%d)" % (count / cycles,
+                                                                             count))
+
+
+def check_dense(judge):
+    judge.window("mk_kn")
+
+
+def check_transpose(judge):
+    judge.window("mk_kn", judge_utilization=False)
+    judge.window("km_kn", judge_utilization=False)
+    if judge.value("mk_kn_steps") != judge.value("km_kn_steps"):
+        raise CheckError("the two contractions differ in steps")
+    transposed = judge.value("mk_kn_cycles")
+    plain = judge.value("km_kn_cycles")
+    # Same cycles: the transposed fetch may take no more cycles than the plain one
+    judge.at_most("K-last/M-last cycles", transposed / plain, 1.0,
+                  "%.4f (%d against %d)" % (transposed / plain, transposed, plain))
+
+
+def check_stride(judge):
+    labels = sorted({label[:-len("_cycles")] for label in judge.metrics
+                     if label.endswith("_cycles") and label.startswith("stride")})
+    if not labels:
+        raise CheckError("no stride was measured")
+    for label in labels:
+        conflict = judge.value(label + "_conflict")
+        cycles = judge.value(label + "_cycles")
+        busy = judge.value(label + "_mac_busy")
+        judge.below(label + " CONFLICT/cycles", conflict / cycles, CONFLICT_MAX,
+                    "%.4f (%d of %d, MAC_BUSY %d)" % (conflict / cycles, conflict, cycles, busy))
+    for label in labels:
+        if label.endswith("_transposed"):
+            plain = label[:-len("_transposed")] + "_plain"
+            if plain in labels:
+                transposed_cycles = judge.value(label + "_cycles")
+                plain_cycles = judge.value(plain + "_cycles")
+                judge.info(label[:-len("_transposed")] + " transposed/plain cycles",
+                           "%.4f (%d against %d)" % (transposed_cycles / plain_cycles,
+                                                     transposed_cycles, plain_cycles))
+
+
+def check_stream(judge):
+    judge.window("stream", judge_utilization=False, judged=("dma_stall",))
+    stall = judge.value("stream_dma_stall")
+    cycles = judge.value("stream_cycles")
+    judge.at_most("stream DMA_STALL/cycles", stall / cycles, DMA_STALL_MAX,
+                  "%.4f (%d of %d)" % (stall / cycles, stall, cycles))
+
+
+def check_abort(judge):
+    quiet = judge.value("abort_axi_quiet_cycles")
+    judge.at_most("abort to AXI quiet, cycles", quiet, ABORT_CYCLES_MAX, str(quiet))
+    done = judge.value("abort_done_cycles") - judge.value("abort_request_cycles")
+    judge.at_most("abort to ABORT_DONE read, cycles", done, ABORT_CYCLES_MAX, str(done))
+
+
+def check_ttlayer(judge):
+    for label in ("forward", "backward"):
+        judge.window(label, judge_utilization=False)
+    cycles = judge.value("forward_cycles") + judge.value("backward_cycles")
+    macs = judge.value("forward_macs") + judge.value("backward_macs")
+    utilization = macs / (MACS_PER_CYCLE * cycles)
+    judge.at_least("forward and backward utilization", utilization, UTILIZATION_MIN,
+                   "%.4f (%d MACs, %d cycles)" % (utilization, macs, cycles))
+
+
+CHECKS = {
+    "perf_dense": check_dense,
+    "perf_transpose": check_transpose,
+    "perf_stride": check_stride,
+    "perf_stride_full": check_stride,
+    "perf_stream": check_stream,
+    "perf_abort": check_abort,
+    "perf_ttlayer": check_ttlayer,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("name", choices=sorted(CHECKS))
+    parser.add_argument("--case", type=pathlib.Path, required=True, help="case folder")
+    parser.add_argument("--log", type=pathlib.Path, required=True, help="simulation log")
+    parser.add_argument("--result", type=pathlib.Path, required=True,
+                        help="result file, holding the simulation's own result")
+    parser.add_argument("--report", type=pathlib.Path, help="copy of the report")
+    args = parser.parse_args()
+
+    simulation = args.result.read_text().strip() if args.result.exists() else "MISSING"
+    lines = []
+    passed = simulation == "PASS"
+    try:
+        judge = Judge(read_metrics(args.log), read_figures(args.case / "perf.txt"))
+        CHECKS[args.name](judge)
+    except (CheckError, OSError, ValueError) as error:
+        lines.append("%s: %s" % (args.name, error))
+        passed = False
+        judge = None
+    if judge:
+        width = max(len(row[0]) for row in judge.rows)
+        for name, text, target, ok in judge.rows:
+            verdict = "" if ok is None else ("met" if ok else "MISSED")
+            lines.append(("%-*s  %-40s %-10s %s" % (width, name, text, target, verdict)).rstrip())
+            if ok is False:
+                passed = False
+    lines.append("simulation %s" % simulation)
+    result = "PASS" if passed else "FAIL"
+    lines.append("%s top_%s" % (result, args.name))
+    report = "\n".join(lines) + "\n"
+    sys.stdout.write(report)
+    if args.report:
+        args.report.parent.mkdir(parents=True, exist_ok=True)
+        args.report.write_text(report)
+    args.result.parent.mkdir(parents=True, exist_ok=True)
+    args.result.write_text(result + "\n")
+    return 0 if passed else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
