@@ -38,7 +38,7 @@ package fnp_pkg;
   localparam int unsigned CE_CHAIN_LATENCY = PE_DIM * MAC_LATENCY + 1;
   localparam int unsigned CE_OS_DRAIN_DELAY = MAC_LATENCY + 1;
   localparam int unsigned ACC_UPDATE_GAP = FADD_LATENCY;
-  localparam int unsigned UMEM_READ_LATENCY = 3;
+  localparam int unsigned UMEM_READ_LATENCY = 6;
 
   // Reduction network latency for a lane count, one transpose register and FADD_LATENCY per stage
   function automatic int unsigned rnet_latency(int unsigned lanes);

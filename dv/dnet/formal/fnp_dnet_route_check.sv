@@ -1,0 +1,96 @@
+// Route checker: each output lane against src(o) of the step three cycles back
+//
+// Used as the proof's top-level property and bound into the simulation. Every
+// property is one clocked expression, the form the proof flow accepts.
+module fnp_dnet_route_check #(
+    parameter int LANES = 16
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic                                                             i_valid,
+    input logic            [                LANES-1:0][fnp_pkg::BF16_W-1:0] i_lanes,
+    input fnp_pkg::route_t                                                  i_route,
+    input logic            [ fnp_pkg::ROWS_LOG2_W-1:0]                      i_rows_log2,
+    input logic            [fnp_pkg::VALID_ROWS_W-1:0]                      i_rows_valid,
+    input logic            [fnp_pkg::VALID_COLS_W-1:0]                      i_cols_valid,
+
+    input logic                                  o_valid,
+    input logic [LANES-1:0][fnp_pkg::BF16_W-1:0] o_lanes,
+    input logic [LANES-1:0]                      o_present
+);
+
+  import fnp_pkg::*;
+
+  localparam int LANE_BITS = $clog2(LANES);
+  localparam int STAGES = 3;
+
+  // Inputs of the last three cycles, newest first
+  logic [STAGES-1:0] valid_r;
+  logic [STAGES-1:0] reset_done_r;
+  logic [STAGES-1:0][LANES-1:0][BF16_W-1:0] lanes_r;
+  route_t [STAGES-1:0] route_r;
+  logic [STAGES-1:0][ROWS_LOG2_W-1:0] rows_log2_r;
+  logic [STAGES-1:0][VALID_ROWS_W-1:0] rows_valid_r;
+  logic [STAGES-1:0][VALID_COLS_W-1:0] cols_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    valid_r      <= {valid_r[STAGES-2:0], i_valid && i_rst_n};
+    reset_done_r <= {reset_done_r[STAGES-2:0], i_rst_n};
+    lanes_r      <= {lanes_r[STAGES-2:0], i_lanes};
+    route_r      <= {route_r[STAGES-2:0], i_route};
+    rows_log2_r  <= {rows_log2_r[STAGES-2:0], i_rows_log2};
+    rows_valid_r <= {rows_valid_r[STAGES-2:0], i_rows_valid};
+    cols_valid_r <= {cols_valid_r[STAGES-2:0], i_cols_valid};
+  end
+
+  // Only legal steps are compared: shapes, groups and transposes within the lanes
+  logic legal;
+  assign legal = int'(route_r[STAGES-1].group_log2) <= LANE_BITS
+      && int'(route_r[STAGES-1].transpose_log2) <= LANE_BITS
+      && int'(rows_log2_r[STAGES-1]) <= LANE_BITS - 3;
+
+  // src(o) = T(q(o)) as the specification writes it
+  logic [LANES-1:0][BF16_W-1:0] expected_lanes;
+  logic [LANES-1:0] expected_present;
+
+  always_comb begin
+    route_t route;
+    int group;
+    int offset;
+    int rows;
+    int row_lanes;
+    route = route_r[STAGES-1];
+    group = 1 << route.group_log2;
+    offset = int'(route.offset) & (LANES - 1);
+    rows = 1 << route.transpose_log2;
+    row_lanes = LANES >> rows_log2_r[STAGES-1];
+    for (int o = 0; o < LANES; o++) begin
+      int q;
+      int source;
+      case (route.pattern)
+        ROUTE_IDENTITY:  q = o;
+        ROUTE_BROADCAST: q = offset;
+        ROUTE_ROW_MCAST: q = (offset & ~(group - 1)) | (o & (group - 1));
+        default:         q = (o & ~(group - 1)) | (offset & (group - 1));
+      endcase
+      source = (route.transpose_log2 == 0) ? q :
+          (q & (rows - 1)) * (LANES / rows) + (q >> route.transpose_log2);
+      expected_present[o] = (source / row_lanes) < int'(rows_valid_r[STAGES-1])
+          && (source % row_lanes) < int'(cols_valid_r[STAGES-1]);
+      expected_lanes[o] = expected_present[o] ? lanes_r[STAGES-1][source] : '0;
+    end
+  end
+
+  p_valid_follows_step :
+  assert property (@(posedge i_clk) !(i_rst_n && reset_done_r == '1) || o_valid == valid_r[STAGES-1]);
+
+  p_lanes_match :
+  assert property (@(posedge i_clk)
+      !(i_rst_n && reset_done_r == '1 && o_valid && legal) || o_lanes == expected_lanes);
+
+  p_present_match :
+  assert property (@(posedge i_clk)
+      !(i_rst_n && reset_done_r == '1 && o_valid && legal) || o_present == expected_present);
+
+endmodule

@@ -1,0 +1,37 @@
+# fnp_umem: every port against a reference memory, the bounded wait, the
+# stride sweep, and the request proof with two banks
+
+UMEM_SEED := 1
+UMEM_SHORT := -GRANDOM_CYCLES=100 -GLOAD_CYCLES=100
+
+TESTS += umem_sim umem_vlt umem4_sim umem4_vlt umem_offset_sim umem_latency_sim
+FORMAL += umem_requests
+
+.PHONY: test-umem_sim test-umem_vlt test-umem4_sim test-umem4_vlt test-umem_offset_sim \
+        test-umem_latency_sim umem-hash
+
+test-umem_sim:
+	$(call sim_test,umem_sim,dv/umem/tb_fnp_umem.f,tb_fnp_umem,$(UMEM_SEED),)
+
+test-umem_vlt:
+	$(call vlt_test,umem_vlt,dv/umem/tb_fnp_umem.f,tb_fnp_umem,$(UMEM_SEED),)
+
+# Layout build: four banks, two-word blocks
+test-umem4_sim:
+	$(call sim_test,umem4_sim,dv/umem/tb_fnp_umem.f,tb_fnp_umem,$(UMEM_SEED),-GNUM_BANKS=4)
+
+test-umem4_vlt:
+	$(call vlt_test,umem4_vlt,dv/umem/tb_fnp_umem.f,tb_fnp_umem,$(UMEM_SEED),-GNUM_BANKS=4)
+
+# Stride sweep with operand B three words past a row boundary
+test-umem_offset_sim:
+	$(call sim_test,umem_offset_sim,dv/umem/tb_fnp_umem.f,tb_fnp_umem,$(UMEM_SEED),$(UMEM_SHORT) +sweep_b_offset=3)
+
+# Request-to-data latency of an idle memory against the package constant
+test-umem_latency_sim:
+	$(call sim_test,umem_latency_sim,dv/umem/tb_fnp_umem.f,tb_fnp_umem,$(UMEM_SEED),-GNUM_BANKS=4 $(UMEM_SHORT) +no_sweep +check_latency +min_words=500)
+
+# Bank-map matrix search, printed with its sweep
+umem-hash:
+	@mkdir -p $(BUILD)/umem
+	$(PYTHON) dv/umem/choose_hash.py > $(BUILD)/umem/choose_hash.txt

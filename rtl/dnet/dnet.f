@@ -1,0 +1,2 @@
+fnp_dnet_route.sv
+fnp_dnet.sv
