@@ -1,0 +1,421 @@
+// Accumulation memory: read-modify-write of one row a cycle, then drain
+//
+// An update reads its row from every bank, and a cycle later the row meets
+// the new lanes, moved up by the lane offset, in a row of FP32 adders.
+// Overwrite and drain-only use the same adders, with the surviving value as
+// the only present operand, which an add returns bit for bit. The new row is
+// written FADD_LATENCY cycles later and forwarded to later updates of the row
+// until the write lands, so updates of one row need only ACC_UPDATE_GAP
+// cycles between them. A draining update passes the new row through
+// fnp_acc_drain to the writeback buffer.
+module fnp_acc
+  import fnp_pkg::*;
+#(
+    parameter int LANES = MAX_LANES,
+    parameter int ACC_ROWS = 512,
+    parameter int WB_WORDS = LANES / 4
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Reduced partial sums from the reduction network
+    input logic                                i_valid,
+    input logic        [LANES-1:0][FP32_W-1:0] i_lanes,
+    input logic        [LANES-1:0]             i_present,
+    input acc_update_t                         i_update,
+
+    // Writeback to the unified memory
+    output logic                                       o_wb_valid,
+    output umem_addr_t                                 o_wb_addr,
+    output logic       [WB_WORDS-1:0]                  o_wb_en,
+    output logic       [WB_WORDS-1:0][UMEM_WORD_W-1:0] o_wb_data,
+    input  logic                                       i_wb_ready,
+    input  logic                                       i_wb_done,
+
+    // Completion to the issue stage
+    output logic    o_landed,
+    output sb_tag_t o_landed_tag,
+    output logic    o_nan,
+    output sb_tag_t o_nan_tag,
+    output logic    o_wb_credit,
+
+    input  logic i_abort,
+    output logic o_quiet
+);
+
+  localparam int BANKS = LANES / ACC_LANES_PER_BANK;
+  localparam int BANK_W = ACC_LANES_PER_BANK * FP32_W;
+  localparam int ROW_ADDR_W = $clog2(ACC_ROWS);
+  localparam int SIDEBAND_DEPTH = FADD_LATENCY;
+
+  typedef logic [ROW_ADDR_W-1:0] row_addr_t;
+
+  function automatic logic writes_row(input acc_op_e op);
+    return (op == ACC_OVERWRITE) || (op == ACC_ACCUMULATE);
+  endfunction
+
+  // -----------------------------------------------------------------------
+  // Input: lane offset, output-lane range, row read
+
+  logic [LANES-1:0][FP32_W-1:0] placed;
+  logic [LANES-1:0] placed_present;
+  logic [BANKS-1:0] bank_touched;
+  logic [LANES-1:0] drain_present;
+  row_addr_t in_row;
+
+  assign in_row = i_update.row[ROW_ADDR_W-1:0];
+
+  // Reduced lane x lands on row lane 8 * lane_offset + x. Lanes past the
+  // output lanes or past the row are dropped.
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int lane = 0; lane < ACC_LANES_PER_BANK; lane++) begin
+        placed[bank*ACC_LANES_PER_BANK+lane] = '0;
+        placed_present[bank*ACC_LANES_PER_BANK+lane] = 1'b0;
+      end
+      for (int offset = 0; offset <= bank; offset++) begin
+        if (int'(i_update.lane_offset) == offset) begin
+          for (int lane = 0; lane < ACC_LANES_PER_BANK; lane++) begin
+            placed[bank*ACC_LANES_PER_BANK+lane] = i_lanes[(bank-offset)*ACC_LANES_PER_BANK+lane];
+            placed_present[bank*ACC_LANES_PER_BANK+lane] =
+                i_present[(bank-offset)*ACC_LANES_PER_BANK+lane]
+                && ((bank - offset) * ACC_LANES_PER_BANK + lane < int'(i_update.out_lanes))
+                && writes_row(i_update.op);
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      bank_touched[bank] = |placed_present[bank*ACC_LANES_PER_BANK+:ACC_LANES_PER_BANK];
+    end
+  end
+
+  // A drain writes the lanes that are present in the update that triggers it
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      drain_present[lane] = i_present[lane] && (lane < int'(i_update.out_lanes));
+    end
+  end
+
+  logic s1_valid_r;
+  acc_update_t s1_update_r;
+  logic [LANES-1:0][FP32_W-1:0] s1_new_r;
+  logic [LANES-1:0] s1_new_present_r;
+  logic [BANKS-1:0] s1_bank_write_r;
+  logic [LANES-1:0] s1_drain_present_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+    end else begin
+      s1_valid_r <= i_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      s1_update_r <= i_update;
+      s1_new_r <= placed;
+      s1_new_present_r <= placed_present;
+      s1_bank_write_r <= bank_touched;
+      s1_drain_present_r <= drain_present;
+    end
+  end
+
+  // -----------------------------------------------------------------------
+  // Banks
+
+  logic [BANKS-1:0][BANK_W-1:0] bank_rdata;
+  logic bank_ren;
+  logic [BANKS-1:0] bank_wen;
+  row_addr_t write_row;
+  logic [LANES-1:0][FP32_W-1:0] result;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    fnp_ram_1r1w #(
+        .WORDS(ACC_ROWS),
+        .WIDTH(BANK_W)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_ren  (bank_ren),
+        .i_raddr(in_row),
+        .o_rdata(bank_rdata[bank]),
+        .i_wen  (bank_wen[bank]),
+        .i_waddr(write_row),
+        .i_wdata(result[bank*ACC_LANES_PER_BANK+:ACC_LANES_PER_BANK])
+    );
+  end
+
+  // -----------------------------------------------------------------------
+  // Update sideband beside the adders
+
+  logic s4_valid;
+  // The operation and reduce_log2 are spent before the write stage
+  /* verilator lint_off UNUSEDSIGNAL */
+  acc_update_t s4_update;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [BANKS-1:0] s4_bank_write;
+  logic [SIDEBAND_DEPTH-1:0] side_valid_r;
+  acc_update_t side_update_r[SIDEBAND_DEPTH];
+  logic [BANKS-1:0] side_bank_write_r[SIDEBAND_DEPTH];
+  logic [LANES-1:0] side_drain_present_r[SIDEBAND_DEPTH];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      side_valid_r <= '0;
+    end else begin
+      side_valid_r <= {side_valid_r[SIDEBAND_DEPTH-2:0], s1_valid_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s1_valid_r) begin
+      side_update_r[0] <= s1_update_r;
+      side_bank_write_r[0] <= s1_bank_write_r;
+      side_drain_present_r[0] <= s1_drain_present_r;
+    end
+    for (int depth = 1; depth < SIDEBAND_DEPTH; depth++) begin
+      if (side_valid_r[depth-1]) begin
+        side_update_r[depth] <= side_update_r[depth-1];
+        side_bank_write_r[depth] <= side_bank_write_r[depth-1];
+        side_drain_present_r[depth] <= side_drain_present_r[depth-1];
+      end
+    end
+  end
+
+  assign s4_valid = side_valid_r[SIDEBAND_DEPTH-1];
+  assign s4_update = side_update_r[SIDEBAND_DEPTH-1];
+  assign s4_bank_write = side_bank_write_r[SIDEBAND_DEPTH-1];
+
+  // -----------------------------------------------------------------------
+  // Old row: RAM, or a write that has not landed yet
+
+  logic s4_writes;
+  logic [LANES-1:0][FP32_W-1:0] last_write_data_r;
+  row_addr_t s1_row;
+  logic forward_now;
+  logic forward_last;
+  logic [LANES-1:0][FP32_W-1:0] old_row;
+
+  // The RAM read of cycle t sees writes up to cycle t - 1, so the write of
+  // this cycle and the one before are taken from the write port instead.
+  // Both row matches are found a cycle early, against the updates that will
+  // then be writing or have just written, which keeps the row compare out of
+  // the adders' first stage.
+  logic near_writes;
+  logic forward_now_r;
+  logic forward_last_r;
+
+  assign s1_row = s1_update_r.row[ROW_ADDR_W-1:0];
+  assign s4_writes = s4_valid && (s4_bank_write != '0) && !i_abort;
+  assign near_writes = side_valid_r[SIDEBAND_DEPTH-2] && (side_bank_write_r[SIDEBAND_DEPTH-2] != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      forward_now_r  <= 1'b0;
+      forward_last_r <= 1'b0;
+    end else begin
+      forward_now_r <= i_valid && near_writes
+          && (side_update_r[SIDEBAND_DEPTH-2].row[ROW_ADDR_W-1:0] == in_row);
+      forward_last_r <= i_valid && s4_writes && (write_row == in_row);
+    end
+  end
+
+  // A write that an abort blocks is still forwarded. The abort holds until
+  // the pipeline is empty, so the value never reaches memory, and leaving
+  // the abort input out of the select keeps it off the adders' first stage.
+  assign forward_now  = forward_now_r;
+  assign forward_last = forward_last_r;
+
+  always_comb begin
+    if (forward_now) begin
+      old_row = result;
+    end else if (forward_last) begin
+      old_row = last_write_data_r;
+    end else begin
+      old_row = bank_rdata;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s4_writes) begin
+      last_write_data_r <= result;
+    end
+  end
+
+  // -----------------------------------------------------------------------
+  // Adders
+
+  logic overwrite;
+  logic [LANES-1:0] adder_valid;
+  logic [LANES-1:0] result_present;
+
+  assign overwrite = s1_update_r.op == ACC_OVERWRITE;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    fnp_fp32_add u_add (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_valid    (s1_valid_r),
+        .i_a        (old_row[lane]),
+        .i_a_present(!(overwrite && s1_new_present_r[lane])),
+        .i_b        (s1_new_r[lane]),
+        .i_b_present(s1_new_present_r[lane]),
+        .o_valid    (adder_valid[lane]),
+        .o_sum      (result[lane]),
+        .o_present  (result_present[lane])
+    );
+  end
+
+
+  // -----------------------------------------------------------------------
+  // Write, landed, drain hand-off
+
+  logic last_written;
+  logic drain_valid;
+
+  assign write_row = s4_update.row[ROW_ADDR_W-1:0];
+  // Enables are held low in reset, before the valid flops are cleared
+  assign bank_ren = i_valid && i_rst_n;
+  assign bank_wen = (s4_writes && i_rst_n) ? s4_bank_write : '0;
+  assign last_written = s4_valid && s4_update.last && !i_abort;
+  assign drain_valid = s4_valid && s4_update.drain;
+
+  logic drain_push;
+  sb_tag_t drain_push_tag;
+  umem_addr_t drain_push_addr;
+  logic [WB_WORDS-1:0] drain_push_en;
+  logic [WB_WORDS-1:0][UMEM_WORD_W-1:0] drain_push_data;
+  logic drain_busy;
+
+  fnp_acc_drain #(
+      .LANES(LANES)
+  ) u_drain (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (drain_valid),
+      .i_row        (result),
+      .i_present    (side_drain_present_r[SIDEBAND_DEPTH-1]),
+      .i_lane_offset(s4_update.lane_offset),
+      .i_fp32       (s4_update.drain_fp32),
+      .i_addr       (s4_update.drain_addr),
+      .i_tag        (s4_update.tag),
+      .i_abort      (i_abort),
+      .o_valid      (drain_push),
+      .o_addr       (drain_push_addr),
+      .o_en         (drain_push_en),
+      .o_data       (drain_push_data),
+      .o_tag        (drain_push_tag),
+      .o_nan        (o_nan),
+      .o_nan_tag    (o_nan_tag),
+      .o_busy       (drain_busy)
+  );
+
+  logic wb_empty;
+
+  fnp_acc_wb #(
+      .WB_WORDS(WB_WORDS)
+  ) u_wb (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push      (drain_push),
+      .i_push_addr (drain_push_addr),
+      .i_push_en   (drain_push_en),
+      .i_push_data (drain_push_data),
+      .i_push_tag  (drain_push_tag),
+      .i_drain     (drain_valid),
+      .i_last      (last_written),
+      .i_tag       (s4_update.tag),
+      .o_wb_valid  (o_wb_valid),
+      .o_wb_addr   (o_wb_addr),
+      .o_wb_en     (o_wb_en),
+      .o_wb_data   (o_wb_data),
+      .i_wb_ready  (i_wb_ready),
+      .i_wb_done   (i_wb_done),
+      .o_landed    (o_landed),
+      .o_landed_tag(o_landed_tag),
+      .o_wb_credit (o_wb_credit),
+      .i_abort     (i_abort),
+      .o_empty     (wb_empty)
+  );
+
+  // An update arriving now is already in flight, so it holds off quiet
+  assign o_quiet = !i_valid && !s1_valid_r && (side_valid_r == '0) && !drain_busy && wb_empty;
+
+`ifndef SYNTHESIS
+  // Checks
+  localparam int GAP_HISTORY = (ACC_UPDATE_GAP > 1) ? ACC_UPDATE_GAP - 1 : 1;
+
+  // Rows of the updates of the last ACC_UPDATE_GAP - 1 cycles
+  logic [GAP_HISTORY-1:0] recent_valid_r;
+  row_addr_t recent_row_r[GAP_HISTORY];
+  logic row_too_soon;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      recent_valid_r <= '0;
+    end else begin
+      recent_valid_r <= GAP_HISTORY'({recent_valid_r, i_valid});
+    end
+    recent_row_r[0] <= in_row;
+    for (int depth = 1; depth < GAP_HISTORY; depth++) begin
+      recent_row_r[depth] <= recent_row_r[depth-1];
+    end
+  end
+
+  always_comb begin
+    row_too_soon = 1'b0;
+    for (int depth = 0; depth < GAP_HISTORY; depth++) begin
+      if (ACC_UPDATE_GAP > 1 && recent_valid_r[depth] && recent_row_r[depth] == in_row) begin
+        row_too_soon = 1'b1;
+      end
+    end
+  end
+
+  a_row_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !row_too_soon)
+  else $error("fnp_acc: row %0d updated again within ACC_UPDATE_GAP cycles", in_row);
+
+  a_adders_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) adder_valid == {LANES{s4_valid}})
+  else $error("fnp_acc: adder results out of step with the update sideband");
+
+  a_result_present :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s4_valid |-> &result_present)
+  else $error("fnp_acc: an element of the new row is absent");
+
+  a_one_forward :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid_r |-> !(forward_now
+      && forward_last))
+  else $error("fnp_acc: two unlanded writes of row %0d", s1_row);
+
+  a_lanes_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && (writes_row(
+      i_update.op
+  ) || i_update.drain) |->
+      int'(i_update.lane_offset) * ACC_LANES_PER_BANK + int'(i_update.out_lanes) <= LANES)
+  else
+    $error(
+        "fnp_acc: lane offset %0d and %0d output lanes run past the row",
+        i_update.lane_offset,
+        i_update.out_lanes
+    );
+
+  a_row_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid |-> int'(i_update.row) < ACC_ROWS)
+  else $error("fnp_acc: row %0d past %0d rows", i_update.row, ACC_ROWS);
+
+  a_no_write_in_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort |-> bank_wen == '0 && !o_wb_valid)
+  else $error("fnp_acc: memory write during abort");
+
+  a_inputs_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_valid, i_abort}))
+  else $error("fnp_acc: i_valid or i_abort unknown");
+`endif
+
+endmodule

@@ -1,0 +1,3 @@
+fnp_fp32_add.sv
+fnp_rnet_stage.sv
+fnp_rnet.sv
