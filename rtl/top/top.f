@@ -1,0 +1,1 @@
+fnp_top.sv
