@@ -104,9 +104,12 @@ Unified memory
 --------------
 
 The unified memory has one bank per engine, 2048 words of 128 bits each,
-behind the single-port RAM wrapper. Word address ``W`` maps to row
-``W[15:5]`` and bank ``W[4:0] ^ (H * W[15:5])``. The matrix ``H`` and its
-worst cases are given in the bank hash section below. Every requester
+behind the single-port RAM wrapper (eight 256 x 128 macros a bank). The
+1R1W wrapper returns the old word when a read and a write meet on one
+address. Word address ``W`` maps to row
+``W[15:5]`` and bank ``W[4:0] ^ (H * W[15:5])``. The matrix ``H``, how it
+was chosen, its worst cases and the wait bounds of every port are in the
+document "Unified-memory bank map". Every requester
 presents at most one word to a bank in a cycle and each bank grants
 round-robin, so the wait of every request is bounded. Read data returns at a
 fixed latency and each port reassembles its blocks in order.
