@@ -22,7 +22,7 @@ package fnp_pkg;
   localparam int unsigned BLOCK_WORDS = 16;
   localparam int unsigned WB_MAX_WORDS = 32;
   localparam int unsigned DMA_PORT_WORDS = 2;
-  localparam int unsigned STAGE_DEPTH = 8;
+  localparam int unsigned STAGE_DEPTH = 16;
   localparam int unsigned WB_ENTRIES = 8;
   localparam int unsigned VPU_PORT_WORDS = 8;
 
