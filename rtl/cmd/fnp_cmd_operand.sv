@@ -176,10 +176,17 @@ module fnp_cmd_operand
       && CREDIT_W'(b_request_count) <= b_outstanding_r)
   else $error("fnp_cmd_operand: queued request without a credit");
 
-  a_install_has_credit :
+  // One implication per property, because Verilator drops disable iff on an
+  // and of two implications
+  a_install_a_has_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      (i_install_a |-> a_outstanding_r != '0) and (i_install_b |-> b_outstanding_r != '0))
-  else $error("fnp_cmd_operand: install without a requested block");
+      i_install_a |-> a_outstanding_r != '0)
+  else $error("fnp_cmd_operand: A install without a requested block");
+
+  a_install_b_has_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      i_install_b |-> b_outstanding_r != '0)
+  else $error("fnp_cmd_operand: B install without a requested block");
 
   a_fetch_a_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)

@@ -593,10 +593,17 @@ module fnp_dma
   logic unused_checks;
   assign unused_checks = ^{load_burst_cmd_last, load_info_count, store_info_count};
 
-  a_err_space :
+  // One implication per property, because Verilator drops disable iff on an
+  // and of two implications
+  a_load_err_space :
   assert property (@(posedge i_clk) disable iff (!flush_rst_n)
-      (load_err_valid |-> load_err_push_ready) and (store_err_valid |-> store_err_push_ready))
-  else $error("fnp_dma: error report queue overflow");
+      load_err_valid |-> load_err_push_ready)
+  else $error("fnp_dma: load error report queue overflow");
+
+  a_store_err_space :
+  assert property (@(posedge i_clk) disable iff (!flush_rst_n)
+      store_err_valid |-> store_err_push_ready)
+  else $error("fnp_dma: store error report queue overflow");
 
   a_no_done_on_abort :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

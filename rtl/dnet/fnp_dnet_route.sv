@@ -61,8 +61,8 @@ module fnp_dnet_route #(
   logic out_valid_r;
   lane_data_t [LANES-1:0] out_r;
 
-  lane_data_t [EARLY_STAGES:0][LANES-1:0] early_stage;
-  lane_data_t [LANE_BITS-EARLY_STAGES:0][LANES-1:0] late_stage;
+  lane_data_t [LANES-1:0] early_out;
+  lane_data_t [LANES-1:0] late_out;
 
   // Block shape
   assign block_rows_log2 = (int'(i_rows_log2) > BLOCK_ROWS_LOG2_MAX) ?
@@ -131,45 +131,59 @@ module fnp_dnet_route #(
     offset_r     <= offset;
   end
 
-  // Butterfly, highest stride first
-  assign early_stage[0] = transposed_r;
-
-  for (genvar stage = 0; stage < EARLY_STAGES; stage++) begin : g_early
-    localparam int BIT = LANE_BITS - 1 - stage;
-    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-      localparam bit LANE_BIT = ((lane >> BIT) & 1) != 0;
-      logic swap;
-      assign swap = fixed_mask_r[BIT] && (offset_r[BIT] != LANE_BIT);
-      assign early_stage[stage+1][lane] = swap ? early_stage[stage][lane^(1<<BIT)] :
-          early_stage[stage][lane];
+  // Butterfly, highest stride first. The stages of each cycle are one
+  // sequential block, because stages chained through one array by continuous
+  // assignments look like a combinational loop to Verilator (UNOPTFLAT).
+  always_comb begin
+    lane_data_t [LANES-1:0] stage_in;
+    lane_data_t [LANES-1:0] stage_out;
+    stage_in = transposed_r;
+    for (int stage = 0; stage < EARLY_STAGES; stage++) begin
+      int stage_bit;
+      stage_bit = LANE_BITS - 1 - stage;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (fixed_mask_r[stage_bit] && (offset_r[stage_bit] != lane[stage_bit])) begin
+          stage_out[lane] = stage_in[lane^(1<<stage_bit)];
+        end else begin
+          stage_out[lane] = stage_in[lane];
+        end
+      end
+      stage_in = stage_out;
     end
+    early_out = stage_in;
   end
 
   always_ff @(posedge i_clk) begin
-    early_r            <= early_stage[EARLY_STAGES];
+    early_r            <= early_out;
     fixed_mask_early_r <= fixed_mask_r;
     offset_early_r     <= offset_r;
   end
 
-  assign late_stage[0] = early_r;
-
-  for (genvar stage = 0; stage < LANE_BITS - EARLY_STAGES; stage++) begin : g_late
-    localparam int BIT = LANE_BITS - 1 - EARLY_STAGES - stage;
-    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-      localparam bit LANE_BIT = ((lane >> BIT) & 1) != 0;
-      logic swap;
-      assign swap = fixed_mask_early_r[BIT] && (offset_early_r[BIT] != LANE_BIT);
-      assign late_stage[stage+1][lane] = swap ? late_stage[stage][lane^(1<<BIT)] :
-          late_stage[stage][lane];
+  // Lower strides
+  always_comb begin
+    lane_data_t [LANES-1:0] stage_in;
+    lane_data_t [LANES-1:0] stage_out;
+    stage_in = early_r;
+    for (int stage = EARLY_STAGES; stage < LANE_BITS; stage++) begin
+      int stage_bit;
+      stage_bit = LANE_BITS - 1 - stage;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (fixed_mask_early_r[stage_bit] && (offset_early_r[stage_bit] != lane[stage_bit])) begin
+          stage_out[lane] = stage_in[lane^(1<<stage_bit)];
+        end else begin
+          stage_out[lane] = stage_in[lane];
+        end
+      end
+      stage_in = stage_out;
     end
+    late_out = stage_in;
   end
 
   // Extra stage: absent lanes carry zero
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      out_r[lane].present <= late_stage[LANE_BITS-EARLY_STAGES][lane].present;
-      out_r[lane].value <= late_stage[LANE_BITS-EARLY_STAGES][lane].present ?
-          late_stage[LANE_BITS-EARLY_STAGES][lane].value : '0;
+      out_r[lane].present <= late_out[lane].present;
+      out_r[lane].value   <= late_out[lane].present ? late_out[lane].value : '0;
     end
   end
 

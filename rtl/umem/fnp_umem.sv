@@ -432,10 +432,15 @@ module fnp_umem #(
     end
   end
 
-  a_dma_loss_is_conflict :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_fa_dma_loss |-> o_fa_conflict) and (o_fb_dma_loss |-> o_fb_conflict))
-  else $error("fnp_umem: DMA loss without a conflict");
+  // One implication per property. Verilator drops disable iff on an and of
+  // two implications, so a combined property would fire during reset.
+  a_fa_dma_loss_is_conflict :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fa_dma_loss |-> o_fa_conflict)
+  else $error("fnp_umem: DMA loss without a conflict on fetch A");
+
+  a_fb_dma_loss_is_conflict :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fb_dma_loss |-> o_fb_conflict)
+  else $error("fnp_umem: DMA loss without a conflict on fetch B");
 
   a_fetch_no_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -374,17 +374,22 @@ module fnp_umem_port #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> (i_write ? HAS_WRITE : HAS_READ))
   else $error("fnp_umem_port: request kind this port does not serve");
 
-  a_copy_shares_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      desc_valid |-> (head_en & ~head_access & ~remaining_copy_ok()) == '0)
-  else $error("fnp_umem_port: repeated word in another bank than its first copy");
+  // The property reads a signal rather than calling a function, because a
+  // function body reads the values after the clock edge and would judge the
+  // next request once the head completes.
+  logic [WORDS-1:0] copy_ok;
 
-  function automatic logic [WORDS-1:0] remaining_copy_ok();
+  always_comb begin
     for (int word = 0; word < WORDS; word++) begin
-      remaining_copy_ok[word] = head_bank[head_source[word]] == head_bank[word]
+      copy_ok[word] = head_bank[head_source[word]] == head_bank[word]
           && head_access[head_source[word]];
     end
-  endfunction
+  end
+
+  a_copy_shares_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      desc_valid |-> (head_en & ~head_access & ~copy_ok) == '0)
+  else $error("fnp_umem_port: repeated word in another bank than its first copy");
 
   a_push_is_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (push_word & ~pending_r) == '0)
