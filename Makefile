@@ -9,6 +9,7 @@ include tools/tools.mk
 # Unit and top-level tests and proofs register themselves here
 TESTS :=
 FORMAL :=
+MUTANT_JOBS ?= 4
 -include $(sort $(wildcard dv/*/unit.mk))
 
 .PHONY: all lint test elab formal coverage mutants synth pnr clean filelists check-filelists \
@@ -149,26 +150,44 @@ formal:
 # Mutants: dv/mutants/mutants.tsv, each row run against a copy of the tree
 mutants:
 	@$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --root $(ROOT) \
-	  --work $(BUILD)/mutants
+	  --work $(BUILD)/mutants --jobs $(MUTANT_JOBS) --equivalent dv/mutants/equivalent.tsv
+	@cd dv/mutants && $(PYTHON) prove_equivalent.py --table mutants.tsv --equivalent equivalent.tsv \
+	  --root $(ROOT) --work $(BUILD)/equivalent
 
-# Synthesis of the full-size design, and layout of the four-engine build
+# Synthesis at the slow corner, and layout of the four-engine build
+#
+# The full-size design is synthesized unit by unit, one run for each top in
+# SYNTH_TOPS, because the whole of fnp_top does not fit in the machine's
+# memory. SYNTH_TOPS=fnp_top still runs it, with the modules of SYNTH_KEEP
+# kept so that each is built once. Flop arrays above SYNTH_MEMORY_MAX_BITS
+# stop synthesis, because they belong in macros. Synthesis and layout use at
+# most FLOW_JOBS threads.
+FLOW_JOBS  := 4
+SYNTH_TOPS := fnp_csr fnp_cmd fnp_dma fnp_umem fnp_dnet fnp_ce fnp_mac fnp_rnet fnp_acc
+SYNTH_MEMORY_MAX_BITS := 4096
+SYNTH_KEEP := fnp_ce
+SYNTH_ENV = SYNTH_THREADS=$(FLOW_JOBS) SYNTH_MEMORY_MAX_BITS=$(SYNTH_MEMORY_MAX_BITS)
 synth: check-filelists
 	@$(call require_tools,$(SYNTH))
 	@[ -n "$(TOP_SOURCE)$(TOP_LIST)" ] || { echo "synth: rtl/top/fnp_top.sv does not exist yet"; exit 1; }
-	@bash $(SYNTH_SCRIPT) $(ROOT) $(BUILD)/synth/full fnp_top $(ROOT)/$(TOP_F)
+	@status=0; for top in $(SYNTH_TOPS); do \
+	  keep=; [ $$top != fnp_top ] || keep="$(SYNTH_KEEP)"; \
+	  SYNTH_KEEP="$$keep" $(SYNTH_ENV) bash $(SYNTH_SCRIPT) $(ROOT) $(BUILD)/synth/$$top $$top $(ROOT)/$(TOP_F) \
+	    || status=1; \
+	done; exit $$status
 
 PNR_ENGINES := 4
 pnr: check-filelists
 	@$(call require_tools,$(SYNTH) $(ROUTER))
 	@[ -n "$(TOP_SOURCE)$(TOP_LIST)" ] || { echo "pnr: rtl/top/fnp_top.sv does not exist yet"; exit 1; }
 	@[ -d "$(FLOW_HOME)" ] || { echo "pnr: FLOW_HOME does not name the layout flow"; exit 1; }
-	@bash $(SYNTH_SCRIPT) $(ROOT) $(BUILD)/synth/engines$(PNR_ENGINES) fnp_top $(ROOT)/$(TOP_F) \
-	  -G NUM_ENGINES=$(PNR_ENGINES)
+	@SYNTH_KEEP="$(SYNTH_KEEP)" $(SYNTH_ENV) bash $(SYNTH_SCRIPT) $(ROOT) $(BUILD)/synth/engines$(PNR_ENGINES) fnp_top \
+	  $(ROOT)/$(TOP_F) -G NUM_ENGINES=$(PNR_ENGINES)
 	@mkdir -p $(BUILD)/pnr
 	$(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
 	  OPENROAD_EXE=$(ROUTER_EXE) FNP_ROOT=$(ROOT) \
 	  SYNTH_NETLIST_FILES=$(BUILD)/synth/engines$(PNR_ENGINES)/fnp_top.v \
-	  NUM_CORES=$(JOBS) WORK_HOME=$(BUILD)/pnr
+	  NUM_CORES=$(FLOW_JOBS) WORK_HOME=$(BUILD)/pnr
 
 clean:
 	rm -rf $(BUILD)

@@ -85,6 +85,8 @@ def main():
     parser.add_argument("--work", type=pathlib.Path, required=True)
     parser.add_argument("--timeout", type=int, default=900, help="seconds a test may run")
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--equivalent", type=pathlib.Path,
+                        help="rows proved or waived as equivalent, which may survive")
     parser.add_argument("ids", nargs="*", help="rows to run (default: all)")
     args = parser.parse_args()
 
@@ -110,7 +112,21 @@ def main():
     survived = counts.get("survived", 0)
     not_run = len(rows) - killed - survived
     print(f"{killed} killed, {survived} survived, {not_run} not run")
-    return 0 if killed == len(rows) else 1
+    equivalent = read_equivalent(args.equivalent) if args.equivalent else set()
+    unexplained = [row["id"] for row, verdict in zip(rows, verdicts)
+                   if verdict == "survived" and row["id"] not in equivalent]
+    if unexplained:
+        print("survivors with no test and no equivalence entry: " + " ".join(unexplained))
+    return 0 if not_run == 0 and not unexplained else 1
+
+
+def read_equivalent(path):
+    """Ids listed in the equivalence table; the proofs themselves run separately."""
+    identifiers = set()
+    for line in path.read_text().splitlines():
+        if line.strip() and not line.startswith("#") and not line.startswith("id\t"):
+            identifiers.add(line.split("\t")[0])
+    return identifiers
 
 
 if __name__ == "__main__":
