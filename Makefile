@@ -10,6 +10,7 @@ include tools/tools.mk
 TESTS :=
 FORMAL :=
 MUTANT_JOBS ?= 4
+FORMAL_TIMEOUT ?= 1800
 -include $(sort $(wildcard dv/*/unit.mk))
 
 .PHONY: all lint test elab formal coverage mutants synth pnr clean filelists check-filelists \
@@ -134,18 +135,21 @@ coverage:
 	$(VERILATOR_COVERAGE) --annotate $(BUILD)/coverage/annotated $$data > $(BUILD)/coverage/annotate.log && \
 	$(PYTHON) scripts/coverage_summary $(BUILD)/coverage/coverage.info $(ROOT)/rtl $(COVERAGE_MIN)
 
-# Proofs: dv/<unit>/formal/NAME.sby, registered with FORMAL += NAME
+# Proofs: dv/<unit>/formal/NAME.sby, registered with FORMAL += NAME. A proof
+# listed in dv/known_failures.txt as formal_NAME is reported without failing.
 formal:
 	@$(call require_tools,$(SBY))
 	@[ -n "$(FORMAL)" ] || { echo "formal: no proof is registered"; exit 1; }
-	@mkdir -p $(BUILD)/formal; status=0; \
+	@mkdir -p $(BUILD)/formal $(BUILD)/formal_results; rm -f $(BUILD)/formal_results/*.result; \
 	for name in $(FORMAL); do \
 	  file=$$(ls dv/*/formal/$$name.sby 2>/dev/null | head -1); \
-	  if [ -z "$$file" ]; then echo "FAIL $$name (no dv/*/formal/$$name.sby)"; status=1; continue; fi; \
-	  if (cd $$(dirname $$file) && $(SBY) -f -d $(BUILD)/formal/$$name $$name.sby > $(BUILD)/formal/$$name.log 2>&1) \
-	     && grep -q "^PASS" $(BUILD)/formal/$$name/status; then echo "PASS $$name"; \
-	  else echo "FAIL $$name (log build/formal/$$name.log)"; status=1; fi; \
-	done; exit $$status
+	  if [ -n "$$file" ] && (cd $$(dirname $$file) && \
+	       timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(BUILD)/formal/$$name $$name.sby > $(BUILD)/formal/$$name.log 2>&1) \
+	     && grep -q "^PASS" $(BUILD)/formal/$$name/status; then result=PASS; else result=FAIL; fi; \
+	  echo $$result > $(BUILD)/formal_results/formal_$$name.result; \
+	  echo "$$result $$name (log build/formal/$$name.log)"; \
+	done
+	@$(PYTHON) dv/summarize.py $(BUILD)/formal_results dv/known_failures.txt $(addprefix formal_,$(FORMAL))
 
 # Mutants: dv/mutants/mutants.tsv, each row run against a copy of the tree
 mutants:

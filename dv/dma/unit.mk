@@ -44,3 +44,6 @@ test-dma_$(1)_vlt:
 endef
 
 $(foreach t,$(DMA_TESTS),$(eval $(call dma_test_rules,$(t))))
+
+# Read return, read IDs and RREADY of the read side (dv/dma/formal)
+FORMAL += dma_read_return dma_read_ids

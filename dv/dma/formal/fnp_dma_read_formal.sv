@@ -1,0 +1,597 @@
+// Proof harness of fnp_dma_read against a free AXI read subordinate
+//
+// The subordinate answers only outstanding IDs, ends each burst with RLAST on
+// its last beat and interleaves IDs at will. Every data beat it returns is
+// tagged with the AR order number of its burst, its beat number, the burst
+// length and the requester, so the beat stream can be checked one beat at a
+// time against the next expected burst and beat.
+//
+// With ABORTS the abort and reset inputs are free and only the ID, AR and
+// RREADY checks run, because the engine discards read data during an abort.
+// Without it the engine is reset once at the start.
+module fnp_dma_read_formal
+  import fnp_pkg::*;
+  import fnp_dma_pkg::*;
+#(
+    parameter bit ABORTS = 1'b0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_abort_request,
+
+    // Requesters
+    input logic                       i_fetch_valid,
+    input dram_addr_t                 i_fetch_addr,
+    input logic       [          2:0] i_fetch_count,
+    input logic                       i_burst_valid,
+    input dram_addr_t                 i_burst_addr,
+    input logic       [AXI_LEN_W-1:0] i_burst_len,
+
+    // Subordinate choices
+    input logic                   i_arready,
+    input logic [   AXI_ID_W-1:0] i_rid,
+    input logic [            1:0] i_rresp,
+    input logic                   i_rlast,
+    input logic                   i_rvalid,
+
+    input logic i_beat_ready
+);
+
+  localparam int unsigned IDS = AXI_MAX_READS;
+  localparam int unsigned ORDER_W = SLOT_W + 1;
+
+  typedef logic [AXI_ID_W-1:0] id_t;
+  typedef logic [SLOT_BEAT_W-1:0] beat_index_t;
+  typedef logic [ORDER_W-1:0] order_t;
+
+  // Data tag of a returned beat
+  typedef struct packed {
+    logic fetch;
+    beat_index_t length;
+    order_t order;
+    beat_index_t beat;
+  } tag_t;
+
+  // Abort as the engine top drives it
+  logic abort;
+  logic abort_r;
+  logic flush_rst_n;
+
+  assign abort = ABORTS && i_abort_request;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      abort_r <= 1'b0;
+    end else begin
+      abort_r <= abort;
+    end
+  end
+
+  assign flush_rst_n = i_rst_n && !abort_r;
+
+  // Design under proof
+  logic fetch_ready;
+  logic burst_ready;
+  id_t arid;
+  dram_addr_t araddr;
+  logic [AXI_LEN_W-1:0] arlen;
+  logic [2:0] arsize;
+  logic [1:0] arburst;
+  logic [3:0] arcache;
+  logic [2:0] arprot;
+  logic arvalid;
+  logic [AXI_DATA_W-1:0] rdata;
+  logic rready;
+  logic beat_valid;
+  logic [AXI_DATA_W-1:0] beat_data;
+  logic [1:0] beat_resp;
+  logic beat_fetch;
+  logic beat_last;
+  logic idle;
+
+  fnp_dma_read u_read (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush_rst_n(flush_rst_n),
+      .i_abort      (abort),
+      .i_fetch_valid(i_fetch_valid),
+      .i_fetch_addr (i_fetch_addr),
+      .i_fetch_count(i_fetch_count),
+      .o_fetch_ready(fetch_ready),
+      .i_burst_valid(i_burst_valid),
+      .o_burst_ready(burst_ready),
+      .i_burst_addr (i_burst_addr),
+      .i_burst_len  (i_burst_len),
+      .o_arid       (arid),
+      .o_araddr     (araddr),
+      .o_arlen      (arlen),
+      .o_arsize     (arsize),
+      .o_arburst    (arburst),
+      .o_arcache    (arcache),
+      .o_arprot     (arprot),
+      .o_arvalid    (arvalid),
+      .i_arready    (i_arready),
+      .i_rid        (i_rid),
+      .i_rdata      (rdata),
+      .i_rresp      (i_rresp),
+      .i_rlast      (i_rlast),
+      .i_rvalid     (i_rvalid),
+      .o_rready     (rready),
+      .o_beat_valid (beat_valid),
+      .i_beat_ready (i_beat_ready),
+      .o_beat_data  (beat_data),
+      .o_beat_resp  (beat_resp),
+      .o_beat_fetch (beat_fetch),
+      .o_beat_last  (beat_last),
+      .o_idle       (idle)
+  );
+
+  // Start in reset
+  logic started_r = 1'b0;
+  logic out_of_reset_r;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+    out_of_reset_r <= i_rst_n;
+  end
+
+  logic checking;
+  assign checking = started_r && i_rst_n;
+
+  // Handshakes
+  logic ar_take;
+  logic r_take;
+  logic beat_take;
+  logic fetch_take;
+
+  assign ar_take = arvalid && i_arready;
+  assign r_take = i_rvalid && rready;
+  assign beat_take = beat_valid && i_beat_ready;
+  assign fetch_take = i_fetch_valid && fetch_ready;
+
+  // Subordinate state per ID
+  logic [IDS-1:0] outstanding_r;
+  beat_index_t length_r[IDS];
+  beat_index_t returned_r[IDS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      outstanding_r <= '0;
+    end else begin
+      if (r_take && i_rlast) begin
+        outstanding_r[i_rid] <= 1'b0;
+      end
+      if (ar_take) begin
+        outstanding_r[arid] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (r_take) begin
+      returned_r[i_rid] <= returned_r[i_rid] + 1'b1;
+    end
+    if (ar_take) begin
+      length_r[arid]   <= SLOT_BEAT_W'(arlen);
+      returned_r[arid] <= '0;
+    end
+  end
+
+  // R payload held while RREADY is low
+  logic r_stall_r;
+  id_t rid_r;
+  logic [AXI_DATA_W-1:0] rdata_r;
+  logic [1:0] rresp_r;
+  logic rlast_r;
+
+  always_ff @(posedge i_clk) begin
+    r_stall_r <= i_rst_n && i_rvalid && !rready;
+    rid_r <= i_rid;
+    rdata_r <= rdata;
+    rresp_r <= i_rresp;
+    rlast_r <= i_rlast;
+  end
+
+  // Requests as the DMA top presents them
+  always_comb begin
+    if (!started_r) begin
+      assume (!i_rst_n);
+    end
+    if (started_r && !ABORTS) begin
+      assume (i_rst_n);
+    end
+    if (i_fetch_valid) begin
+      assume (i_fetch_count != '0 && i_fetch_count <= 3'd4);
+    end
+    if (i_burst_valid) begin
+      assume (int'(i_burst_len) < AXI_READ_BURST_MAX);
+    end
+  end
+
+  // AXI read subordinate
+  always_comb begin
+    if (i_rvalid) begin
+      assume (outstanding_r[i_rid]);
+      assume (i_rlast == (returned_r[i_rid] == length_r[i_rid]));
+    end
+    if (r_stall_r) begin
+      assume (i_rvalid && i_rid == rid_r && rdata == rdata_r && i_rresp == rresp_r &&
+              i_rlast == rlast_r);
+    end
+  end
+
+  // Which requester each AR came from. An AR loaded in the cycle of
+  // o_burst_ready is a load burst, any other new AR a fetch.
+  logic burst_taken_r;
+  dram_addr_t burst_addr_r;
+  logic [AXI_LEN_W-1:0] burst_len_r;
+  logic ar_stall_r;
+  logic ar_fetch_r;
+  dram_addr_t fetch_addr_r;
+  logic [AXI_LEN_W-1:0] fetch_len_r;
+  logic ar_new;
+  logic ar_fetch;
+
+  always_ff @(posedge i_clk) begin
+    burst_taken_r <= i_rst_n && burst_ready;
+    burst_addr_r <= i_burst_addr;
+    burst_len_r <= i_burst_len;
+    ar_stall_r <= i_rst_n && arvalid && !i_arready;
+    if (ar_new) begin
+      ar_fetch_r <= ar_fetch;
+    end
+    if (fetch_take) begin
+      fetch_addr_r <= i_fetch_addr;
+      fetch_len_r  <= AXI_LEN_W'(2 * int'(i_fetch_count) - 1);
+    end
+  end
+
+  assign ar_new = arvalid && !ar_stall_r;
+  assign ar_fetch = ar_new ? !burst_taken_r : ar_fetch_r;
+
+  // Tags of the outstanding bursts, and the next beat expected in AR order
+  order_t ar_order_r;
+  order_t id_order_r[IDS];
+  logic id_fetch_r[IDS];
+  order_t expect_order_r;
+  beat_index_t expect_beat_r;
+  tag_t r_tag;
+  tag_t beat_tag;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_order_r <= '0;
+      expect_order_r <= '0;
+      expect_beat_r <= '0;
+    end else begin
+      if (ar_take) begin
+        ar_order_r <= ar_order_r + 1'b1;
+      end
+      if (beat_take && beat_last) begin
+        expect_order_r <= expect_order_r + 1'b1;
+        expect_beat_r <= '0;
+      end else if (beat_take) begin
+        expect_beat_r <= expect_beat_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ar_take) begin
+      id_order_r[arid] <= ar_order_r;
+      id_fetch_r[arid] <= ar_fetch;
+    end
+  end
+
+  assign r_tag.fetch = id_fetch_r[i_rid];
+  assign r_tag.length = length_r[i_rid];
+  assign r_tag.order = id_order_r[i_rid];
+  assign r_tag.beat = returned_r[i_rid];
+  assign rdata = AXI_DATA_W'(r_tag);
+  assign beat_tag = beat_data[$bits(tag_t)-1:0];
+
+  // A beat that was not accepted is repeated as it was
+  logic beat_stall_r;
+  tag_t beat_tag_r;
+  logic beat_fetch_r;
+  logic beat_last_r;
+
+  always_ff @(posedge i_clk) begin
+    beat_stall_r <= flush_rst_n && beat_valid && !i_beat_ready;
+    beat_tag_r <= beat_tag;
+    beat_fetch_r <= beat_fetch;
+    beat_last_r <= beat_last;
+  end
+
+  // AR matches its request and holds until taken
+  id_t arid_r;
+  dram_addr_t araddr_r;
+  logic [AXI_LEN_W-1:0] arlen_r;
+
+  always_ff @(posedge i_clk) begin
+    arid_r <= arid;
+    araddr_r <= araddr;
+    arlen_r <= arlen;
+  end
+
+  // Induction strengthening of the return proof. It names registers of the
+  // read side, so it changes with them. Slot s holds the burst of AR order
+  // head_order + (s - slot_head), and the beats between the drain and the
+  // output follow each other in AR order.
+  localparam int unsigned META_W = 4;
+  localparam int unsigned FIFO_DEPTH = 4;
+
+  typedef struct packed {
+    order_t order;
+    beat_index_t beat;
+  } position_t;
+
+  function automatic position_t next_position(tag_t tag);
+    position_t next;
+    next.order = (tag.beat == tag.length) ? tag.order + 1'b1 : tag.order;
+    next.beat = (tag.beat == tag.length) ? '0 : tag.beat + 1'b1;
+    return next;
+  endfunction
+
+  order_t head_order;
+  logic stream_consistent;
+  logic ring_consistent;
+  logic id_consistent;
+  tag_t fifo_tag[FIFO_DEPTH];
+  logic [META_W-1:0] fifo_meta[FIFO_DEPTH];
+  tag_t pending_tag;
+  logic [SLOT_W:0] slots_used;
+
+  assign slots_used = u_read.slots_used_r;
+  assign head_order = ar_order_r + order_t'(u_read.ar_valid_r) - order_t'(slots_used);
+  assign pending_tag = u_read.u_landing.g_flops.rdata_r[$bits(tag_t)-1:0];
+
+  for (genvar entry = 0; entry < FIFO_DEPTH; entry++) begin : g_fifo_entry
+    logic [1:0] pointer;
+    assign pointer = u_read.u_beat_fifo.read_ptr_r + 2'(entry);
+    assign fifo_tag[entry] = u_read.u_beat_fifo.slot_r[pointer][META_W+:$bits(tag_t)];
+    assign fifo_meta[entry] = u_read.u_beat_fifo.slot_r[pointer][META_W-1:0];
+  end
+
+  always_comb begin
+    int count;
+    position_t position;
+    logic [SLOT_W-1:0] slot;
+    logic [SLOT_W-1:0] distance;
+    logic used;
+    logic owned;
+    tag_t stored;
+    tag_t previous;
+
+    stream_consistent = 1'b1;
+    ring_consistent = 1'b1;
+    id_consistent = 1'b1;
+    owned = 1'b0;
+    stored = '0;
+    previous = '0;
+    count = int'(u_read.u_beat_fifo.count_r);
+
+    // Beat FIFO and the read in flight, then the drain position
+    stream_consistent &= count + int'(u_read.read_pending_r) <= FIFO_DEPTH;
+    stream_consistent &= u_read.u_beat_fifo.count_r[1:0] ==
+        u_read.u_beat_fifo.write_ptr_r - u_read.u_beat_fifo.read_ptr_r;
+    position.order = expect_order_r;
+    position.beat = expect_beat_r;
+    for (int entry = 0; entry < FIFO_DEPTH; entry++) begin
+      if (entry < count) begin
+        stream_consistent &= fifo_tag[entry].order == position.order &&
+            fifo_tag[entry].beat == position.beat &&
+            fifo_tag[entry].beat <= fifo_tag[entry].length;
+        if (entry != 0 && position.beat != '0) begin
+          stream_consistent &= fifo_tag[entry].length == previous.length &&
+              fifo_tag[entry].fetch == previous.fetch;
+        end
+        stream_consistent &= fifo_meta[entry][1] == fifo_tag[entry].fetch &&
+            fifo_meta[entry][0] == (fifo_tag[entry].beat == fifo_tag[entry].length);
+        previous = fifo_tag[entry];
+        position = next_position(fifo_tag[entry]);
+      end
+    end
+    if (u_read.read_pending_r) begin
+      stream_consistent &= pending_tag.order == position.order &&
+          pending_tag.beat == position.beat && pending_tag.beat <= pending_tag.length;
+      if (count != 0 && position.beat != '0) begin
+        stream_consistent &= pending_tag.length == previous.length &&
+            pending_tag.fetch == previous.fetch;
+      end
+      stream_consistent &= u_read.beat_meta_r.fetch == pending_tag.fetch &&
+          u_read.beat_meta_r.last == (pending_tag.beat == pending_tag.length);
+      previous = pending_tag;
+      position = next_position(pending_tag);
+    end
+    stream_consistent &= position.order == head_order &&
+        position.beat == u_read.drain_beat_r;
+    if (position.beat != '0 && (count != 0 || u_read.read_pending_r)) begin
+      stream_consistent &= previous.length == u_read.slot_len_r[u_read.slot_head_r] &&
+          previous.fetch == u_read.slot_fetch_r[u_read.slot_head_r];
+    end
+
+    // Slot ring
+    ring_consistent &= slots_used <= (SLOT_W + 1)'(LANDING_SLOTS);
+    ring_consistent &= u_read.slot_tail_r == u_read.slot_head_r + SLOT_W'(slots_used);
+    if (slots_used == '0) begin
+      ring_consistent &= u_read.drain_beat_r == '0;
+    end else begin
+      ring_consistent &= (SLOT_BEAT_W + 1)'(u_read.drain_beat_r) <=
+          u_read.landed_r[u_read.slot_head_r];
+      ring_consistent &= u_read.drain_beat_r <= u_read.slot_len_r[u_read.slot_head_r];
+    end
+
+    for (int index = 0; index < LANDING_SLOTS; index++) begin
+      slot = SLOT_W'(index);
+      distance = slot - u_read.slot_head_r;
+      used = (SLOT_W + 1)'(distance) < slots_used;
+      if (!used) begin
+        ring_consistent &= u_read.landed_r[slot] == '0;
+      end else begin
+        ring_consistent &= u_read.landed_r[slot] <=
+            (SLOT_BEAT_W + 1)'(u_read.slot_len_r[slot]) + 1'b1;
+        owned = 1'b0;
+        for (int id = 0; id < IDS; id++) begin
+          owned |= u_read.id_busy_r[id] && u_read.id_slot_r[id] == slot;
+        end
+        if (!owned) begin
+          ring_consistent &= u_read.landed_r[slot] ==
+              (SLOT_BEAT_W + 1)'(u_read.slot_len_r[slot]) + 1'b1;
+        end
+        for (int beat = 0; beat < AXI_READ_BURST_MAX; beat++) begin
+          stored = u_read.u_landing.g_flops.storage_r[{slot, SLOT_BEAT_W'(beat)}][$bits(tag_t)-1:0];
+          if ((SLOT_BEAT_W + 1)'(beat) < u_read.landed_r[slot]) begin
+            ring_consistent &= stored.order == head_order + order_t'(distance) &&
+                stored.beat == SLOT_BEAT_W'(beat) && stored.length == u_read.slot_len_r[slot] &&
+                stored.fetch == u_read.slot_fetch_r[slot];
+          end
+        end
+      end
+    end
+
+    // Busy IDs own distinct used slots
+    for (int id = 0; id < IDS; id++) begin
+      slot = u_read.id_slot_r[id];
+      distance = slot - u_read.slot_head_r;
+      if (outstanding_r[id]) begin
+        id_consistent &= u_read.id_busy_r[id];
+        id_consistent &= id_order_r[id] == head_order + order_t'(distance);
+        id_consistent &= length_r[id] == u_read.slot_len_r[slot];
+        id_consistent &= id_fetch_r[id] == u_read.slot_fetch_r[slot];
+        id_consistent &= returned_r[id] <= length_r[id];
+        id_consistent &= (SLOT_BEAT_W + 1)'(returned_r[id]) ==
+            (SLOT_BEAT_W + 1)'(u_read.id_beat_r[id]) +
+            (SLOT_BEAT_W + 1)'(u_read.r_valid_r && u_read.r_id_r == id_t'(id));
+      end
+      if (u_read.id_busy_r[id]) begin
+        id_consistent &= (SLOT_W + 1)'(distance) < slots_used;
+        id_consistent &= u_read.landed_r[slot] == (SLOT_BEAT_W + 1)'(u_read.id_beat_r[id]);
+        id_consistent &= u_read.id_beat_r[id] <= u_read.slot_len_r[slot];
+        id_consistent &= outstanding_r[id] ||
+            (u_read.ar_valid_r && arid == id_t'(id)) ||
+            (u_read.r_valid_r && u_read.r_last_r && u_read.r_id_r == id_t'(id));
+        for (int other = 0; other < IDS; other++) begin
+          if (other != id && u_read.id_busy_r[other]) begin
+            id_consistent &= u_read.id_slot_r[other] != slot;
+          end
+        end
+      end
+    end
+
+    // AR waiting for its handshake
+    if (u_read.ar_valid_r) begin
+      slot = u_read.id_slot_r[arid];
+      id_consistent &= u_read.id_busy_r[arid] && !outstanding_r[arid];
+      id_consistent &= !(u_read.r_valid_r && u_read.r_id_r == arid);
+      id_consistent &= slot == u_read.slot_tail_r - 1'b1;
+      id_consistent &= u_read.id_beat_r[arid] == '0;
+      id_consistent &= int'(arlen) < AXI_READ_BURST_MAX;
+      id_consistent &= u_read.slot_len_r[slot] == SLOT_BEAT_W'(arlen);
+      id_consistent &= u_read.slot_fetch_r[slot] == ar_fetch;
+    end
+    if (u_read.fetch_valid_r) begin
+      id_consistent &= u_read.fetch_len_r < AXI_LEN_W'(8);
+    end
+
+    // Beat between the R channel and the landing buffer
+    if (u_read.r_valid_r) begin
+      slot = u_read.id_slot_r[u_read.r_id_r];
+      distance = slot - u_read.slot_head_r;
+      id_consistent &= u_read.id_busy_r[u_read.r_id_r];
+      id_consistent &= u_read.r_data_r[$bits(tag_t)-1:0] == {u_read.slot_fetch_r[slot],
+          u_read.slot_len_r[slot], head_order + order_t'(distance),
+          u_read.id_beat_r[u_read.r_id_r]};
+      id_consistent &= u_read.r_last_r ==
+          (u_read.id_beat_r[u_read.r_id_r] == u_read.slot_len_r[slot]);
+      id_consistent &= u_read.r_last_r || outstanding_r[u_read.r_id_r];
+      id_consistent &= !u_read.r_last_r || !outstanding_r[u_read.r_id_r];
+    end
+  end
+
+  // Properties
+  always_ff @(posedge i_clk) begin
+    if (checking && ABORTS) begin
+      // Read IDs
+      if (ar_take) begin
+        assert (!outstanding_r[arid]);
+      end
+
+      // AR channel
+      if (ar_stall_r) begin
+        assert (arvalid && arid == arid_r && araddr == araddr_r && arlen == arlen_r);
+      end
+      if (arvalid) begin
+        assert (int'(arlen) < AXI_READ_BURST_MAX);
+        assert (arsize == AXI_SIZE_BEAT && arburst == AXI_BURST_INCR);
+        assert (arcache == AXI_CACHE_NORMAL && arprot == '0);
+      end
+      if (ar_new && !burst_taken_r) begin
+        assert (araddr == fetch_addr_r && arlen == fetch_len_r);
+      end
+      if (ar_new && burst_taken_r) begin
+        assert (araddr == burst_addr_r && arlen == burst_len_r);
+      end
+
+      // Landing space
+      if (out_of_reset_r) begin
+        assert (rready);
+      end
+    end
+
+    // Induction strengthening. These name registers of the read side, so
+    // they change with it.
+    if (checking && ABORTS) begin
+      for (int id = 0; id < IDS; id++) begin
+        if (outstanding_r[id]) begin
+          assert (u_read.id_busy_r[id]);
+        end
+      end
+      if (u_read.ar_valid_r) begin
+        assert (u_read.id_busy_r[arid] && !outstanding_r[arid]);
+        assert (int'(arlen) < AXI_READ_BURST_MAX);
+      end
+      if (u_read.r_valid_r && u_read.r_last_r) begin
+        assert (!outstanding_r[u_read.r_id_r]);
+      end
+      if (u_read.fetch_valid_r) begin
+        assert (u_read.fetch_addr_r == fetch_addr_r && u_read.fetch_len_r == fetch_len_r);
+        assert (fetch_len_r < AXI_LEN_W'(8));
+      end
+      assert (u_read.rready_r == out_of_reset_r);
+    end
+
+    if (checking && !ABORTS) begin
+      assert (!r_stall_r);
+      assert (u_read.rready_r == out_of_reset_r);
+      assert (out_of_reset_r || outstanding_r == '0);
+      assert (stream_consistent);
+      assert (ring_consistent);
+      assert (id_consistent);
+    end
+
+    if (checking && !ABORTS) begin
+      // Beat stream
+      if (beat_stall_r) begin
+        assert (beat_valid && beat_tag == beat_tag_r && beat_fetch == beat_fetch_r &&
+                beat_last == beat_last_r);
+      end
+
+      // Next beat in AR order, to its requester
+      if (beat_take) begin
+        assert (beat_tag.order == expect_order_r && beat_tag.beat == expect_beat_r);
+        assert (beat_fetch == beat_tag.fetch);
+        assert (beat_last == (beat_tag.beat == beat_tag.length));
+      end
+
+      // Every burst delivered once idle
+      if (idle) begin
+        assert (expect_order_r == ar_order_r && expect_beat_r == '0 && outstanding_r == '0);
+      end
+    end
+  end
+
+  logic unused_ok;
+  assign unused_ok = ^{beat_resp, beat_data[AXI_DATA_W-1:$bits(tag_t)]};
+
+endmodule
