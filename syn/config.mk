@@ -1,6 +1,6 @@
-# Layout of the four-engine build of fnp_top with the stock ASAP7 flow.
-# The netlist comes from our own synthesis run (SYNTH_NETLIST_FILES), and
-# FNP_ROOT names the project folder; both are given by make pnr.
+# Layout of fnp_top with the stock ASAP7 flow. The netlist comes from our own
+# synthesis run (SYNTH_NETLIST_FILES), and FNP_ROOT names the project folder.
+# Both are given by make pnr.
 
 export PLATFORM        = asap7
 export DESIGN_NAME     = fnp_top
@@ -22,6 +22,13 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
+#
+# The register-file macros carry dense M4 pins along one edge, next to the
+# supply straps. We keep the platform's 10 um halo, because 2 um left more of
+# those pins without a way in for the router.
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = 10 10
+
+# Slack and DRC of the routed design at both corners
+export POST_FINAL_REPORT_TCL = $(FNP_ROOT)/syn/corner_report.tcl
