@@ -191,9 +191,15 @@ Write rules:
   accepted only while ``CTRL.ENABLE`` is 0. ``RING_SIZE`` refuses a value
   that is not a power of two from 1 to 65536.
 * ``RING_HEAD`` is accepted at any time.
-* ``CTRL.ABORT`` can only be set while the block is enabled. Writing
-  ``CTRL`` with ABORT = 0 while ``STATUS.ABORT_DONE`` is 0 and an abort is in
-  progress leaves ABORT set.
+* ``CTRL.ABORT`` can only be set while the block is enabled. A write with
+  ABORT = 1 while ``CTRL.ENABLE`` is 0 is accepted and leaves ABORT clear.
+  Writing ``CTRL`` with ABORT = 0 while an abort is in progress and
+  ``STATUS.ABORT_DONE`` is 0 leaves ABORT set.
+
+``STATUS.IDLE`` is 1 when no abort is in progress, the block holds no fetched
+command that has not retired, no fetch is outstanding, and ``RING_TAIL``
+equals ``RING_HEAD`` or ``CTRL.ENABLE`` is 0. It follows these conditions one
+cycle later.
 
 Atomic 64-bit reads: reading a ``*_LO`` register copies bits [63:32] of the
 same counter, as they were in the same cycle, into a shadow register, and
@@ -580,9 +586,10 @@ when ``acc_first`` holds and ACCUMULATE is 0, and accumulate
 When DRAIN is set and ``acc_last`` holds, the row is drained after the
 update: lanes ``8 * lane_offset`` to ``8 * lane_offset + out_lanes - 1`` are
 converted to the drain format and written as consecutive values from the
-drain address (8 BF16 or 4 FP32 values a word). Lane positions past the
-output lanes in the last word are written as ``+0``. Words past the last one
-are not written. A drained NaN sets ``STATUS.NAN_SEEN`` and
+drain address (8 BF16 or 4 FP32 values a word). The present lanes of a drain
+are those of the update that triggers it. A word is written only when it
+holds at least one present lane, and its other positions are written as
+``+0``. A drain with no present lane writes nothing. A drained NaN sets ``STATUS.NAN_SEEN`` and
 ``IRQ_STATUS.NAN``, and the first such command's index goes to
 ``NAN_INDEX``. Issue does not stop.
 

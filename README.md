@@ -86,8 +86,72 @@ build). The tools behind each target are named in `tools/README.rst`.
 
 ## Measured results
 
-RESULTS_TABLE
+Every figure below was measured in this tree with the make target named
+beside it. The targets are the requirements' figures.
+
+| Figure | Measured | Target | Make target |
+|---|---|---|---|
+| Reference layer (64 tokens, 768 = 8 x 12 x 8, ranks 32) forward and backward, every output byte against the model | bit-exact | bit-exact | `make test-top_ttlayer_r32` |
+| Contractions in OS, WS and IS, ranks 1 to 32, mode sizes 2 to 16, K-last and M-last operands | bit-exact, normwise error within K x 2^-24 in the model | bit-exact | `make test-top_contract_os`, `_ws`, `_is`, `_reduce` |
+| BF16 multiply-accumulate against SoftFloat | 201,018 of 201,018 cases | every case | `make test-mac_sim` |
+| FP32 add against SoftFloat | about 205,000 of 205,000 cases | every case | `make test-fadd_sim` |
+| MAC utilization, one dense OS contraction (128 x 128 x 256, operands resident) | 91.0% | at least 85% | `make test-top_perf_dense` |
+| MAC utilization, reference layer forward and backward, operands resident | UTIL_TTLAYER | at least 85% | `make test-top_perf_ttlayer` |
+| Cycles of a transposed (K-last) against a plain (M-last) fetch, 64 x 128 x 128 | 2,624 against 2,622 | the same | `make test-top_perf_transpose` |
+| Bank-conflict cycles over all cycles, every step fetching new A and B blocks, 12 strides plain and transposed | 0% to 14.8% | under 3% at every stride | `make test-top_perf_stride` (all 64 strides: `make perf-sweep`) |
+| DMA read and write bandwidth at 250-cycle latency, concurrent | 29.6 and 31.9 B a cycle | 30.8 and 32 B a cycle (plan budget) | `make test-dma_bandwidth_sim` |
+| DMA-caused compute stalls, 1.125 MiB streamed through ping-pong halves, 250-cycle latency with random backpressure | 4.3% | at most 5% | `make test-top_perf_stream` |
+| Abort with 16 reads and 8 writes outstanding until quiet | 387 to 451 cycles | within 2,000 | `make test-dma_abort_sim` |
+| Abort during top-level traffic until the AXI port is quiet | 93 cycles | within 2,000 | `make test-top_perf_abort` |
+| Synthesis, unit by unit at 2.78 ns, slow corner (sum of units) | 2,573,139 cells, 625 macros; setup met on the layout estimate for every unit, worst +3 ps (unified memory) | no negative slack | `make synth` |
+| Layout of the four-engine build | 563,780 cells; after global route WC setup +303 ps, BC hold +12.9 ps; detailed route stops with 2,533 DRC violations at register-file macro pins | every net routed, no DRC, no negative slack | `make pnr` |
+
 
 ## Known issues
 
-KNOWN_ISSUES
+Tests that fail for a known reason are listed with their cause in
+`dv/known_failures.txt`. They are:
+
+- `top_perf_ttlayer`: the reference layer reaches UTIL_TTLAYER MAC utilization
+  against 85%. The host plan in `dv/model/fnp_plan.py` leaves most MAC lanes
+  idle in the forward pass, and short commands leave gaps.
+- `top_perf_transpose`: a transposed fetch costs a fixed two cycles more than
+  a plain one over a whole contraction.
+- `top_perf_stride`, `umem_sim`, `umem_vlt`, `umem_offset_sim`: bank-conflict
+  stalls exceed 3% at some strides when both fetch ports take a new block
+  every cycle. Every data check passes.
+- `formal_dma_read_return`: the DMA read-return proof is undecided. The
+  read-ID and RREADY proof passes, and the same properties are checked as
+  assertions in the DMA unit tests.
+
+Other open points:
+
+- The vector unit is not built, so `VECTOR` is illegal and use case 4
+  (optimizer step and gradient compression) is not available. The
+  specification fixes its behaviour, including INT8 quantization of all-zero
+  and tiny groups and the regions of AdamW.
+- `make pnr` does not finish: detailed routing of the four-engine build leaves
+  DRC violations at the register-file macro pins. The full-size top level
+  does not fit in memory for one synthesis run, so `make synth` runs unit by
+  unit from the same constraints. Synthesis reports negative slack on the raw
+  netlist with an ideal clock in the MAC alignment stage (-105 ps), the FP32
+  adder's normalization stage (-121 ps), the sequencer's loop clamp and the
+  unified-memory queue pointers (-345 ps), which layout repair closed in the
+  four-engine build. No equivalence check of a netlist and no gate-level test
+  has been run.
+- Proofs at bounded depth: `rnet_lanes` (20 cycles), `acc_requests` (18
+  cycles) and `umem_requests` (28 cycles, two banks). `dnet_route`, `fifo`,
+  `rr_arb` and `dma_read_ids` are unbounded.
+- `make coverage` (line and branch coverage in Verilator) is not part of CI
+  and its 90% figure has not been measured on the whole design. The
+  top-level tests run in Verilator at the four-engine size only, because the
+  full-size build does not compile within the test time limit.
+- The counters are read in the performance tests, but exact counts for known
+  conflict and DMA patterns are not checked.
+- CI takes about 20 minutes on eight cores, over the 10-minute aim.
+- Known weaknesses: store bandwidth drops to 16 B a cycle for rows of 512 B
+  because write bursts never span rows. Scoreboard entries are freed in
+  order. The unified memory is about 1.67 million cells, mostly request
+  queues. The operand staging queue and the writeback buffer use a small part
+  of the macros behind them.
+
