@@ -32,53 +32,62 @@ Forward chain
 
 Host software gives the steps in this order. M, K and N are the matrix sizes
 of each contraction, and a K-last operand is stored with its contracted index
-contiguous.
+contiguous. We contract ``G2`` with ``G3`` first, into ``W`` of
+``(12 r1) x (8 r3)``, so the 6144-row intermediate ``T2`` of a
+left-to-right chain is never formed. Its contractions had only the ``8 r3``
+lanes of ``G3`` to fill.
 
 ====== =========================== ========================= ================= ======= ========= ========= =================
 Step   Result                      A                         B                 M       K         N         MACs
 ====== =========================== ========================= ================= ======= ========= ========= =================
-F1     ``T1 = X G1``               ``X``, K-last             ``G1``, N-last    64      r0        8 r1      512 r0 r1
-F2     ``T2 = T1' G2``             ``T1`` as 512 x r1        ``G2``, N-last    512     r1        12 r2     6144 r1 r2
-F3     ``Y = T2' G3``              ``T2`` as 6144 x r2       ``G3``, N-last    6144    r2        8 r3      49152 r2 r3
+F1     ``W = G2' G3``              ``G2`` as 12 r1 x r2,     ``G3``, N-last    12 r1   r2        8 r3      96 r1 r2 r3
+                                   K-last
+F2     ``T1 = X G1``               ``X``, K-last             ``G1``, N-last    64      r0        8 r1      512 r0 r1
+F3     ``Y' = T1' W'``             ``T1`` as 512 x r1,       ``W`` as          512     r1        96 r3     49152 r1 r3
+                                   K-last                    r1 x 96 r3
 ====== =========================== ========================= ================= ======= ========= ========= =================
 
 Backward chain
 --------------
 
-The backward pass starts from ``dY`` (6144 x 8 r3). The gradient of ``G3``
-comes first, because ``dT2`` is written over ``T2`` once that step has read
-it. Regions order the two steps.
+The backward pass starts from ``dY`` (512 x 96 r3 in the same view as
+``Y'``). It goes through ``Z = T1'^T dY'`` of ``r1 x (96 r3)``, which gives
+the gradients of both ``G2`` and ``G3``. A step that reads a result is placed
+at least one step after the step that writes it, and the regions order them.
 
 ====== =========================== ========================= ================= ======= ========= ========= =================
 Step   Result                      A                         B                 M       K         N         MACs
 ====== =========================== ========================= ================= ======= ========= ========= =================
-B1     ``dG3 = T2'^T dY``          ``T2``, M-last            ``dY``, N-last    r2      6144      8 r3      49152 r2 r3
-B2     ``dT2 = dY G3^T``           ``dY``, K-last            ``G3``, K-last    6144    8 r3      r2        49152 r2 r3
-B3     ``dG2 = T1'^T dT2'``        ``T1`` as 512 x r1,       ``dT2`` as        r1      512       12 r2     6144 r1 r2
-                                   M-last                    512 x 12 r2
-B4     ``dT1 = dT2' G2^T``         ``dT2`` as 512 x 12 r2    ``G2``, K-last    512     12 r2     r1        6144 r1 r2
-B5     ``dX = dT1' G1^T``          ``dT1`` as 64 x 8 r1      ``G1``, K-last    64      8 r1      r0        512 r0 r1
-B6     ``dG1 = X^T dT1'``          ``X``, M-last             ``dT1`` as        r0      64        8 r1      512 r0 r1
+B1     ``dT1' = dY' W'^T``         ``dY`` as 512 x 96 r3,    ``W``, K-last     512     96 r3     r1        49152 r1 r3
+                                   K-last
+B2     ``Z = T1'^T dY'``           ``T1`` as 512 x r1,       ``dY``, N-last    r1      512       96 r3     49152 r1 r3
+                                   M-last
+B3     ``dX = dT1' G1^T``          ``dT1`` as 64 x 8 r1      ``G1``, K-last    64      8 r1      r0        512 r0 r1
+B4     ``dG3 = G2'^T Z'``          ``G2`` as 12 r1 x r2,     ``Z`` as          r2      12 r1     8 r3      96 r1 r2 r3
+                                   M-last                    12 r1 x 8 r3
+B5     ``dG1 = X^T dT1'``          ``X``, M-last             ``dT1`` as        r0      64        8 r1      512 r0 r1
                                                              64 x 8 r1
+B6     ``dG2' = Z' G3^T``          ``Z`` as 12 r1 x 8 r3     ``G3``, K-last    12 r1   8 r3      r2        96 r1 r2 r3
 ====== =========================== ========================= ================= ======= ========= ========= =================
 
-The same tensor changes layout between steps: ``T2`` is the K-last A of F3
-and the M-last A of B1, and ``X`` is K-last in F1 and M-last in B6. The
-transpose layer handles both without a copy.
+The same tensor changes layout between steps: ``T1`` is the K-last A of F3
+and the M-last A of B2, ``G2`` is K-last in F1 and M-last in B4, and ``X`` is
+K-last in F2 and M-last in B5. The transpose layer handles all of them
+without a copy.
 
-At ranks ``r0 = r1 = r2 = 32`` and ``r3 = 1`` the forward pass is 8.4 million
-MACs and the backward pass 16.8 million. The largest working set is then
-``T2`` (384 KiB), ``Y`` and ``dY`` (96 KiB each) and the cores, which fits in
-the 1 MiB unified memory because ``dT2`` reuses the place of ``T2``.
+At ranks ``r0 = r1 = r2 = 32`` and ``r3 = 1`` the forward pass is 2.20
+million MACs and the backward pass 4.39 million. The working set (``Y`` and
+``dY`` of 96 KiB each, ``T1``, ``dT1``, ``W``, ``Z``, the cores and their
+gradients) fits easily in the 1 MiB unified memory.
 
 Commands
 --------
 
 Every step is an output-stationary ``CONTRACT`` with its ``LOOP`` levels, split
-where one command would exceed the machine: at most 256 rows of a K-last A
+where one command would exceed the machine: at most 512 rows of a K-last A
 (the accumulation rows), at most 128 columns of an M-last A and at most 128
-output lanes. Consecutive parts alternate between accumulation rows 0 and 256
-so that they can overlap. The layout of each operand sets its block shape:
+output lanes. Parts take accumulation rows in turn across the whole layer, so
+that consecutive parts seldom share rows and can overlap. The layout of each operand sets its block shape:
 
 =================== ===================================================
 Operand layout      Block and route

@@ -407,12 +407,27 @@ def view(parent, row0=0, col0=0, rows=None, cols=None):
     return part
 
 
-def plan_os_chunked(a, a_layout, b, b_layout, c, rows_base=0):
+class AccRows:
+    """Hands out accumulation rows in turn, so that parts in a row seldom share rows."""
+
+    def __init__(self):
+        self.next = 0
+
+    def take(self, rows):
+        if self.next + rows > fm.ACC_ROWS:
+            self.next = 0
+        row = self.next
+        self.next += rows
+        return row
+
+
+def plan_os_chunked(a, a_layout, b, b_layout, c, acc_rows=None):
     """OS contractions over parts small enough for one command each."""
     am, bm = matmul_inputs(a, a_layout, b, b_layout)
     M, N = am.shape[0], bm.shape[1]
-    m_step = 256 if a_layout == "mk" else 128
-    commands, flip = [], 0
+    m_step = fm.ACC_ROWS if a_layout == "mk" else 128
+    acc_rows = acc_rows or AccRows()
+    commands = []
     for m0 in range(0, M, m_step):
         mm = min(m_step, M - m0)
         a_part = view(a, row0=m0, rows=mm) if a_layout == "mk" else view(a, col0=m0, cols=mm)
@@ -420,8 +435,8 @@ def plan_os_chunked(a, a_layout, b, b_layout, c, rows_base=0):
             nn = min(128, N - n0)
             b_part = view(b, col0=n0, cols=nn) if b_layout == "kn" else view(b, row0=n0, rows=nn)
             c_part = view(c, row0=m0, rows=mm, col0=n0, cols=nn)
-            plan = plan_os(a_part, a_layout, b_part, b_layout, c_part, row0=rows_base + 256 * flip)
-            flip ^= 1
+            row0 = acc_rows.take(16 * ceil_div(mm, 16))
+            plan = plan_os(a_part, a_layout, b_part, b_layout, c_part, row0=row0)
             commands += plan.commands
     return commands
 
@@ -471,33 +486,42 @@ def tt_layer(session, lay, ranks, passes=False):
 
     xm, g1m, g2m, g3m, dym = load(x), load(g1), load(g2), load(g3), load(dy)
     t1 = out(t, d1 * r1)
-    t2 = out(t * d1, d2 * r2)
+    w = out(r1 * d2, d3 * r3)
     y = out(t * d1 * d2, d3 * r3)
+    z = out(r1, d2 * d3 * r3)
     dg3 = out(r2, d3 * r3)
-    dt1 = out(t * d1, r1)
     dg2 = out(r1, d2 * r2)
+    dt1 = out(t * d1, r1)
     dx = out(t, r0)
     dg1 = out(r0, d1 * r1)
-    # dT2 takes the place of T2 once dG3 has read it
-    dt2 = Matrix(np.zeros((t * d1 * d2, r2), np.uint16), t2.base, r2 // 8, t * d1 * d2)
-    dt2.per_word = 8
-    dt2.region = t2.region
+    t1_tall = reshaped(t1, t * d1, r1)
+    g2_tall = reshaped(g2m, r1 * d2, r2)
+    w_wide = reshaped(w, r1, d2 * d3 * r3)
+    dy_wide = reshaped(dym, t * d1, d2 * d3 * r3)
+    z_tall = reshaped(z, r1 * d2, d3 * r3)
 
+    # G2 and G3 are contracted first into W (r1 x 12 x 8 r3), so T2 and dT2 are never
+    # formed. Through T2, the 6144-row steps had only the 8 r3 lanes of G3 to fill.
     work = []
+    acc_rows = AccRows()
+
+    def step(*args):
+        return plan_os_chunked(*args, acc_rows=acc_rows)
+
     # Forward
-    work += plan_os_chunked(xm, "mk", g1m, "kn", t1)
-    work += plan_os_chunked(reshaped(t1, t * d1, r1), "mk", g2m, "kn", t2)
-    work += plan_os_chunked(reshaped(t2, t * d1 * d2, r2), "mk", g3m, "kn", y)
+    work += step(g2_tall, "mk", g3m, "kn", w)
+    work += step(xm, "mk", g1m, "kn", t1)
+    work += step(t1_tall, "mk", w_wide, "kn", reshaped(y, t * d1, d2 * d3 * r3))
     forward_length = len(work)
-    # Backward, G3 first so that dT2 can reuse the place of T2
-    work += plan_os_chunked(reshaped(t2, t * d1 * d2, r2), "km", dym, "kn", dg3)
-    work += plan_os_chunked(dym, "mk", g3m, "nk", dt2)
-    dt2_wide = reshaped(dt2, t * d1, d2 * r2)
-    work += plan_os_chunked(reshaped(t1, t * d1, r1), "km", dt2_wide, "kn", dg2)
-    work += plan_os_chunked(dt2_wide, "mk", g2m, "nk", dt1)
+    # Backward through Z = T1'^T dY', which gives dG2 and dG3. A step that reads a result
+    # is placed one step after the step that writes it.
     dt1_wide = reshaped(dt1, t, d1 * r1)
-    work += plan_os_chunked(dt1_wide, "mk", g1m, "nk", dx)
-    work += plan_os_chunked(xm, "km", dt1_wide, "kn", dg1)
+    work += step(dy_wide, "mk", w_wide, "nk", dt1)
+    work += step(t1_tall, "km", dy_wide, "kn", z)
+    work += step(dt1_wide, "mk", g1m, "nk", dx)
+    work += step(g2_tall, "km", z_tall, "kn", dg3)
+    work += step(xm, "km", dt1_wide, "kn", dg1)
+    work += step(z_tall, "mk", g3m, "nk", reshaped(dg2, r1 * d2, r2))
     if passes:
         work = [work[:forward_length], work[forward_length:]]
     results = {"Y": y, "dX": dx, "dG1": dg1, "dG2": dg2, "dG3": dg3}

@@ -96,7 +96,7 @@ beside it. The targets are the requirements' figures.
 | BF16 multiply-accumulate against SoftFloat | 201,018 of 201,018 cases | every case | `make test-mac_sim` |
 | FP32 add against SoftFloat | about 205,000 of 205,000 cases | every case | `make test-fadd_sim` |
 | MAC utilization, one dense OS contraction (128 x 128 x 256, operands resident) | 91.0% | at least 85% | `make test-top_perf_dense` |
-| MAC utilization, reference layer forward and backward, operands resident | UTIL_TTLAYER | at least 85% | `make test-top_perf_ttlayer` |
+| MAC utilization, reference layer forward and backward, operands resident | 67.6% counting every product of present operands, 20.3% counting the layer's own 6.59 million MACs | at least 85% | `make test-top_perf_ttlayer` |
 | Cycles of a transposed (K-last) against a plain (M-last) fetch, 64 x 128 x 128 | 2,624 against 2,622 | the same | `make test-top_perf_transpose` |
 | Bank-conflict cycles over all cycles, every step fetching new A and B blocks, 12 strides plain and transposed | 0% to 14.8% | under 3% at every stride | `make test-top_perf_stride` (all 64 strides: `make perf-sweep`) |
 | DMA read and write bandwidth at 250-cycle latency, concurrent | 29.6 and 31.9 B a cycle | 30.8 and 32 B a cycle (plan budget) | `make test-dma_bandwidth_sim` |
@@ -112,9 +112,13 @@ beside it. The targets are the requirements' figures.
 Tests that fail for a known reason are listed with their cause in
 `dv/known_failures.txt`. They are:
 
-- `top_perf_ttlayer`: the reference layer reaches UTIL_TTLAYER MAC utilization
-  against 85%. The host plan in `dv/model/fnp_plan.py` leaves most MAC lanes
-  idle in the forward pass, and short commands leave gaps.
+- `top_perf_ttlayer`: the reference layer reaches 67.6% against 85% as the
+  test counts it (every product of two present operands). The test's count
+  includes products that multicast routes repeat, so the layer's own MACs give
+  only 20.3%. Two host plans were tried (46.9% and then 67.6% as counted).
+  Each 16-row tile leaves about 65 idle cycles, and the routing patterns
+  cannot give engines different row blocks while they share a narrow or
+  K-last B operand, so the target needs hardware work as well as planning.
 - `top_perf_transpose`: a transposed fetch costs a fixed two cycles more than
   a plain one over a whole contraction.
 - `top_perf_stride`, `umem_sim`, `umem_vlt`, `umem_offset_sim`: bank-conflict
