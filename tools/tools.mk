@@ -10,10 +10,11 @@ VERILATOR          ?= verilator
 VERILATOR_COVERAGE ?= verilator_coverage
 SLANG              ?= slang
 SBY                ?= sby
+EQY                ?= eqy
 VERIBLE_FORMAT     ?= verible-verilog-format
 
 # Tools that the CI targets need on PATH
-CI_TOOLS := $(SIM) $(SYNTH) $(VERILATOR) $(SLANG)
+CI_TOOLS := $(SIM) $(SYNTH) $(VERILATOR) $(SLANG) $(EQY)
 
 JOBS         ?= $(shell nproc 2>/dev/null || echo 2)
 TEST_TIMEOUT ?= 900
