@@ -136,7 +136,7 @@ coverage:
 	$(PYTHON) scripts/coverage_summary $(BUILD)/coverage/coverage.info $(ROOT)/rtl $(COVERAGE_MIN)
 
 # Proofs: dv/<unit>/formal/NAME.sby, registered with FORMAL += NAME. A proof
-# listed in dv/known_failures.txt as formal_NAME is reported without failing.
+# listed in dv/known_proof_failures.txt as formal_NAME is reported without failing.
 formal:
 	@$(call require_tools,$(SBY))
 	@[ -n "$(FORMAL)" ] || { echo "formal: no proof is registered"; exit 1; }
@@ -149,13 +149,13 @@ formal:
 	  echo $$result > $(BUILD)/formal_results/formal_$$name.result; \
 	  echo "$$result $$name (log build/formal/$$name.log)"; \
 	done
-	@$(PYTHON) dv/summarize.py $(BUILD)/formal_results dv/known_failures.txt $(addprefix formal_,$(FORMAL))
+	@$(PYTHON) dv/summarize.py $(BUILD)/formal_results dv/known_proof_failures.txt $(addprefix formal_,$(FORMAL))
 
 # Mutants: dv/mutants/mutants.tsv, each row run against a copy of the tree
 mutants:
 	@$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --root $(ROOT) \
 	  --work $(BUILD)/mutants --jobs $(MUTANT_JOBS) --equivalent dv/mutants/equivalent.tsv
-	@cd dv/mutants && $(PYTHON) prove_equivalent.py --table mutants.tsv --equivalent equivalent.tsv \
+	@cd dv/mutants && EQY=$(EQY) $(PYTHON) prove_equivalent.py --table mutants.tsv --equivalent equivalent.tsv \
 	  --root $(ROOT) --work $(BUILD)/equivalent
 
 # Synthesis at the slow corner, and layout of the four-engine build

@@ -2,6 +2,7 @@
 """Prove surviving mutant rows equivalent to the design with eqy."""
 
 import argparse
+import os
 import pathlib
 import shutil
 import subprocess
@@ -70,7 +71,7 @@ def main():
             gold_files=" ".join(f"gold/{source}" for source in files),
             gate_files=" ".join(f"gate/{source}" for source in files))
         (work / f"{identifier}.eqy").write_text(config)
-        result = subprocess.run(["eqy", "-f", f"{identifier}.eqy"], cwd=work,
+        result = subprocess.run([os.environ.get("EQY", "eqy"), "-f", f"{identifier}.eqy"], cwd=work,
                                 capture_output=True, text=True)
         (work / "eqy.log").write_text(result.stdout + result.stderr)
         if result.returncode == 0 and "DONE (PASS" in result.stdout:

@@ -57,21 +57,28 @@ code 5). The specification fixes its behaviour for later.
 The test command is
 
 ```
-make lint test elab
+make lint test elab mutants
 ```
 
 which `.ci/run` calls after installing what it needs (Debian packages and the
-Python packages numpy, ml-dtypes and softfloatpy). `make test` runs every unit
-and top-level test in the simulator, most of them also in Verilator, and
-prints one line per test and a closing `N passed, N failed` line. Tests that
-fail for a known reason are listed in `dv/known_failures.txt` and reported
-without failing the run.
+Python packages numpy, ml-dtypes and softfloatpy). `make lint` runs Verilator
+and slang on every build, `make elab` reads the whole design in synthesis and
+refuses latches, loops and undriven or multiply driven nets, and `make test`
+runs every unit and top-level test in the simulator, most of them also in
+Verilator, and prints one line per test and a closing `N passed, N failed`
+line. Tests that fail for a known reason are listed in
+`dv/known_failures.txt` and reported without failing the run. `make mutants`
+applies each of the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`
+to a copy of the tree and runs the test that must catch it. The four
+survivors are equivalent to the design: two are proved so by eqy and two are
+waived with their reasons in `dv/mutants/equivalent.tsv`.
 
-Other targets: `make formal` (SymbiYosys proofs), `make mutants` (deliberate
-one-line faults run against their tests), `make coverage` (Verilator line and
+Other targets: `make formal` (SymbiYosys proofs, outside CI because the
+bounded proofs take about half an hour), `make coverage` (Verilator line and
 branch coverage), `make perf-sweep` (the full bank-conflict stride sweep),
-`make synth` (full-size synthesis) and `make pnr` (layout of a four-engine
-build). The tools behind each target are named in `tools/README.rst`.
+`make synth` (synthesis unit by unit) and `make pnr` (layout of the
+four-engine build). The tools behind each target are named in
+`tools/README.rst`.
 
 ## Layout
 
