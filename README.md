@@ -159,7 +159,8 @@ Other open points:
   full-size build does not compile within the test time limit.
 - The counters are read in the performance tests, but exact counts for known
   conflict and DMA patterns are not checked.
-- CI takes about 20 minutes on eight cores, over the 10-minute aim.
+- CI (`.ci/run`) took 612 seconds in a fresh clone on eight cores, just over
+  the 10-minute aim. A machine with two cores will take several times longer.
 - Known weaknesses: store bandwidth drops to 16 B a cycle for rows of 512 B
   because write bursts never span rows. Scoreboard entries are freed in
   order. The unified memory is about 1.67 million cells, mostly request
