@@ -150,9 +150,12 @@ Other open points:
   unified-memory queue pointers (-345 ps), which layout repair closed in the
   four-engine build. No equivalence check of a netlist and no gate-level test
   has been run.
-- Proofs at bounded depth: `rnet_lanes` (20 cycles), `acc_requests` (18
-  cycles) and `umem_requests` (28 cycles, two banks). `dnet_route`, `fifo`,
-  `rr_arb` and `dma_read_ids` are unbounded.
+- `make formal` was run on this tree and passed every proof except the
+  undecided `dma_read_return` in 2,093 seconds. Three proofs are bounded:
+  `rnet_lanes` (20 cycles), `acc_requests` (18 cycles) and `umem_requests`
+  (28 cycles, two banks). `dnet_route`, `fifo`, `rr_arb` and `dma_read_ids`
+  are unbounded. The proofs run at 16 lanes, and each property also runs as
+  an assertion in the unit tests.
 - `make coverage` (line and branch coverage in Verilator) is not part of CI
   and its 90% figure has not been measured on the whole design. The
   top-level tests run in Verilator at the four-engine size only, because the
