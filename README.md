@@ -154,8 +154,11 @@ Other open points:
   undecided `dma_read_return` in 2,093 seconds. Three proofs are bounded:
   `rnet_lanes` (20 cycles), `acc_requests` (18 cycles) and `umem_requests`
   (28 cycles, two banks). `dnet_route`, `fifo`, `rr_arb` and `dma_read_ids`
-  are unbounded. The proofs run at 16 lanes, and each property also runs as
-  an assertion in the unit tests.
+  are unbounded. The proofs run at 16 lanes. The checkers of the
+  distribution-network, unified-memory and DMA proofs also run in their unit
+  tests. The reduction network and accumulation memory carry concurrent
+  assertions of their own, which have not been matched one for one against
+  their proofs.
 - `make coverage` (line and branch coverage in Verilator) is not part of CI
   and its 90% figure has not been measured on the whole design. The
   top-level tests run in Verilator at the four-engine size only, because the
