@@ -93,8 +93,11 @@ four-engine build). The tools behind each target are named in
 
 ## Measured results
 
-Every figure below was measured in this tree with the make target named
-beside it. The targets are the requirements' figures.
+Every figure below was measured with the make target named beside it. The
+simulation figures come from this tree. The synthesis and layout figures come
+from the RTL as it stood before the operand staging queue was deepened from 8
+to 16 blocks and before the last assertion-only fixes, and have not been
+measured again since. The targets are the requirements' figures.
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
@@ -107,12 +110,11 @@ beside it. The targets are the requirements' figures.
 | Cycles of a transposed (K-last) against a plain (M-last) fetch, 64 x 128 x 128 | 2,624 against 2,622 | the same | `make test-top_perf_transpose` |
 | Bank-conflict cycles over all cycles, every step fetching new A and B blocks, 12 strides plain and transposed | 0% to 14.8% | under 3% at every stride | `make test-top_perf_stride` (all 64 strides: `make perf-sweep`) |
 | DMA read and write bandwidth at 250-cycle latency, concurrent | 29.6 and 31.9 B a cycle | 30.8 and 32 B a cycle (plan budget) | `make test-dma_bandwidth_sim` |
-| DMA-caused compute stalls, 1.125 MiB streamed through ping-pong halves, 250-cycle latency with random backpressure | 4.3% | at most 5% | `make test-top_perf_stream` |
+| DMA-caused compute stalls, 1.125 MiB streamed through ping-pong halves, 250-cycle latency with random backpressure | 4.3% (utilization 89.1%) | at most 5% | `make test-top_perf_stream` |
 | Abort with 16 reads and 8 writes outstanding until quiet | 387 to 451 cycles | within 2,000 | `make test-dma_abort_sim` |
 | Abort during top-level traffic until the AXI port is quiet | 93 cycles | within 2,000 | `make test-top_perf_abort` |
 | Synthesis, unit by unit at 2.78 ns, slow corner (sum of units) | 2,573,139 cells, 625 macros; setup met on the layout estimate for every unit, worst +3 ps (unified memory) | no negative slack | `make synth` |
 | Layout of the four-engine build | 563,780 cells; after global route WC setup +303 ps, BC hold +12.9 ps; detailed route stops with 2,533 DRC violations at register-file macro pins | every net routed, no DRC, no negative slack | `make pnr` |
-
 
 ## Known issues
 
