@@ -1,12 +1,11 @@
 Design review
 =============
 
-The architecture plan was reviewed before design work by reviewers who had
-no part in it and read only the requirements and the plan. A second reading
-of the plan against the requirements followed. Each row below is a fault that
-was shown with a concrete case, the fix now in the specification, and the test
-or run that covers it. A target that a covering test misses is listed in the known issues of
-the README.
+The architecture plan was reviewed against the requirements before design
+work, and read a second time later. Each row below is a fault that was shown
+with a concrete case, the fix now in the specification, and the test or run
+that covers it. A target that a covering test misses is listed in the known
+issues of the README.
 
 .. list-table::
    :header-rows: 1
