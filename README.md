@@ -114,6 +114,7 @@ measured again since. The targets are the requirements' figures.
 | Abort with 16 reads and 8 writes outstanding until quiet | 387 to 451 cycles | within 2,000 | `make test-dma_abort_sim` |
 | Abort during top-level traffic until the AXI port is quiet | 93 cycles | within 2,000 | `make test-top_perf_abort` |
 | Synthesis, unit by unit at 2.78 ns, slow corner (sum of units) | 2,573,139 cells, 625 macros; setup met on the layout estimate for every unit, worst +3 ps (unified memory) | no negative slack | `make synth` |
+| Line and branch coverage over every Verilator test | 99.1% and 99.6% | 90% | `make coverage` |
 | Layout of the four-engine build | 563,780 cells; after global route WC setup +303 ps, BC hold +12.9 ps; detailed route stops with 2,533 DRC violations at register-file macro pins | every net routed, no DRC, no negative slack | `make pnr` |
 
 ## Known issues
@@ -161,10 +162,13 @@ Other open points:
   tests. The reduction network and accumulation memory carry concurrent
   assertions of their own, which have not been matched one for one against
   their proofs.
-- `make coverage` (line and branch coverage in Verilator) is not part of CI
-  and its 90% figure has not been measured on the whole design. The
-  top-level tests run in Verilator at the four-engine size only, because the
-  full-size build does not compile within the test time limit.
+- `make coverage` is not part of CI. Run on this tree, it counted 99.1% of
+  Verilator's line points (2,357 of 2,379) and 99.6% of its branch points
+  (1,773 of 1,781) over every Verilator test, with no exclusion, against the
+  90% figure. The Verilator runs are the unit tests and the four-engine
+  top-level tests, because the full-size build does not compile within the
+  test time limit, and the simulator counts no coverage. The test plan's
+  cover points are not written yet.
 - The counters are read in the performance tests, but exact counts for known
   conflict and DMA patterns are not checked.
 - CI (`.ci/run`) took 612 seconds in a fresh clone on eight cores, just over
