@@ -8,7 +8,7 @@ import shutil
 import subprocess
 import sys
 
-from run_mutants import apply, read_rows
+from run_mutants import apply, read_rows, table_lines
 
 EQY_TEMPLATE = """[gold]
 read_slang -DFNP_RAM_GENERIC {gold_files} --top {top}
@@ -46,9 +46,7 @@ def main():
 
     rows = {row["id"]: row for row in read_rows(args.table)}
     status = 0
-    for line in args.equivalent.read_text().splitlines():
-        if not line.strip() or line.startswith("#") or line.startswith("id\t"):
-            continue
+    for _, line in table_lines(args.equivalent):
         identifier, kind, top, filelist, reason = line.split("\t")
         if kind == "waiver":
             print(f"{identifier}\twaived\t{reason}")

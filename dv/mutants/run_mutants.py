@@ -16,11 +16,16 @@ import sys
 COLUMNS = ["id", "file", "line", "old", "new", "test"]
 
 
+def table_lines(path):
+    """Numbered data lines of a tab-separated table, without comments and its header."""
+    for number, line in enumerate(path.read_text().splitlines(), start=1):
+        if line.strip() and not line.startswith("#") and not line.startswith("id\t"):
+            yield number, line
+
+
 def read_rows(table):
     rows = []
-    for number, line in enumerate(table.read_text().splitlines(), start=1):
-        if not line.strip() or line.startswith("#") or line.startswith("id\t"):
-            continue
+    for number, line in table_lines(table):
         fields = line.split("\t")
         if len(fields) != len(COLUMNS):
             sys.exit(f"{table}:{number}: expected {len(COLUMNS)} tab-separated fields")
@@ -122,11 +127,7 @@ def main():
 
 def read_equivalent(path):
     """Ids listed in the equivalence table; the proofs themselves run separately."""
-    identifiers = set()
-    for line in path.read_text().splitlines():
-        if line.strip() and not line.startswith("#") and not line.startswith("id\t"):
-            identifiers.add(line.split("\t")[0])
-    return identifiers
+    return {line.split("\t")[0] for _, line in table_lines(path)}
 
 
 if __name__ == "__main__":
