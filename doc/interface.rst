@@ -246,7 +246,7 @@ Command        Opcode Effect
 ``CONTRACT``   4      One contraction over the loaded loop nest.
 ``DMA_LOAD``   5      4-D strided transfer from DRAM to the unified memory.
 ``DMA_STORE``  6      4-D strided transfer from the unified memory to DRAM.
-``VECTOR``     7      One vector-unit operation. Not supported in this release.
+``VECTOR``     7      One vector-unit operation over a 2-D shape.              
 ``BARRIER``    8      Waits until every earlier command has retired.
 ============== ====== =====================================================
 
@@ -415,23 +415,70 @@ Rows are moved in order, and when two rows of one command write the same
 unified-memory word or DRAM byte, the later row's data remains. A row length
 of 0, a count of 0, and write regions that overlap read regions are illegal.
 
-CONFIG, PARAM, BARRIER and VECTOR
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+CONFIG, PARAM and BARRIER
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``CONFIG`` loads ``w1[7:0]`` into the precision fields (the layout of
 ``PREC``). A reserved field value (11) makes it illegal. Commands decoded
 after it use the new fields.
 
-``PARAM`` loads the fifteen words ``w1`` to ``w15`` as FP32 scalar
-parameters of later ``VECTOR`` commands.
+``PARAM`` loads the fifteen words ``w1`` to ``w15`` as FP32 scalars ``P[0]``
+to ``P[14]`` of later ``VECTOR`` commands.
 
 ``BARRIER`` retires when every earlier command has retired. It then writes
 its index to ``BARRIER_INDEX``, increments ``BARRIER_COUNT`` and, if
 ``w0[8]`` is set, sets ``IRQ_STATUS.BARRIER``.
 
-``VECTOR`` is decoded as illegal with code UNSUPPORTED in this release,
-because the vector unit is not built. Its definition is under Vector unit so
-that software and the scoreboard are laid out for it.
+VECTOR
+~~~~~~
+
+======= ======== ========================================================
+Word    Bits     Field
+======= ======== ========================================================
+w0      [7:4]    operation, see Vector unit
+w0      [11:8]   scalar base ``p``, the index of the first ``PARAM`` scalar
+                 the operation uses
+w1      [15:0]   rows, 1 to 65535
+w1      [31:16]  columns, 1 to 65535
+w2      [15:0]   operand X base (words)
+w2      [31:16]  operand X row pitch (words)
+w3      all      operand Y, as ``w2``
+w4      all      operand U, as ``w2``
+w5      all      operand V, as ``w2``
+w6      all      operand Z, as ``w2``
+w7      all      operand Z2, as ``w2``
+w8      all      operand Z3, as ``w2``
+w9      [2:0]    X format
+w9      [5:3]    Y format
+w9      [8:6]    U format
+w9      [11:9]   V format
+w9      [14:12]  Z format
+w9      [17:15]  Z2 format
+w9      [20:18]  Z3 format
+======= ======== ========================================================
+
+X, Y, U and V are inputs, Z, Z2 and Z3 outputs. Each operation uses the
+operands and scalars that the table under Vector unit gives, and the words
+and format fields of the other operands are ignored. Formats are coded as in
+``CONTRACT`` (a format, or a precision class resolved through ``PREC`` at
+decode). The command carries no region words, because its regions follow
+from its operands.
+
+A ``VECTOR`` is illegal when, checked in this order:
+
+#. the operation is 15 (illegal field),
+#. a used operand's format is reserved or not allowed for its role (illegal
+   format),
+#. rows or columns are 0, ``p`` plus the operation's scalar count exceeds 15,
+   an output with more than one row has a pitch below its row words, or a
+   used operand's last word ``base + (rows - 1) * pitch + row_words - 1``
+   lies above 0xFFFF (illegal field),
+#. an output overlaps an input, other than an in-place output with the same
+   base, pitch and row words as that input, or two outputs overlap (region
+   overlap).
+
+Two operands overlap when their extents, from ``base`` to their last word,
+share a word.
 
 Ordering and retirement
 -----------------------
@@ -451,7 +498,8 @@ vector), each executed in order, and retire out of order:
 * a ``DMA_LOAD`` when its last unified-memory write has landed,
 * a ``DMA_STORE`` when the write response of its last burst has arrived,
 * a ``CONTRACT`` when its last accumulation-memory write and, with DRAIN, its
-  last unified-memory write have landed.
+  last unified-memory write have landed,
+* a ``VECTOR`` when its last unified-memory write has landed.
 
 "Landed" means that any access issued afterwards, from any port, sees the
 data. ``NOP`` and ``BARRIER`` do not enter the scoreboard. A ``BARRIER``
@@ -613,6 +661,9 @@ APB write to ``PREC`` while busy              Refused with PSLVERR, register unc
 IRQ event and W1C clear in one cycle          The bit stays set.
 Abort and an error in one cycle               Both recorded, abort proceeds.
 Two errors                                    The first in time is recorded, later ones only stop issue.
+A ``VECTOR`` output in place of its input     Each element is read before it is written.
+Two rows of one ``VECTOR`` output on one word Illegal (pitch below the row words).
+NaN from drain and vector unit in one cycle   ``NAN_INDEX`` takes the lower command index.
 ============================================= =========================================================
 
 Errors and abort
@@ -633,7 +684,7 @@ a command fetch. The block then:
 
 A DMA command that receives an error response still completes its remaining
 bursts, and retires. Error codes: 1 illegal opcode, 2 illegal format,
-3 illegal field, 4 region overlap, 5 unsupported, 8 SLVERR, 9 DECERR,
+3 illegal field, 4 region overlap, 8 SLVERR, 9 DECERR,
 10 fetch SLVERR, 11 fetch DECERR.
 
 Abort. Writing 1 to ``CTRL.ABORT`` while enabled sets ``STATUS.ABORTING`` and
@@ -668,24 +719,166 @@ as a DMA stall.
 Vector unit
 -----------
 
-The vector unit is not built in this release, and ``VECTOR`` is illegal. The
-rules below fix its behaviour for software and for the scoreboard.
+The vector unit executes one ``VECTOR`` at a time, in the order of the
+vector queue. It works on tensors of ``rows`` x ``columns`` elements. Each
+operand has its own base and row pitch, so a ``VECTOR`` can work in place on
+the drained output of a ``CONTRACT`` or on a gradient tile inside a larger
+tensor.
 
-Regions of a ``VECTOR`` command are derived from its tensor operands, up to
-four read and three write regions, each covering the operand's rows at its
-pitch. An elementwise output may use exactly the same addresses as one of its
-inputs (an in-place update), and that case is not an overlap. Any other
-overlap between a write and a read operand is illegal. AdamW, which reads the
-weight, the gradient and both moments and writes the weight and both moments
-in place, is therefore one legal command.
+Layout
+~~~~~~
 
-INT8 quantization of a group of 32 values computes ``amax``, the largest
-magnitude. If ``amax`` is 0, every code and the stored scale are 0. Otherwise
-the values and ``amax`` are first multiplied by the same power of two ``2^k``
-(exactly, ``k`` the smallest value that makes ``127 / (amax * 2^k)`` finite),
-then ``scale = RN(amax / 127)`` is stored from the unscaled ``amax`` and each
-code is ``sat(RNE(x' * RN(127 / amax')))`` on the scaled values. NaN in a
-group makes every code of the group 0 and the scale NaN.
+An element takes ``s`` bytes (1 for INT8, 2 for BF16, 4 for FP32). Element
+``c`` of row ``r`` is at byte ``(c * s) mod 16`` of word
+``base + r * pitch + (c * s) / 16``, little-endian. A row takes
+``row_words = ceil(columns * s / 16)`` words. The scale operands of
+``QUANT`` and ``DEQUANT`` hold one FP32 scale per group of 32 columns, so
+their rows have ``ceil(columns / 32)`` elements and
+``ceil(ceil(columns / 32) / 4)`` words.
+
+An output row is written in whole words. Byte positions of its last word
+past the last column are written as zero, and no other word is written.
+
+Conversions
+~~~~~~~~~~~
+
+Every operation computes in FP32. A BF16 or INT8 input is converted to FP32
+exactly on load. On store, an FP32 value is converted to the output format:
+
+* FP32 is stored as it is, with every NaN as ``0x7FC00000``.
+* BF16 is rounded to nearest even, with NaN as ``0x7FC0`` and the overflow
+  and subnormal rules of the Numerics section.
+* INT8 is rounded to the nearest integer, ties to even, and saturated to
+  -128 to 127 (-127 to 127 for ``QUANT`` codes). NaN gives 0 and infinities
+  saturate.
+
+Operations
+~~~~~~~~~~
+
+``RN(e)`` is the exact value of ``e`` rounded once to FP32, to nearest even,
+with the rules of the Numerics section, and ``x``, ``y``, ``u`` and ``v``
+are the FP32 values of the inputs X, Y, U and V at the same row and column.
+Scalars are ``P[p]``, ``P[p + 1]`` and so on, from the ``PARAM`` in effect
+at decode.
+
+=== ========= ========== ========= ======= =====================================
+Op  Name      Inputs     Outputs   Scalars Result
+=== ========= ========== ========= ======= =====================================
+0   COPY      X          Z         0       ``z = x``
+1   ADD       X, Y       Z         0       ``z = RN(x + y)``
+2   SUB       X, Y       Z         0       ``z = RN(x - y)``
+3   MUL       X, Y       Z         0       ``z = RN(x * y)``
+4   FMA       X, Y, U    Z         0       ``z = RN(x * y + u)``
+5   MIN       X, Y       Z         0       ``z = min(x, y)``
+6   MAX       X, Y       Z         0       ``z = max(x, y)``
+7   SCALE     X          Z         1       ``z = RN(P[p] * x)``
+8   AXPY      X, Y       Z         1       ``z = RN(P[p] * x + y)``
+9   DIV       X, Y       Z         0       ``z = RN(x / y)``
+10  SQRT      X          Z         0       ``z = RN(sqrt(x))``
+11  QUANT     X          Z, Z2     0       INT8 codes and scales, see below
+12  DEQUANT   X, Y       Z         0       ``z = RN(x * y[group])``
+13  SGD       X, Y, U    Z, Z2     3       see below
+14  ADAMW     X, Y, U, V Z, Z2, Z3 7       see below
+=== ========= ========== ========= ======= =====================================
+
+``MIN`` and ``MAX`` return NaN when either input is NaN, and order -0 below
++0. ``DIV`` and ``SQRT`` follow IEEE 754 (``x / 0`` is a signed infinity for
+finite nonzero ``x``, ``0 / 0``, ``inf / inf`` and the square root of a
+negative number other than -0 are NaN, and ``sqrt(-0)`` is -0).
+
+Allowed formats: ``QUANT`` takes X in BF16 or FP32 and writes Z in INT8 and
+Z2 in FP32. ``DEQUANT`` takes X in INT8 and Y in FP32 and writes Z in BF16
+or FP32. ``SGD`` and ``ADAMW`` take every operand in BF16 or FP32. Every
+other operation takes and writes BF16, FP32 or INT8.
+
+SGD with momentum and weight decay takes the weight ``w`` (X), the gradient
+``g`` (Y) and the momentum ``m`` (U), with ``P[p]`` the weight decay
+``lambda``, ``P[p + 1]`` the momentum ``mu`` and ``P[p + 2]`` the negated
+learning rate ``-eta``:
+
+.. code-block:: text
+
+   g1 = RN(lambda * w + g)
+   m' = RN(mu * m + g1)                 -> Z2
+   w' = RN(-eta * m' + w)               -> Z
+
+AdamW takes ``w`` (X), ``g`` (Y) and the moments ``m`` (U) and ``v`` (V).
+Host software folds the step size and the bias corrections of step ``t``
+into the scalars, so the unit needs no powers. With learning rate ``eta``,
+weight decay ``lambda`` and ``alpha = eta * sqrt(1 - beta2^t) / (1 - beta1^t)``,
+the scalars are ``beta1``, ``1 - beta1``, ``beta2``, ``1 - beta2``,
+``rho = 1 / alpha``, ``e = epsilon * sqrt(1 - beta2^t) / alpha`` and
+``delta = 1 - eta * lambda``, in that order from ``P[p]``:
+
+.. code-block:: text
+
+   m' = RN(beta1 * m + RN((1 - beta1) * g))               -> Z2
+   v' = RN(beta2 * v + RN((1 - beta2) * RN(g * g)))       -> Z3
+   d  = RN(RN(sqrt(v')) * rho + e)
+   q  = RN(m' / d)
+   w' = RN(delta * w - q)                                 -> Z
+
+This is ``w' = delta * w - alpha * m' / (sqrt(v') + epsilon * sqrt(1 -
+beta2^t))``, the AdamW update with decoupled weight decay, rounded at the
+points shown. Every step is one rounding, so the model and the hardware agree
+bit for bit.
+
+Quantization
+~~~~~~~~~~~~
+
+``QUANT`` splits every row into groups of 32 columns (the last group of a row
+may be shorter) and writes one INT8 code per element to Z and one FP32 scale
+per group to Z2. For a group with the largest magnitude ``amax``:
+
+* If the group holds a NaN, every code is 0 and the scale is NaN.
+* If ``amax`` is 0, every code and the scale are 0.
+* Otherwise the scale is ``RN(amax / 127)``. If ``amax`` is below 2^-120,
+  where ``127 / amax`` would overflow, the values and ``amax`` are first
+  multiplied by 2^64, which is exact. With the results ``x'`` and
+  ``amax'``, ``r = RN(127 / amax')`` and each code is ``RN(x' * r)`` stored
+  as a ``QUANT`` code (rounded to an integer, ties to even, saturated to
+  -127 to 127, NaN as 0).
+
+An infinity in a group therefore gives the scale infinity and codes of 0.
+``DEQUANT`` multiplies each code by the scale of its group,
+``z = RN(q * s)``.
+
+Ordering, NaN and abort
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The regions of a ``VECTOR`` are its used operands' extents in the unified
+memory, inputs as read regions and outputs as write regions, so the
+scoreboard orders it against every other command as usual. For example a
+``DMA_STORE`` of a moment right after an ``ADAMW`` waits for the ``ADAMW``
+to retire, and a ``VECTOR`` that reads a drained gradient waits for the
+``CONTRACT`` that drains it. Inside one ``VECTOR`` the order of accesses is
+free, because an output never overlaps an input except element for element,
+and each element is read before it is written.
+
+A ``VECTOR`` with a NaN result in any element it stores (a NaN scale
+included, and a NaN that an INT8 output stores as 0, but not the codes of
+``QUANT``, whose group scale already carries the NaN) sets
+``STATUS.NAN_SEEN`` and ``IRQ_STATUS.NAN`` and, if it is the first such
+command, writes its index to ``NAN_INDEX``. The report is made when the
+command retires, so a command stopped by an abort reports nothing. Issue does not stop. On abort
+the vector unit issues no further unified-memory access, no vector write
+lands after the abort, and the unit is idle well within the 2,000 cycles of
+the abort rule.
+
+Throughput
+~~~~~~~~~~
+
+A beat is up to 32 consecutive columns of one row. The vector unit moves one
+operand of one beat per port access: the words of an input beat are read in
+one access and those of an output beat written in one, up to 8 words. A
+scale row of ``QUANT`` or ``DEQUANT`` is written or read one word, four
+groups, per access. The port-bound count of a command is its number of
+accesses. Compute is pipelined so that every operation, ``ADAMW`` and
+``QUANT`` included, runs at the port's rate, so a command takes its
+port-bound count plus a fixed fill and drain latency when the port meets no
+conflict. A ``VECTOR`` of at least 4,096 accesses that runs alone in the
+block must finish within 1.05 times its port-bound count plus 200 cycles,
+counted from its issue to its retirement.
 
 Unit interfaces
 ---------------
@@ -706,8 +899,9 @@ dma to cmd, fetch data        valid/ready  256-bit beats in order, error flag
 cmd to dma, load and store    valid/ready  ``dma_cmd_t`` on two queues
 dma to cmd                    pulses       done with tag, error with tag and response
 dma to umem                   valid/ready  write: 2 words, addresses and enables
-                                           read: 2 addresses, data after
-                                           ``UMEM_READ_LATENCY``
+                                           read: 2 addresses, data in request
+                                           order with a valid, at the earliest
+                                           ``UMEM_READ_LATENCY`` later
 cmd to umem, fetch A and B    valid/ready  ``fetch_req_t``
 umem to dnet, blocks          valid        16 words in request order
 cmd to dnet A and B           valid        ``operand_step_t``, invalidate pulse
@@ -718,4 +912,39 @@ ce to rnet                    valid        4 FP32 lanes, present bits, ``acc_upd
 rnet to acc                   valid        reduced lanes, present bits, ``acc_update_t``
 acc to umem, writeback        valid/ready  up to 32 words, address, word enables
 acc to cmd                    pulses       landed with tag, NaN with tag, credit return
+cmd to vpu                    valid/ready  ``vpu_cmd_t``, the vector queue
+vpu to cmd                    pulses       done with tag, NaN with tag
+vpu to umem                   valid/ready  read or write of up to 8 words, addresses,
+                                           word enables, read data in order,
+                                           done pulse per landed write
 ============================= ============ =============================================
+
+The vector unit ``fnp_vpu`` (parameter ``LANES``, 32) has these ports besides
+``i_clk``, ``i_rst_n`` and ``i_abort``:
+
+=================== ===== ============================ ===========================================
+Port                Dir   Type                         Description
+=================== ===== ============================ ===========================================
+``i_cmd_valid``     in    1                            Vector queue valid.
+``i_cmd``           in    ``vpu_cmd_t``                Decoded command, held until accepted.
+``o_cmd_ready``     out   1                            Vector queue ready.
+``o_done``          out   1                            Pulse, the command's last write has landed.
+``o_done_tag``      out   ``sb_tag_t``                 Its scoreboard tag.
+``o_nan``           out   1                            Pulse, the command stored a NaN (once a
+                                                       command).
+``o_nan_tag``       out   ``sb_tag_t``                 Its scoreboard tag.
+``o_idle``          out   1                            No command held and no access outstanding.
+``o_vp_valid``      out   1                            Port request valid.
+``o_vp_write``      out   1                            Write (1) or read (0).
+``o_vp_addr``       out   8 x ``umem_addr_t``          Word addresses.
+``o_vp_en``         out   8                            Word enables.
+``o_vp_data``       out   8 x 128                      Write data.
+``i_vp_ready``      in    1                            Port request ready.
+``i_vp_data_valid`` in    1                            Read data of the oldest read, in order.
+``i_vp_data``       in    8 x 128                      Read data.
+``i_vp_done``       in    1                            Pulse, every word of the oldest write landed.
+=================== ===== ============================ ===========================================
+
+After ``i_abort`` rises the vector unit presents no new request. Under
+abort the unified memory still serves every request it has accepted: reads
+return their data and every write pulses done, but no write reaches a bank.

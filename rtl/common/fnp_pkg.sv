@@ -219,6 +219,140 @@ package fnp_pkg;
     acc_update_t update;
   } ce_ctl_t;
 
+  // Vector unit
+  localparam int unsigned VPU_LANES_MAX = 32;
+  localparam int unsigned VEC_DIM_W = 16;
+  localparam int unsigned VEC_OPERANDS = 7;
+  localparam int unsigned VEC_INPUTS = 4;
+  localparam int unsigned VEC_PARAMS = 8;
+  localparam int unsigned PARAM_WORDS = 15;
+  localparam int unsigned VEC_GROUP = 32;
+  localparam int unsigned VPU_FMA_LATENCY = 3;
+  localparam int unsigned VPU_DIVSQRT_LATENCY = 7;
+
+  typedef enum logic [3:0] {
+    VOP_COPY    = 4'd0,
+    VOP_ADD     = 4'd1,
+    VOP_SUB     = 4'd2,
+    VOP_MUL     = 4'd3,
+    VOP_FMA     = 4'd4,
+    VOP_MIN     = 4'd5,
+    VOP_MAX     = 4'd6,
+    VOP_SCALE   = 4'd7,
+    VOP_AXPY    = 4'd8,
+    VOP_DIV     = 4'd9,
+    VOP_SQRT    = 4'd10,
+    VOP_QUANT   = 4'd11,
+    VOP_DEQUANT = 4'd12,
+    VOP_SGD     = 4'd13,
+    VOP_ADAMW   = 4'd14,
+    VOP_RSVD    = 4'd15
+  } vec_op_e;
+
+  // Operand roles, in command order: inputs X, Y, U, V, then outputs Z, Z2, Z3
+  localparam int unsigned VOPND_X = 0;
+  localparam int unsigned VOPND_Y = 1;
+  localparam int unsigned VOPND_U = 2;
+  localparam int unsigned VOPND_V = 3;
+  localparam int unsigned VOPND_Z = 4;
+  localparam int unsigned VOPND_Z2 = 5;
+  localparam int unsigned VOPND_Z3 = 6;
+
+  typedef struct packed {
+    logic used;
+    prec_e fmt;
+    umem_addr_t base;
+    umem_addr_t pitch;
+  } vec_operand_t;
+
+  // A decoded VECTOR, with its formats resolved and its scalars copied
+  typedef struct packed {
+    vec_op_e op;
+    logic [VEC_DIM_W-1:0] rows;
+    logic [VEC_DIM_W-1:0] cols;
+    vec_operand_t [VEC_OPERANDS-1:0] operand;
+    logic [VEC_PARAMS-1:0][FP32_W-1:0] param;
+    sb_tag_t tag;
+    cmd_index_t index;
+  } vpu_cmd_t;
+
+  // Vector unit buffers and schedule
+  localparam int unsigned VPU_SLOTS = 32;
+  localparam int unsigned VPU_STORE_SLOTS = 64;
+  localparam int unsigned VPU_TRACK_DEPTH = 16;
+  localparam int unsigned VPU_HOLDS = 9;
+  localparam int unsigned VPU_ACTIONS = 12;
+  localparam int unsigned VPU_STAGE_W = 8;
+
+  typedef enum logic [2:0] {
+    VUNIT_NONE    = 3'd0,
+    VUNIT_FMA     = 3'd1,
+    VUNIT_DIVSQRT = 3'd2,
+    VUNIT_MINMAX  = 3'd3,
+    VUNIT_AMAX    = 3'd4,
+    VUNIT_STORE   = 3'd5
+  } vpu_unit_e;
+
+  // Operand of an action: an input beat, a result register of the lane, or a
+  // value shared by every lane
+  typedef enum logic [1:0] {
+    VSRC_INPUT  = 2'd0,
+    VSRC_HOLD   = 2'd1,
+    VSRC_SCALAR = 2'd2
+  } vpu_src_kind_e;
+
+  localparam logic [3:0] VSCALAR_ONE = 4'd8;
+  localparam logic [3:0] VSCALAR_NEG_ZERO = 4'd9;
+  localparam logic [3:0] VSCALAR_QUANT_SCALE = 4'd10;
+  localparam logic [3:0] VSCALAR_QUANT_NUM = 4'd11;
+  localparam logic [3:0] VSCALAR_127 = 4'd12;
+  localparam logic [3:0] VSCALAR_AMAX = 4'd13;
+
+  typedef struct packed {
+    vpu_src_kind_e kind;
+    logic [3:0] index;
+  } vpu_src_t;
+
+  // One step of an operation's program. The unit fires when a beat is
+  // stage cycles past its entry, and its result is written to hold register
+  // dest at capture. A store names its output operand in dest.
+  typedef struct packed {
+    vpu_unit_e unit;
+    logic [VPU_STAGE_W-1:0] stage;
+    logic [VPU_STAGE_W-1:0] capture;
+    vpu_src_t a;
+    vpu_src_t b;
+    vpu_src_t c;
+    logic negate_c;
+    logic alternate;
+    logic [3:0] dest;
+  } vpu_action_t;
+
+  typedef vpu_action_t [VPU_ACTIONS-1:0] vpu_program_t;
+
+  // A beat in the schedule's token pipeline
+  typedef struct packed {
+    logic valid;
+    logic [$clog2(VPU_SLOTS)-1:0] slot;
+    logic [4:0] cols_m1;
+    logic [1:0] group;
+    logic scale_push;
+    logic tiny;
+  } vpu_token_t;
+
+  // An action that reads input buffer operand one stage before it fires
+  function automatic logic vpu_reads_input(input vpu_unit_e unit, input vpu_src_t a,
+                                           input vpu_src_t b, input vpu_src_t c, input int operand);
+    logic result;
+    result = 1'b0;
+    if (unit != VUNIT_NONE && unit != VUNIT_STORE) begin
+      result = (a.kind == VSRC_INPUT && int'(a.index) == operand)
+          || (b.kind == VSRC_INPUT && int'(b.index) == operand)
+          || (c.kind == VSRC_INPUT && int'(c.index) == operand);
+    end
+    return result;
+  endfunction
+
   // DMA descriptors
   localparam int unsigned DMA_DIMS = 4;
   localparam int unsigned DMA_COUNT_W = 16;
