@@ -1,0 +1,4 @@
+../../rtl/common/fnp_pkg.sv
+../../rtl/vpu/fnp_vpu_fma_mul.sv
+../../rtl/vpu/fnp_vpu_fma.sv
+tb_fnp_vpu_fma.sv
