@@ -139,56 +139,116 @@ chosen matrix as the script prints it (columns are ``R`` = 1, 2, 4, 8, 16):
     chosen: worst block load 4, aligned worst 4, (stride, shape) cases above 1: 225 of 320
     SystemVerilog: '{11'h7de, 11'h572, 11'h559, 11'h4c0, 11'h3c0} (bank bit 0 first)
 
-How the memory absorbs a collision
-----------------------------------
+Two streams at full rate
+------------------------
 
-Every requester (fetch A and B, writeback, DMA read and write, vector) splits
-its request into words and queues each word at its bank. A read that names
-one address twice reads it once. Up to four words of one fetch (two for the
-other ports) can enter one bank queue in a cycle and leave it in a cycle, so
-a block that puts four words into a bank does not slow its port. Every bank
-grants one queue head a cycle, round-robin over the six requesters, and each
-port collects its words in request order. The fetch ports keep up to 32
-blocks in flight with 16 entries in each bank queue, and the other ports keep
-four requests with two entries.
+When fetch A and fetch B both take a new block every step, they ask for 32
+words a cycle, which is everything the 32 banks can give. A bank that idles
+for a cycle is then a cycle lost for good, so two kinds of unevenness turn
+into stalls. A burst is a few steps in which both streams load the same
+banks, and the bank queues and the issue stage's 16 staging credits must
+carry it. An imbalance is a bank that gets more than its share over a whole
+walk. The top-level sweep walks the same 64 blocks again and again, so a bank
+with 65 words in one walk of 64 steps costs a cycle in every walk. The queues
+and their arbitration are described in the architecture document under
+"Unified memory". We chose four of their settings with a cycle model of the
+fetch path (``dv/umem/stream_model.py``, run by ``make umem-stream``), which
+replays the stride sweeps through per-bank queues, assembly lanes and the
+staging credits:
 
-Waits are bounded, and both bounds are RTL assertions:
+* Between the two fetch ports the older head goes first. Round-robin serves
+  a word that is needed many steps later ahead of one that is needed now.
+* Each assembly column has two lanes. With one lane, the 16 columns of a
+  port are as busy as the banks and become a second place to lose cycles.
+* A block of consecutive words takes the words it shares with the previous
+  block of its port from that block. A stride-1 walk then reads one word a
+  block, and plain strides up to 15 leave banks idle for the other stream.
+* The matrix stays as it was. The top-level walks need every bank to get
+  the same number of words over 64 steps, and a short search found no matrix
+  that does so and still keeps every block within four words of one bank.
 
-* A word at the head of its bank queue is granted within five cycles
-  (``NUM_PORTS - 1`` other requesters).
-* The oldest request of a port finishes within ``6 * WORDS + 8`` cycles of
-  becoming the oldest, where ``WORDS`` is the port's request width (16 for a
-  fetch, 32 for writeback, 2 for DMA and 8 for the vector port). A request
-  therefore finishes within the tracking depth times that bound after it is
-  accepted.
+Stall cycles of the model over the twelve strides of ``make
+test-top_perf_stride``, plain and transposed, 512 steps each (3% is 15
+cycles):
 
-The request proof checks with two banks that no completion comes without an
-accepted request and that a port with requests outstanding completes one
-within the second bound.
+======================================== ===== ===============
+Fetch path                               Total Worst (stride)
+======================================== ===== ===============
+Round-robin, unlimited lanes, no reuse   556   95 (1 plain)
+Oldest first, unlimited lanes, no reuse  397   53
+Oldest first, one lane, reuse            1936  213
+Oldest first, two lanes, no reuse        597   67
+Oldest first, two lanes, reuse (built)   353   63 (16 transposed)
+Oldest first, three lanes, reuse         274   53
+Two lanes picked by bank bit 0, reuse     535   81
+Two lanes checked after the bank's pick  470   74
+Built, with a fetch-ahead of 32 steps    260   48
+======================================== ===== ===============
 
-With no conflict, read data leaves the memory six cycles after the request is
-accepted: dispatch register, bank queue, grant into the RAM address register,
-RAM, queue fill and output register. A write reports done on the same
-schedule. ``UMEM_READ_LATENCY`` in the package must therefore be 6.
+The model leaves out the writeback, DMA and vector ports and the issue
+stage's other rules, so it ranks the choices but does not replace the
+sweeps below.
 
-Stride sweep in the RTL
------------------------
+Stride sweeps in the RTL
+------------------------
 
 The unit testbench streams 256 blocks into fetch port A and 256 into fetch
-port B, both offered every cycle, for every stride and shape. Operand A starts
-at word 0 and operand B at word 16384, and each walks a tensor whose row pitch
-is the stride, along the row first. A stall is a cycle beyond the 256 that
-the ports need to take their requests, and the check allows 3% (7 cycles).
+port B, both offered every cycle, for every stride from 1 to 64 and every
+shape. Operand A starts at word 0 and operand B at word 16384, and each walks
+a tensor whose row pitch is the stride, along the row first. A stall is a
+cycle beyond the 256 that the ports need to take their requests, and the
+check allows 3% (7 cycles). Worst stall of each shape over the 64 strides,
+from ``make test-umem_sim`` (word 16384) and ``make test-umem_offset_sim``
+(word 16387):
 
-========================= ===== ===== ===== ===== ====== =======================
-Operand B base            R = 1 R = 2 R = 4 R = 8 R = 16 Strides above 3%
-========================= ===== ===== ===== ===== ====== =======================
-Word 16384                4     4     4     10    5      3 (R = 8)
-Word 16387                5     5     6     10    98     3, 9, 31 (R = 8),
-                                                         31, 32, 33, 63, 64
-                                                         (R = 16)
-========================= ===== ===== ===== ===== ====== =======================
+========================= ===== ===== ===== ===== ====== ====================
+Operand B base            R = 1 R = 2 R = 4 R = 8 R = 16 Above 3%
+========================= ===== ===== ===== ===== ====== ====================
+Word 16384                0     0     0     1     5      none
+Word 16387                0     1     1     5     11     33 and 63 (R = 16)
+========================= ===== ===== ===== ===== ====== ====================
 
-The table gives the worst stall of each shape over the 64 strides. With the
-plain fold in place of ``H`` the aligned sweep has 24 cases above 3% and a
-worst of 282 cycles. The four-bank build has no stall above 3%.
+The model puts the two misses down to the fetch queues. With 32 entries a
+bank, or three lanes a column, it finds no stall above 4 cycles in this
+sweep. The four-bank build has no stall above 3%.
+
+At the top level every step of an output-stationary contraction fetches a
+new A and a new B block, A at word 0 and B at word 0x2000, and ``CONFLICT``
+is counted over the whole command (``make test-top_perf_stride``, 2,048
+steps a stride):
+
+====== ======== ===========
+Stride Plain    Transposed
+====== ======== ===========
+1      0        0
+2      0        4.6%
+3      0        1.5%
+4      0        0.3%
+7      0        3.5%
+8      0        0.2%
+16     0        12.0%
+17     2.7%     5.0%
+31     3.9%     4.1%
+32     0        7.1%
+33     7.4%     4.7%
+64     0        6.9%
+====== ======== ===========
+
+Over all 64 strides (``make perf-sweep``), 30 plain and 9 transposed
+strides meet the figure. The plain ones are every stride from 1 to 18 and
+20, 24, 28, 30, 32, 36, 40, 48, 52, 56, 63 and 64, and the worst plain
+stride is 42 at 10.6%. The worst transposed stride is 48 at 16.6%.
+
+Reuse takes every plain stride below 16 to zero, stride 1 included. The
+other plain misses are imbalances of the matrix for this pair of bases, and
+no setting of the queues changes them. At transposed 16, 32 and 64 the misses
+come from bursts of eight steps in which B's block lands on the same banks as
+A's, because row 256 adds bank pattern 0x17, which leaves bank bit 3 alone.
+Those bursts need more fetch-ahead than the sequencer gives. With the issue
+stage's step queue and the staging queue both 32 deep, the twelve strides of
+``make test-top_perf_stride`` measured 1.2% at transposed 16, 0.7% at 32,
+0.5% at 64 and 2.9% at 7. Transposed 2, 17, 31 and 33 then measured 3.9% to
+4.2%, and the plain figures did not change. Over all 64 strides (``make
+perf-sweep``) 13 transposed strides then met the figure, and the worst was
+44 at 9.0%. The rest of the misses, plain and transposed, need a matrix that
+spreads both operands of the sweep evenly, which we have not found.

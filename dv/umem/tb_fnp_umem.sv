@@ -35,7 +35,7 @@ module tb_fnp_umem #(
   // cycles of becoming the oldest. The tracking depths are the RTL's.
   localparam int HEAD_SLACK = 8;
   localparam int FETCH_TRACK = 32;
-  localparam int NARROW_TRACK = 4;
+  localparam int NARROW_TRACK = 8;
   localparam int PIPE_CYCLES = 8;
   int bound[NUM_PORTS];
 
@@ -429,6 +429,18 @@ module tb_fnp_umem #(
                    + (block / columns) * (1 << sweep_rows_log2) * sweep_stride);
   endfunction
 
+  // Directed blocks of fetch A, sent ahead of any other traffic
+  fetch_req_t directed_fetch[$];
+  int reused_blocks;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reused_blocks = 0;
+    end else if (u_dut.fa_gen_valid && u_dut.fa_gen_ready && u_dut.fa_reuse) begin
+      reused_blocks++;
+    end
+  end
+
   // Fetch drivers
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -447,7 +459,10 @@ module tb_fnp_umem #(
         fetch_sent[1]++;
       end
       if (!fa_valid || fa_ready) begin
-        if (sweep_on) begin
+        if (directed_fetch.size() != 0) begin
+          next = directed_fetch.pop_front();
+          fa_valid <= 1'b1;
+        end else if (sweep_on) begin
           next.addr = sweep_addr(0, fetch_sent[0]);
           next.stride = addr_t'(sweep_stride);
           next.rows_log2 = ROWS_LOG2_W'(sweep_rows_log2);
@@ -477,7 +492,10 @@ module tb_fnp_umem #(
     end
   end
 
-  // Writeback, DMA and vector drivers, directed requests first
+  // Writeback, DMA and vector drivers, directed requests first. Banks take
+  // write data as they grant each word, before the request is accepted, so a
+  // write counts as in flight from the cycle it is first presented.
+  bit write_presented[NUM_PORTS];
   bit wb_preload;
   int preload_next;
 
@@ -487,10 +505,11 @@ module tb_fnp_umem #(
       dr_valid <= 1'b0;
       dw_valid <= 1'b0;
       vp_valid <= 1'b0;
+      write_presented = '{default: 1'b0};
     end else begin
       request_t request;
 
-      if (wb_valid && wb_ready) begin
+      if (wb_valid && !write_presented[P_WB]) begin
         request.write = 1'b1;
         request.words = WBW;
         for (int word = 0; word < WBW; word++) begin
@@ -499,6 +518,10 @@ module tb_fnp_umem #(
           request.data[word] = wb_data[word];
         end
         accept_request(P_WB, request);
+        write_presented[P_WB] = 1'b1;
+      end
+      if (wb_valid && wb_ready) begin
+        write_presented[P_WB] = 1'b0;
       end
       if (!wb_valid || wb_ready) begin
         if (directed[P_WB].size() != 0) begin
@@ -554,7 +577,7 @@ module tb_fnp_umem #(
         end
       end
 
-      if (dw_valid && dw_ready) begin
+      if (dw_valid && !write_presented[P_DW]) begin
         request.write = 1'b1;
         request.words = DW;
         for (int word = 0; word < DW; word++) begin
@@ -563,6 +586,10 @@ module tb_fnp_umem #(
           request.data[word] = dw_data[word];
         end
         accept_request(P_DW, request);
+        write_presented[P_DW] = 1'b1;
+      end
+      if (dw_valid && dw_ready) begin
+        write_presented[P_DW] = 1'b0;
       end
       if (!dw_valid || dw_ready) begin
         if (directed[P_DW].size() != 0) begin
@@ -586,7 +613,7 @@ module tb_fnp_umem #(
         end
       end
 
-      if (vp_valid && vp_ready) begin
+      if (vp_valid && ((vp_write && !write_presented[P_VP]) || (!vp_write && vp_ready))) begin
         request.write = vp_write;
         request.words = VW;
         for (int word = 0; word < VW; word++) begin
@@ -595,6 +622,10 @@ module tb_fnp_umem #(
           request.data[word] = vp_data[word];
         end
         accept_request(P_VP, request);
+        write_presented[P_VP] = vp_write;
+      end
+      if (vp_valid && vp_ready) begin
+        write_presented[P_VP] = 1'b0;
       end
       if (!vp_valid || vp_ready) begin
         if (directed[P_VP].size() != 0) begin
@@ -742,6 +773,47 @@ module tb_fnp_umem #(
     end
   endtask
 
+  // Reuse across abort: a stride-1 walk of fetch A with abort high while
+  // two reusing blocks are outstanding, then a restart that would reuse the
+  // last accepted block. The restart must read its words again.
+  function automatic fetch_req_t walk_block(addr_t base, int step);
+    fetch_req_t block;
+    block.addr = base + addr_t'(step * ((BW >= 4) ? BW / 4 : 1));
+    block.stride = addr_t'(1);
+    block.rows_log2 = '0;
+    return block;
+  endfunction
+
+  task automatic directed_reuse_abort();
+    addr_t base;
+    int reused_start;
+    set_modes(MODE_IDLE);
+    drain(2000);
+    base = addr_t'(MEM_WORDS / 2 - 8);
+    directed_fetch.push_back(walk_block(base, 0));
+    while (directed_fetch.size() != 0) @(posedge clk);
+    drain(2000);
+    reused_start = reused_blocks;
+    directed_fetch.push_back(walk_block(base, 1));
+    directed_fetch.push_back(walk_block(base, 2));
+    while (directed_fetch.size() != 0) @(posedge clk);
+    @(posedge clk);
+    abort <= 1'b1;
+    repeat (2) @(posedge clk);
+    abort <= 1'b0;
+    drain(2000);
+    if (reused_blocks - reused_start != 2) begin
+      fail($sformatf("abort case reused %0d of 2 walk blocks", reused_blocks - reused_start));
+    end
+    reused_start = reused_blocks;
+    directed_fetch.push_back(walk_block(base, 3));
+    while (directed_fetch.size() != 0) @(posedge clk);
+    drain(2000);
+    if (reused_blocks != reused_start) begin
+      fail("first block after abort reused a block from before the abort");
+    end
+  endtask
+
   // Vector write then read of the same words, in port order
   localparam word_t VECTOR_PATTERN = 128'hFEED_F00D_0000_0000_0000_0000_1234_5678;
   bit vector_read_back;
@@ -768,6 +840,90 @@ module tb_fnp_umem #(
       end
     end
   end
+
+  // Vector port rate: alternating 8-word reads and writes at distinct
+  // addresses, one access a cycle where the banks allow it
+  localparam int VECTOR_PAIRS = 256;
+  localparam real VECTOR_MIN_RATE = 0.95;
+  localparam real VECTOR_SMALL_RATE = 0.75;
+  int vector_accepted;
+  longint vector_first;
+  longint vector_last;
+
+  always @(posedge clk) begin
+    if (rst_n && vp_valid && vp_ready) begin
+      if (vector_accepted == 0) vector_first = cycle;
+      vector_last = cycle;
+      vector_accepted++;
+    end
+  end
+
+  task automatic directed_vector_rate();
+    addr_t read_base;
+    addr_t write_base;
+    real   rate;
+    real   target;
+    set_modes(MODE_IDLE);
+    drain(2000);
+    read_base  = addr_t'(MEM_WORDS / 8);
+    write_base = addr_t'(MEM_WORDS / 8 + VW * VECTOR_PAIRS);
+    for (int pair = 0; pair < VECTOR_PAIRS; pair++) begin
+      directed[P_VP].push_back(make_request(1'b0, VW, read_base + addr_t'(VW * pair), '0));
+      directed[P_VP].push_back(make_request(1'b1, VW, write_base + addr_t'(VW * pair), random_word()
+                               ));
+    end
+    vector_accepted = 0;
+    run_directed(20000);
+    rate = real'(vector_accepted) / real'(vector_last - vector_first + 1);
+    // A build with fewer banks than vector words is bank-bound, and there we
+    // ask for three quarters of the bank rate
+    if (NUM_BANKS >= VW) begin
+      target = VECTOR_MIN_RATE;
+    end else begin
+      target = VECTOR_SMALL_RATE * real'(NUM_BANKS) / real'(VW);
+    end
+    $display("vector rate: %0d accesses in %0d cycles, %0.3f a cycle (at least %0.3f)",
+             vector_accepted, vector_last - vector_first + 1, rate, target);
+    if (vector_accepted != 2 * VECTOR_PAIRS || rate < target) begin
+      fail($sformatf("vector port took %0.3f accesses a cycle", rate));
+    end
+  endtask
+
+  // In place: a vector read then a write of the same words, back to back.
+  // The read must return the words from before the write.
+  word_t inplace_old[VW];
+  bit inplace_check;
+  int inplace_seen;
+
+  always @(posedge clk) begin
+    if (inplace_check && vp_data_valid) begin
+      inplace_seen++;
+      for (int word = 0; word < VW; word++) begin
+        if (vp_rdata[word] !== inplace_old[word]) begin
+          fail($sformatf(
+               "in-place vector read saw %h, expected %h", vp_rdata[word], inplace_old[word]));
+        end
+      end
+    end
+  end
+
+  task automatic directed_vector_inplace();
+    addr_t base;
+    set_modes(MODE_IDLE);
+    drain(2000);
+    base = addr_t'(MEM_WORDS / 8 + 3);
+    for (int word = 0; word < VW; word++) inplace_old[word] = ref_mem[index_of(base+addr_t'(word))];
+    directed[P_VP].push_back(make_request(1'b0, VW, base, '0));
+    directed[P_VP].push_back(make_request(1'b1, VW, base, ~VECTOR_PATTERN));
+    inplace_seen  = 0;
+    inplace_check = 1'b1;
+    run_directed(2000);
+    inplace_check = 1'b0;
+    if (inplace_seen != 1) begin
+      fail($sformatf("in-place case returned %0d vector reads", inplace_seen));
+    end
+    read_back(base, VW);
+  endtask
 
   // Stride sweep: both fetch ports stream one block a cycle
   int sweep_stall[64][5];
@@ -861,6 +1017,8 @@ module tb_fnp_umem #(
     preload_next = 0;
     measure_latency = 1'b0;
     vector_read_back = 1'b0;
+    inplace_check = 1'b0;
+    vector_accepted = 0;
     fetch_limit = 0;
     sweep_worst = 0;
     rst_n = 1'b0;
@@ -906,6 +1064,9 @@ module tb_fnp_umem #(
     directed_enables();
     directed_vector_order();
     directed_abort();
+    directed_reuse_abort();
+    directed_vector_rate();
+    directed_vector_inplace();
 
     if (run_sweep) begin
       stride_sweep();

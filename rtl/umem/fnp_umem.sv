@@ -1,9 +1,11 @@
 // Unified memory: XOR-hashed banks shared by six requesters
 //
-// Each requester splits its request into words, maps every word to its bank
-// and queues it there. Every bank grants one queue head a cycle round-robin,
-// and each requester collects its finished words in order. Read data and
-// write done pulses come six cycles after a request that meets no conflict.
+// Reading requesters queue only the addresses and tags of their words at the
+// banks, and each bank's read data goes straight into the block assembly of
+// its requester. Writing requesters are not queued: their words go to the
+// banks from the request ports, and a request is accepted when its last word
+// is granted. Read data comes six cycles after a request that meets no
+// conflict, and a write's done pulse two cycles after its acceptance.
 module fnp_umem #(
     parameter int NUM_BANKS  = 32,
     parameter int BANK_WORDS = 2048
@@ -75,7 +77,7 @@ module fnp_umem #(
   localparam int ROW_W = $clog2(BANK_WORDS);
   localparam int BANK_W = $clog2(NUM_BANKS);
 
-  // Requesters in arbiter order
+  // Requesters in arbiter order, the fetch ports first
   localparam int NUM_PORTS = 6;
   localparam int PORT_FA = 0;
   localparam int PORT_FB = 1;
@@ -84,16 +86,17 @@ module fnp_umem #(
   localparam int PORT_DW = 4;
   localparam int PORT_VP = 5;
 
-  // Queue and tracking depths
+  // Tags, queue depths and lanes of the reading ports
+  localparam int FETCH_TAGS = 32;
   localparam int FETCH_QUEUE_DEPTH = 16;
-  localparam int FETCH_TRACK_DEPTH = 32;
-  localparam int NARROW_QUEUE_DEPTH = 2;
-  localparam int NARROW_TRACK_DEPTH = 4;
-
-  // Words of one request that can enter or leave a bank queue in one cycle.
-  // Four covers the worst aligned block of the bank map.
   localparam int FETCH_WAYS = 4;
+  localparam int FETCH_LANES = 2;
+  localparam int NARROW_TAGS = 8;
+  localparam int NARROW_QUEUE_DEPTH = 4;
   localparam int NARROW_WAYS = 2;
+  localparam int NARROW_LANES = 1;
+  localparam int FETCH_TAG_W = $clog2(FETCH_TAGS);
+  localparam int NARROW_TAG_W = $clog2(NARROW_TAGS);
 
   typedef logic [ROW_W-1:0] row_t;
   typedef logic [UMEM_WORD_W-1:0] word_t;
@@ -104,10 +107,20 @@ module fnp_umem #(
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0] port_we;
   word_t [NUM_PORTS-1:0][NUM_BANKS-1:0] port_wdata;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0] port_grant;
-  logic [NUM_PORTS-1:0][NUM_BANKS-1:0] port_fill;
   word_t [NUM_BANKS-1:0] bank_rdata;
 
-  logic [NUM_PORTS-1:0] port_collision;
+  logic [NUM_BANKS-1:0][FETCH_TAG_W-1:0] fa_age;
+  logic [NUM_BANKS-1:0][FETCH_TAG_W-1:0] fb_age;
+  logic [NUM_BANKS-1:0][NARROW_TAG_W-1:0] dr_age_unused;
+  logic [NUM_BANKS-1:0][NARROW_TAG_W-1:0] vp_age_unused;
+  logic [NUM_BANKS-1:0] fa_queued;
+  logic [NUM_BANKS-1:0] fb_queued;
+  logic [NUM_BANKS-1:0] dr_queued_unused;
+  logic [NUM_BANKS-1:0] vp_queued;
+  logic fa_collision;
+  logic fb_collision;
+  logic dr_collision_unused;
+  logic vp_collision_unused;
 
   // Fetch address stages
   logic fa_gen_valid;
@@ -119,251 +132,317 @@ module fnp_umem #(
 
   logic [WB_WORDS_P-1:0][UMEM_ADDR_W-1:0] wb_addr;
 
+  // Reuse of the previous block, off after any write
+  localparam int BLOCK_IDX_W = (BLOCK_WORDS_P > 1) ? $clog2(BLOCK_WORDS_P) : 1;
+  logic write_grant;
+  logic fa_reuse;
+  logic [BLOCK_IDX_W-1:0] fa_reuse_shift;
+  logic fb_reuse;
+  logic [BLOCK_IDX_W-1:0] fb_reuse_shift;
+
+  // Vector port, split into its reading and writing sides
+  logic vp_read_valid;
+  logic vp_read_ready;
+  logic vp_write_valid;
+  logic vp_write_ready;
+  logic vp_write_allowed;
+  logic [VPU_PORT_WORDS-1:0] vp_write_hold;
+  logic [NUM_BANKS-1:0] vp_read_req;
+  row_t [NUM_BANKS-1:0] vp_read_row;
+  logic [NUM_BANKS-1:0] vp_write_req;
+  row_t [NUM_BANKS-1:0] vp_write_row;
+  word_t [NUM_BANKS-1:0] vp_write_wdata;
+
   // Unused completions of one-way ports
   logic fa_done_unused;
   logic fb_done_unused;
-  logic wb_data_valid_unused;
   logic dr_done_unused;
-  logic dw_data_valid_unused;
-  logic [WB_WORDS_P-1:0][UMEM_WORD_W-1:0] wb_data_unused;
-  logic [DMA_PORT_WORDS-1:0][UMEM_WORD_W-1:0] dw_data_unused;
+  logic vp_write_done_unused;
+  logic fa_write_allowed_unused;
+  logic fb_write_allowed_unused;
+  logic dr_write_allowed_unused;
+  logic [BLOCK_WORDS_P-1:0] fa_write_hold_unused;
+  logic [BLOCK_WORDS_P-1:0] fb_write_hold_unused;
+  logic [DMA_PORT_WORDS-1:0] dr_write_hold_unused;
 
   // Fetch A
   fnp_umem_fetch_gen #(
       .BLOCK_WORDS_P(BLOCK_WORDS_P)
   ) u_fa_gen (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_fa_valid),
-      .o_ready(o_fa_ready),
-      .i_req  (i_fa_req),
-      .o_valid(fa_gen_valid),
-      .i_ready(fa_gen_ready),
-      .o_addr (fa_gen_addr)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (i_fa_valid),
+      .o_ready      (o_fa_ready),
+      .i_req        (i_fa_req),
+      .o_valid      (fa_gen_valid),
+      .i_ready      (fa_gen_ready),
+      .o_addr       (fa_gen_addr),
+      .o_reuse      (fa_reuse),
+      .o_reuse_shift(fa_reuse_shift),
+      .i_write_grant(write_grant),
+      .i_abort      (i_abort)
   );
 
-  fnp_umem_port #(
+  fnp_umem_read_port #(
       .NUM_BANKS  (NUM_BANKS),
       .BANK_WORDS (BANK_WORDS),
       .WORDS      (BLOCK_WORDS_P),
+      .TAGS       (FETCH_TAGS),
       .QUEUE_DEPTH(FETCH_QUEUE_DEPTH),
       .WAYS       (FETCH_WAYS),
-      .TRACK_DEPTH(FETCH_TRACK_DEPTH),
-      .WAIT_PORTS (NUM_PORTS),
-      .HAS_READ   (1'b1),
-      .HAS_WRITE  (1'b0)
+      .LANES      (FETCH_LANES),
+      .HAS_WRITE  (1'b0),
+      .HAS_REUSE  (1'b1)
   ) u_fa_port (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_valid     (fa_gen_valid),
-      .o_ready     (fa_gen_ready),
-      .i_write     (1'b0),
-      .i_addr      (fa_gen_addr),
-      .i_en        ('1),
-      .i_wdata     ('0),
-      .o_data_valid(o_fa_block_valid),
-      .o_data      (o_fa_block),
-      .o_done      (fa_done_unused),
-      .o_collision (port_collision[PORT_FA]),
-      .o_bank_req  (port_req[PORT_FA]),
-      .o_bank_row  (port_row[PORT_FA]),
-      .o_bank_we   (port_we[PORT_FA]),
-      .o_bank_wdata(port_wdata[PORT_FA]),
-      .i_bank_grant(port_grant[PORT_FA]),
-      .i_bank_fill (port_fill[PORT_FA]),
-      .i_bank_rdata(bank_rdata)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_valid        (fa_gen_valid),
+      .o_ready        (fa_gen_ready),
+      .i_addr         (fa_gen_addr),
+      .i_en           ('1),
+      .i_reuse        (fa_reuse),
+      .i_reuse_shift  (fa_reuse_shift),
+      .o_write_allowed(fa_write_allowed_unused),
+      .i_write_accept (1'b0),
+      .i_write_addr   ('0),
+      .o_write_hold   (fa_write_hold_unused),
+      .o_data_valid   (o_fa_block_valid),
+      .o_data         (o_fa_block),
+      .o_done         (fa_done_unused),
+      .o_collision    (fa_collision),
+      .o_bank_req     (port_req[PORT_FA]),
+      .o_bank_row     (port_row[PORT_FA]),
+      .o_bank_age     (fa_age),
+      .o_bank_queued  (fa_queued),
+      .i_bank_grant   (port_grant[PORT_FA]),
+      .i_bank_rdata   (bank_rdata)
   );
 
   // Fetch B
   fnp_umem_fetch_gen #(
       .BLOCK_WORDS_P(BLOCK_WORDS_P)
   ) u_fb_gen (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_fb_valid),
-      .o_ready(o_fb_ready),
-      .i_req  (i_fb_req),
-      .o_valid(fb_gen_valid),
-      .i_ready(fb_gen_ready),
-      .o_addr (fb_gen_addr)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (i_fb_valid),
+      .o_ready      (o_fb_ready),
+      .i_req        (i_fb_req),
+      .o_valid      (fb_gen_valid),
+      .i_ready      (fb_gen_ready),
+      .o_addr       (fb_gen_addr),
+      .o_reuse      (fb_reuse),
+      .o_reuse_shift(fb_reuse_shift),
+      .i_write_grant(write_grant),
+      .i_abort      (i_abort)
   );
 
-  fnp_umem_port #(
+  fnp_umem_read_port #(
       .NUM_BANKS  (NUM_BANKS),
       .BANK_WORDS (BANK_WORDS),
       .WORDS      (BLOCK_WORDS_P),
+      .TAGS       (FETCH_TAGS),
       .QUEUE_DEPTH(FETCH_QUEUE_DEPTH),
       .WAYS       (FETCH_WAYS),
-      .TRACK_DEPTH(FETCH_TRACK_DEPTH),
-      .WAIT_PORTS (NUM_PORTS),
-      .HAS_READ   (1'b1),
-      .HAS_WRITE  (1'b0)
+      .LANES      (FETCH_LANES),
+      .HAS_WRITE  (1'b0),
+      .HAS_REUSE  (1'b1)
   ) u_fb_port (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_valid     (fb_gen_valid),
-      .o_ready     (fb_gen_ready),
-      .i_write     (1'b0),
-      .i_addr      (fb_gen_addr),
-      .i_en        ('1),
-      .i_wdata     ('0),
-      .o_data_valid(o_fb_block_valid),
-      .o_data      (o_fb_block),
-      .o_done      (fb_done_unused),
-      .o_collision (port_collision[PORT_FB]),
-      .o_bank_req  (port_req[PORT_FB]),
-      .o_bank_row  (port_row[PORT_FB]),
-      .o_bank_we   (port_we[PORT_FB]),
-      .o_bank_wdata(port_wdata[PORT_FB]),
-      .i_bank_grant(port_grant[PORT_FB]),
-      .i_bank_fill (port_fill[PORT_FB]),
-      .i_bank_rdata(bank_rdata)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_valid        (fb_gen_valid),
+      .o_ready        (fb_gen_ready),
+      .i_addr         (fb_gen_addr),
+      .i_en           ('1),
+      .i_reuse        (fb_reuse),
+      .i_reuse_shift  (fb_reuse_shift),
+      .o_write_allowed(fb_write_allowed_unused),
+      .i_write_accept (1'b0),
+      .i_write_addr   ('0),
+      .o_write_hold   (fb_write_hold_unused),
+      .o_data_valid   (o_fb_block_valid),
+      .o_data         (o_fb_block),
+      .o_done         (fb_done_unused),
+      .o_collision    (fb_collision),
+      .o_bank_req     (port_req[PORT_FB]),
+      .o_bank_row     (port_row[PORT_FB]),
+      .o_bank_age     (fb_age),
+      .o_bank_queued  (fb_queued),
+      .i_bank_grant   (port_grant[PORT_FB]),
+      .i_bank_rdata   (bank_rdata)
   );
+
+  assign port_we[PORT_FA] = '0;
+  assign port_we[PORT_FB] = '0;
+  assign port_wdata[PORT_FA] = '0;
+  assign port_wdata[PORT_FB] = '0;
 
   // Writeback, word k at the first address plus k
   for (genvar word = 0; word < WB_WORDS_P; word++) begin : g_wb_addr
     assign wb_addr[word] = i_wb_addr + UMEM_ADDR_W'(word);
   end
 
-  fnp_umem_port #(
-      .NUM_BANKS  (NUM_BANKS),
-      .BANK_WORDS (BANK_WORDS),
-      .WORDS      (WB_WORDS_P),
-      .QUEUE_DEPTH(NARROW_QUEUE_DEPTH),
-      .WAYS       (NARROW_WAYS),
-      .TRACK_DEPTH(NARROW_TRACK_DEPTH),
-      .WAIT_PORTS (NUM_PORTS),
-      .HAS_READ   (1'b0),
-      .HAS_WRITE  (1'b1)
+  fnp_umem_write_port #(
+      .NUM_BANKS (NUM_BANKS),
+      .BANK_WORDS(BANK_WORDS),
+      .WORDS     (WB_WORDS_P)
   ) u_wb_port (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_valid     (i_wb_valid),
       .o_ready     (o_wb_ready),
-      .i_write     (1'b1),
       .i_addr      (wb_addr),
       .i_en        (i_wb_en),
-      .i_wdata     (i_wb_data),
-      .o_data_valid(wb_data_valid_unused),
-      .o_data      (wb_data_unused),
+      .i_data      (i_wb_data),
       .o_done      (o_wb_done),
-      .o_collision (port_collision[PORT_WB]),
+      .i_word_hold ('0),
       .o_bank_req  (port_req[PORT_WB]),
       .o_bank_row  (port_row[PORT_WB]),
-      .o_bank_we   (port_we[PORT_WB]),
       .o_bank_wdata(port_wdata[PORT_WB]),
-      .i_bank_grant(port_grant[PORT_WB]),
-      .i_bank_fill (port_fill[PORT_WB]),
-      .i_bank_rdata(bank_rdata)
+      .i_bank_grant(port_grant[PORT_WB])
   );
+
+  assign port_we[PORT_WB] = '1;
 
   // DMA read
-  fnp_umem_port #(
+  fnp_umem_read_port #(
       .NUM_BANKS  (NUM_BANKS),
       .BANK_WORDS (BANK_WORDS),
       .WORDS      (DMA_PORT_WORDS),
+      .TAGS       (NARROW_TAGS),
       .QUEUE_DEPTH(NARROW_QUEUE_DEPTH),
       .WAYS       (NARROW_WAYS),
-      .TRACK_DEPTH(NARROW_TRACK_DEPTH),
-      .WAIT_PORTS (NUM_PORTS),
-      .HAS_READ   (1'b1),
+      .LANES      (NARROW_LANES),
       .HAS_WRITE  (1'b0)
   ) u_dr_port (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_valid     (i_dr_valid),
-      .o_ready     (o_dr_ready),
-      .i_write     (1'b0),
-      .i_addr      (i_dr_addr),
-      .i_en        (i_dr_en),
-      .i_wdata     ('0),
-      .o_data_valid(o_dr_data_valid),
-      .o_data      (o_dr_data),
-      .o_done      (dr_done_unused),
-      .o_collision (port_collision[PORT_DR]),
-      .o_bank_req  (port_req[PORT_DR]),
-      .o_bank_row  (port_row[PORT_DR]),
-      .o_bank_we   (port_we[PORT_DR]),
-      .o_bank_wdata(port_wdata[PORT_DR]),
-      .i_bank_grant(port_grant[PORT_DR]),
-      .i_bank_fill (port_fill[PORT_DR]),
-      .i_bank_rdata(bank_rdata)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_valid        (i_dr_valid),
+      .o_ready        (o_dr_ready),
+      .i_addr         (i_dr_addr),
+      .i_en           (i_dr_en),
+      .i_reuse        (1'b0),
+      .i_reuse_shift  ('0),
+      .o_write_allowed(dr_write_allowed_unused),
+      .i_write_accept (1'b0),
+      .i_write_addr   ('0),
+      .o_write_hold   (dr_write_hold_unused),
+      .o_data_valid   (o_dr_data_valid),
+      .o_data         (o_dr_data),
+      .o_done         (dr_done_unused),
+      .o_collision    (dr_collision_unused),
+      .o_bank_req     (port_req[PORT_DR]),
+      .o_bank_row     (port_row[PORT_DR]),
+      .o_bank_age     (dr_age_unused),
+      .o_bank_queued  (dr_queued_unused),
+      .i_bank_grant   (port_grant[PORT_DR]),
+      .i_bank_rdata   (bank_rdata)
   );
 
+  assign port_we[PORT_DR] = '0;
+  assign port_wdata[PORT_DR] = '0;
+
   // DMA write
-  fnp_umem_port #(
-      .NUM_BANKS  (NUM_BANKS),
-      .BANK_WORDS (BANK_WORDS),
-      .WORDS      (DMA_PORT_WORDS),
-      .QUEUE_DEPTH(NARROW_QUEUE_DEPTH),
-      .WAYS       (NARROW_WAYS),
-      .TRACK_DEPTH(NARROW_TRACK_DEPTH),
-      .WAIT_PORTS (NUM_PORTS),
-      .HAS_READ   (1'b0),
-      .HAS_WRITE  (1'b1)
+  fnp_umem_write_port #(
+      .NUM_BANKS (NUM_BANKS),
+      .BANK_WORDS(BANK_WORDS),
+      .WORDS     (DMA_PORT_WORDS)
   ) u_dw_port (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_valid     (i_dw_valid),
       .o_ready     (o_dw_ready),
-      .i_write     (1'b1),
       .i_addr      (i_dw_addr),
       .i_en        (i_dw_en),
-      .i_wdata     (i_dw_data),
-      .o_data_valid(dw_data_valid_unused),
-      .o_data      (dw_data_unused),
+      .i_data      (i_dw_data),
       .o_done      (o_dw_done),
-      .o_collision (port_collision[PORT_DW]),
+      .i_word_hold ('0),
       .o_bank_req  (port_req[PORT_DW]),
       .o_bank_row  (port_row[PORT_DW]),
-      .o_bank_we   (port_we[PORT_DW]),
       .o_bank_wdata(port_wdata[PORT_DW]),
-      .i_bank_grant(port_grant[PORT_DW]),
-      .i_bank_fill (port_fill[PORT_DW]),
-      .i_bank_rdata(bank_rdata)
+      .i_bank_grant(port_grant[PORT_DW])
   );
 
-  // Vector unit
-  fnp_umem_port #(
+  assign port_we[PORT_DW] = '1;
+
+  // Vector unit. Reads and writes share one tag ring, and a write word waits
+  // while a read of this port for the same bank row is pending or queued.
+  assign vp_read_valid    = i_vp_valid && !i_vp_write;
+  assign vp_write_valid   = i_vp_valid && i_vp_write && vp_write_allowed;
+  assign o_vp_ready       = i_vp_write ? vp_write_ready : vp_read_ready;
+
+  fnp_umem_read_port #(
       .NUM_BANKS  (NUM_BANKS),
       .BANK_WORDS (BANK_WORDS),
       .WORDS      (VPU_PORT_WORDS),
+      .TAGS       (NARROW_TAGS),
       .QUEUE_DEPTH(NARROW_QUEUE_DEPTH),
       .WAYS       (NARROW_WAYS),
-      .TRACK_DEPTH(NARROW_TRACK_DEPTH),
-      .WAIT_PORTS (NUM_PORTS),
-      .HAS_READ   (1'b1),
+      .LANES      (NARROW_LANES),
       .HAS_WRITE  (1'b1)
-  ) u_vp_port (
+  ) u_vp_read (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_valid        (vp_read_valid),
+      .o_ready        (vp_read_ready),
+      .i_addr         (i_vp_addr),
+      .i_en           (i_vp_en),
+      .i_reuse        (1'b0),
+      .i_reuse_shift  ('0),
+      .o_write_allowed(vp_write_allowed),
+      .i_write_accept (vp_write_ready),
+      .i_write_addr   (i_vp_addr),
+      .o_write_hold   (vp_write_hold),
+      .o_data_valid   (o_vp_data_valid),
+      .o_data         (o_vp_data),
+      .o_done         (o_vp_done),
+      .o_collision    (vp_collision_unused),
+      .o_bank_req     (vp_read_req),
+      .o_bank_row     (vp_read_row),
+      .o_bank_age     (vp_age_unused),
+      .o_bank_queued  (vp_queued),
+      .i_bank_grant   (port_grant[PORT_VP] & vp_read_req),
+      .i_bank_rdata   (bank_rdata)
+  );
+
+  fnp_umem_write_port #(
+      .NUM_BANKS (NUM_BANKS),
+      .BANK_WORDS(BANK_WORDS),
+      .WORDS     (VPU_PORT_WORDS)
+  ) u_vp_write (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_valid     (i_vp_valid),
-      .o_ready     (o_vp_ready),
-      .i_write     (i_vp_write),
+      .i_valid     (vp_write_valid),
+      .o_ready     (vp_write_ready),
       .i_addr      (i_vp_addr),
       .i_en        (i_vp_en),
-      .i_wdata     (i_vp_data),
-      .o_data_valid(o_vp_data_valid),
-      .o_data      (o_vp_data),
-      .o_done      (o_vp_done),
-      .o_collision (port_collision[PORT_VP]),
-      .o_bank_req  (port_req[PORT_VP]),
-      .o_bank_row  (port_row[PORT_VP]),
-      .o_bank_we   (port_we[PORT_VP]),
-      .o_bank_wdata(port_wdata[PORT_VP]),
-      .i_bank_grant(port_grant[PORT_VP]),
-      .i_bank_fill (port_fill[PORT_VP]),
-      .i_bank_rdata(bank_rdata)
+      .i_data      (i_vp_data),
+      .o_done      (vp_write_done_unused),
+      .i_word_hold (vp_write_hold),
+      .o_bank_req  (vp_write_req),
+      .o_bank_row  (vp_write_row),
+      .o_bank_wdata(vp_write_wdata),
+      .i_bank_grant(port_grant[PORT_VP] & vp_write_req)
   );
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_vp_bank
+    assign port_req[PORT_VP][bank] = vp_read_req[bank] || vp_write_req[bank];
+    assign port_row[PORT_VP][bank] = vp_write_req[bank] ? vp_write_row[bank] : vp_read_row[bank];
+  end
+
+  assign port_we[PORT_VP] = vp_write_req;
+  assign port_wdata[PORT_VP] = vp_write_wdata;
+
+  assign write_grant = (port_grant[PORT_WB] | port_grant[PORT_DW] | (port_grant[PORT_VP] & vp_write_req))
+      != '0;
 
   // Banks
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
-    logic  [NUM_PORTS-1:0] req;
-    row_t  [NUM_PORTS-1:0] row;
-    logic  [NUM_PORTS-1:0] we;
-    word_t [NUM_PORTS-1:0] wdata;
-    logic  [NUM_PORTS-1:0] grant;
-    logic  [NUM_PORTS-1:0] fill;
+    logic  [NUM_PORTS-1:0]                  req;
+    row_t  [NUM_PORTS-1:0]                  row;
+    logic  [NUM_PORTS-1:0]                  we;
+    word_t [NUM_PORTS-1:0]                  wdata;
+    logic  [NUM_PORTS-1:0]                  grant;
+    logic  [          1:0][FETCH_TAG_W-1:0] fetch_age;
 
     for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
       assign req[port] = port_req[port][bank];
@@ -371,28 +450,31 @@ module fnp_umem #(
       assign we[port] = port_we[port][bank];
       assign wdata[port] = port_wdata[port][bank];
       assign port_grant[port][bank] = grant[port];
-      assign port_fill[port][bank] = fill[port];
     end
+
+    assign fetch_age[PORT_FA] = fa_age[bank];
+    assign fetch_age[PORT_FB] = fb_age[bank];
 
     fnp_umem_bank #(
         .NUM_PORTS (NUM_PORTS),
         .BANK_WORDS(BANK_WORDS),
-        .DATA_W    (UMEM_WORD_W)
+        .DATA_W    (UMEM_WORD_W),
+        .AGE_W     (FETCH_TAG_W)
     ) u_bank (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_req  (req),
-        .i_row  (row),
-        .i_we   (we),
-        .i_wdata(wdata),
-        .o_grant(grant),
-        .o_fill (fill),
-        .o_rdata(bank_rdata[bank]),
-        .i_abort(i_abort)
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_req      (req),
+        .i_row      (row),
+        .i_we       (we),
+        .i_wdata    (wdata),
+        .i_fetch_age(fetch_age),
+        .o_grant    (grant),
+        .o_rdata    (bank_rdata[bank]),
+        .i_abort    (i_abort)
     );
   end
 
-  // Lost banks of the fetch ports, own collisions included
+  // Lost banks of the fetch ports, own collisions and lane waits included
   logic [NUM_BANKS-1:0] fa_lost;
   logic [NUM_BANKS-1:0] fb_lost;
   logic [NUM_BANKS-1:0] dma_won;
@@ -401,8 +483,8 @@ module fnp_umem #(
   logic fb_conflict_r;
   logic fb_dma_loss_r;
 
-  assign fa_lost = port_req[PORT_FA] & ~port_grant[PORT_FA];
-  assign fb_lost = port_req[PORT_FB] & ~port_grant[PORT_FB];
+  assign fa_lost = fa_queued & ~port_grant[PORT_FA];
+  assign fb_lost = fb_queued & ~port_grant[PORT_FB];
   assign dma_won = port_grant[PORT_DR] | port_grant[PORT_DW];
 
   always_ff @(posedge i_clk) begin
@@ -412,9 +494,9 @@ module fnp_umem #(
       fb_conflict_r <= 1'b0;
       fb_dma_loss_r <= 1'b0;
     end else begin
-      fa_conflict_r <= (fa_lost != '0) || port_collision[PORT_FA];
+      fa_conflict_r <= (fa_lost != '0) || fa_collision;
       fa_dma_loss_r <= (fa_lost & dma_won) != '0;
-      fb_conflict_r <= (fb_lost != '0) || port_collision[PORT_FB];
+      fb_conflict_r <= (fb_lost != '0) || fb_collision;
       fb_dma_loss_r <= (fb_lost & dma_won) != '0;
     end
   end
@@ -423,6 +505,15 @@ module fnp_umem #(
   assign o_fa_dma_loss = fa_dma_loss_r;
   assign o_fb_conflict = fb_conflict_r;
   assign o_fb_dma_loss = fb_dma_loss_r;
+
+  // Keep the one-way outputs of the shared port modules visible to lint as
+  // intentionally unused
+  logic unused_ok;
+  assign unused_ok = ^{fa_done_unused, fb_done_unused, dr_done_unused, vp_write_done_unused,
+                       fa_write_allowed_unused, fb_write_allowed_unused, dr_write_allowed_unused,
+                       fa_write_hold_unused, fb_write_hold_unused, dr_write_hold_unused,
+                       dr_age_unused, vp_age_unused, dr_queued_unused, dr_collision_unused,
+                       vp_collision_unused};
 
 `ifndef SYNTHESIS
   // Checks
@@ -442,20 +533,16 @@ module fnp_umem #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fb_dma_loss |-> o_fb_conflict)
   else $error("fnp_umem: DMA loss without a conflict on fetch B");
 
-  a_fetch_no_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (port_we[PORT_FA] & port_req[PORT_FA]) == '0 && (port_we[PORT_FB] & port_req[PORT_FB]) == '0)
-  else $error("fnp_umem: fetch port presents a write");
+  a_vp_one_side :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (vp_read_req & vp_write_req) == '0)
+  else $error("fnp_umem: vector read and write at one bank together");
 
-  a_write_ports_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (port_req[PORT_WB] & ~port_we[PORT_WB]) == '0 && (port_req[PORT_DW] & ~port_we[PORT_DW]) == '0)
-  else $error("fnp_umem: write port presents a read");
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_vp_check
+    a_vp_write_behind_reads :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        vp_write_req[bank] && vp_queued[bank] |-> vp_write_row[bank] != vp_read_row[bank])
+    else $error("fnp_umem: vector write passes a queued vector read at bank %0d", bank);
+  end
 `endif
-
-  // Keep the one-way completions visible to lint as intentionally unused
-  logic unused_ok;
-  assign unused_ok = ^{fa_done_unused, fb_done_unused, wb_data_valid_unused, dr_done_unused,
-                       dw_data_valid_unused, wb_data_unused, dw_data_unused};
 
 endmodule

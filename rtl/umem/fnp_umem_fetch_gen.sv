@@ -1,4 +1,10 @@
 // Word addresses of a fetched block, one register stage
+//
+// A block of consecutive words that starts less than a block after the
+// previous block of the same port reuses the words they share, which the
+// port then takes from its previous block instead of the banks. Any write
+// granted since the last block that read every word turns reuse off until
+// the next such block, and so do reset and abort.
 module fnp_umem_fetch_gen #(
     parameter int BLOCK_WORDS_P = 16
 ) (
@@ -11,7 +17,14 @@ module fnp_umem_fetch_gen #(
 
     output logic                                               o_valid,
     input  logic                                               i_ready,
-    output logic [BLOCK_WORDS_P-1:0][fnp_pkg::UMEM_ADDR_W-1:0] o_addr
+    output logic [BLOCK_WORDS_P-1:0][fnp_pkg::UMEM_ADDR_W-1:0] o_addr,
+
+    // Words shared with the previous block, shifted by o_reuse_shift
+    output logic                                                       o_reuse,
+    output logic [(BLOCK_WORDS_P > 1 ? $clog2(BLOCK_WORDS_P) : 1)-1:0] o_reuse_shift,
+    input  logic                                                       i_write_grant,
+
+    input logic i_abort
 );
 
   import fnp_pkg::*;
@@ -23,6 +36,13 @@ module fnp_umem_fetch_gen #(
   fetch_req_t req_r;
   logic [ROWS_LOG2_W-1:0] rows_log2;
   logic [ROWS_LOG2_W-1:0] row_shift;
+  logic contiguous;
+  logic prev_valid_r;
+  logic prev_contiguous_r;
+  umem_addr_t prev_addr_r;
+  umem_addr_t distance;
+  logic write_seen_r;
+  logic take;
 
   assign o_ready = !valid_r || i_ready;
   assign o_valid = valid_r;
@@ -59,6 +79,36 @@ module fnp_umem_fetch_gen #(
     end
   end
 
+  // Reuse of the previous block
+  assign contiguous = rows_log2 == '0 || req_r.stride == (UMEM_ADDR_W'(1) << row_shift);
+  assign distance = req_r.addr - prev_addr_r;
+  assign take = o_valid && i_ready;
+
+  assign o_reuse = prev_valid_r && prev_contiguous_r && contiguous && distance != '0
+      && distance < UMEM_ADDR_W'(BLOCK_WORDS_P) && !write_seen_r && !i_write_grant && !i_abort;
+  assign o_reuse_shift = WORD_IDX_W'(distance);
+
+  // A block taken during abort still reads every word, but the chain starts
+  // again after abort so that no block reuses one the requester has dropped
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      prev_valid_r <= 1'b0;
+      write_seen_r <= 1'b0;
+    end else if (take) begin
+      prev_valid_r <= 1'b1;
+      write_seen_r <= i_write_grant;
+    end else begin
+      write_seen_r <= write_seen_r || i_write_grant;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      prev_addr_r <= req_r.addr;
+      prev_contiguous_r <= contiguous;
+    end
+  end
+
 `ifndef SYNTHESIS
   // Checks
   a_output_held :
@@ -66,6 +116,10 @@ module fnp_umem_fetch_gen #(
       o_addr
   ))
   else $error("fnp_umem_fetch_gen: block addresses changed before they were taken");
+
+  a_no_reuse_in_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort || $past(i_abort) |-> !o_reuse)
+  else $error("fnp_umem_fetch_gen: block reuses across an abort");
 `endif
 
 endmodule

@@ -1,0 +1,490 @@
+// One reading requester of the unified memory
+//
+// An accepted request takes the next tag and sits in the dispatch register
+// while its words move into the address queues of their banks, up to WAYS a
+// cycle into one bank. Each column of the assembly has LANES lanes, and in
+// every cycle the queue heads with the oldest tags hold them, so a head
+// without a lane does not ask its bank. A granted word's tag, column and
+// lane follow the access for two cycles to meet its read data.
+module fnp_umem_read_port #(
+    parameter int NUM_BANKS = 32,
+    parameter int BANK_WORDS = 2048,
+    parameter int WORDS = 16,
+    parameter int TAGS = 32,
+    parameter int QUEUE_DEPTH = 16,
+    parameter int WAYS = 4,
+    parameter int LANES = 2,
+    parameter bit HAS_WRITE = 1'b0,
+    parameter bit HAS_REUSE = 1'b0,
+    parameter int TAG_W = $clog2(TAGS),
+    parameter int ROW_W = $clog2(BANK_WORDS),
+    parameter int WORD_IDX_W = (WORDS > 1) ? $clog2(WORDS) : 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Read requests
+    input  logic                                            i_valid,
+    output logic                                            o_ready,
+    input  logic [     WORDS-1:0][fnp_pkg::UMEM_ADDR_W-1:0] i_addr,
+    input  logic [     WORDS-1:0]                           i_en,
+    input  logic                                            i_reuse,
+    input  logic [WORD_IDX_W-1:0]                           i_reuse_shift,
+
+    // Writes of the same port, which take a tag to keep their order. A write
+    // word waits while a read of its bank row is pending or queued.
+    output logic                                       o_write_allowed,
+    input  logic                                       i_write_accept,
+    input  logic [WORDS-1:0][fnp_pkg::UMEM_ADDR_W-1:0] i_write_addr,
+    output logic [WORDS-1:0]                           o_write_hold,
+
+    // Completions in acceptance order
+    output logic                                       o_data_valid,
+    output logic [WORDS-1:0][fnp_pkg::UMEM_WORD_W-1:0] o_data,
+    output logic                                       o_done,
+    output logic                                       o_collision,
+
+    // Bank side
+    output logic [NUM_BANKS-1:0]                           o_bank_req,
+    output logic [NUM_BANKS-1:0][               ROW_W-1:0] o_bank_row,
+    output logic [NUM_BANKS-1:0][               TAG_W-1:0] o_bank_age,
+    output logic [NUM_BANKS-1:0]                           o_bank_queued,
+    input  logic [NUM_BANKS-1:0]                           i_bank_grant,
+    input  logic [NUM_BANKS-1:0][fnp_pkg::UMEM_WORD_W-1:0] i_bank_rdata
+);
+
+  import fnp_pkg::*;
+
+  localparam int BANK_W = $clog2(NUM_BANKS);
+  localparam int LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
+  localparam int RANK_W = $clog2(WORDS + 1);
+  localparam int ENTRY_W = ROW_W + TAG_W + WORD_IDX_W;
+  localparam int COUNT_W = $clog2(QUEUE_DEPTH) + 1;
+
+  typedef logic [BANK_W-1:0] bank_t;
+  typedef logic [ROW_W-1:0] row_t;
+  typedef logic [TAG_W-1:0] tag_t;
+  typedef logic [WORD_IDX_W-1:0] word_idx_t;
+  typedef logic [RANK_W-1:0] rank_t;
+  typedef logic [COUNT_W-1:0] count_t;
+
+  typedef struct packed {
+    row_t row;
+    tag_t tag;
+    word_idx_t word;
+  } entry_t;
+
+  // Tag ring
+  logic [TAG_W:0] alloc_ptr_r;
+  logic [TAG_W:0] oldest_ptr_r;
+  logic [TAG_W:0] outstanding;
+  logic tag_free;
+  logic oldest_valid;
+  tag_t oldest_tag;
+  logic release_oldest;
+  logic accept;
+  logic [WORDS-1:0] shared;
+  logic [WORDS-1:0] previous_en_r;
+  logic previous_whole;
+  logic reuse;
+  logic [WORDS-1:0] reused;
+  logic [WORDS-1:0] fetched;
+
+  // Dispatch register
+  logic dispatch_valid_r;
+  logic [WORDS-1:0] pending_r;
+  bank_t [WORDS-1:0] dispatch_bank_r;
+  row_t [WORDS-1:0] dispatch_row_r;
+  tag_t dispatch_tag_r;
+  rank_t [WORDS-1:0] pending_rank;
+  logic [WORDS-1:0] push_word;
+  logic dispatch_done;
+
+  // Queues
+  count_t [NUM_BANKS-1:0] push_count;
+  entry_t [NUM_BANKS-1:0][WAYS-1:0] push_entry;
+  count_t [NUM_BANKS-1:0] queue_free;
+  logic [NUM_BANKS-1:0] head_valid;
+  entry_t [NUM_BANKS-1:0] head;
+  logic [NUM_BANKS-1:0][QUEUE_DEPTH-1:0] entry_valid;
+  entry_t [NUM_BANKS-1:0][QUEUE_DEPTH-1:0] entry;
+
+  // Lanes
+  tag_t [NUM_BANKS-1:0] age;
+  logic [TAGS-1:0] from_oldest;
+  logic [NUM_BANKS-1:0][TAGS-1:0] tag_onehot;
+  logic [NUM_BANKS-1:0][WORDS-1:0] word_onehot;
+  logic [WORDS-1:0][TAGS-1:0] waiting_tag;
+  logic [WORDS-1:0][LANES-1:0][TAGS-1:0] lane_tag;
+  logic [NUM_BANKS-1:0] holds_lane;
+  logic [NUM_BANKS-1:0][LANE_W-1:0] head_lane;
+
+  // Words in flight to the assembly
+  logic [NUM_BANKS-1:0] access_valid_r;
+  tag_t [NUM_BANKS-1:0] access_tag_r;
+  word_idx_t [NUM_BANKS-1:0] access_word_r;
+  logic [NUM_BANKS-1:0][LANE_W-1:0] access_lane_r;
+  logic [NUM_BANKS-1:0] return_valid_r;
+  tag_t [NUM_BANKS-1:0] return_tag_r;
+  word_idx_t [NUM_BANKS-1:0] return_word_r;
+  logic [NUM_BANKS-1:0][LANE_W-1:0] return_lane_r;
+
+  // Tag ring
+  assign outstanding = alloc_ptr_r - oldest_ptr_r;
+  assign tag_free = outstanding != (TAG_W + 1)'(TAGS);
+  assign oldest_valid = outstanding != '0;
+  assign oldest_tag = oldest_ptr_r[TAG_W-1:0];
+
+  // Words that the previous block holds are not read again. The previous
+  // block only holds a word that it had enabled, so reuse needs every shared
+  // word of it enabled, since a disabled word leaves zero in the output.
+  always_comb begin
+    for (int word = 0; word < WORDS; word++) begin
+      shared[word] = word + int'(i_reuse_shift) < WORDS;
+    end
+  end
+
+  assign previous_whole = ((previous_en_r >> i_reuse_shift) | ~shared) == '1;
+  assign reuse = HAS_REUSE && i_reuse && previous_whole;
+  assign reused = reuse ? shared : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      previous_en_r <= '0;
+    end else if (accept) begin
+      previous_en_r <= i_en;
+    end
+  end
+
+  assign fetched = i_en & ~reused;
+
+  assign o_ready = tag_free && (!dispatch_valid_r || dispatch_done);
+  assign accept = i_valid && o_ready;
+  assign o_write_allowed = HAS_WRITE && tag_free && (!dispatch_valid_r || dispatch_done);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_ptr_r  <= '0;
+      oldest_ptr_r <= '0;
+    end else begin
+      if (accept || (HAS_WRITE && i_write_accept)) begin
+        alloc_ptr_r <= alloc_ptr_r + 1'b1;
+      end
+      if (release_oldest) begin
+        oldest_ptr_r <= oldest_ptr_r + 1'b1;
+      end
+    end
+  end
+
+  // Place of each pending word among the pending words of its bank, as
+  // counts of masks so that synthesis builds adder trees
+  always_comb begin
+    for (int word = 0; word < WORDS; word++) begin
+      logic [WORDS-1:0] ahead;
+      for (int older = 0; older < WORDS; older++) begin
+        ahead[older] = older < word && dispatch_bank_r[older] == dispatch_bank_r[word];
+      end
+      pending_rank[word] = rank_t'($countones(pending_r & ahead));
+    end
+  end
+
+  // A word enters when the words ahead of it in its bank enter too
+  always_comb begin
+    for (int word = 0; word < WORDS; word++) begin
+      push_word[word] = dispatch_valid_r && pending_r[word] && int'(pending_rank[word]) < WAYS
+          && int'(pending_rank[word]) < int'(queue_free[dispatch_bank_r[word]]);
+    end
+  end
+
+  assign dispatch_done = dispatch_valid_r && ((pending_r & ~push_word) == '0);
+
+  always_comb begin
+    o_collision = 1'b0;
+    for (int word = 0; word < WORDS; word++) begin
+      if (dispatch_valid_r && pending_r[word] && pending_rank[word] != '0) begin
+        o_collision = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dispatch_valid_r <= 1'b0;
+      pending_r <= '0;
+    end else if (accept) begin
+      dispatch_valid_r <= 1'b1;
+      pending_r <= fetched;
+    end else if (dispatch_done) begin
+      dispatch_valid_r <= 1'b0;
+      pending_r <= '0;
+    end else begin
+      pending_r <= pending_r & ~push_word;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      dispatch_tag_r <= alloc_ptr_r[TAG_W-1:0];
+      for (int word = 0; word < WORDS; word++) begin
+        dispatch_bank_r[word] <= bank_t'(fnp_umem_pkg::bank_of(i_addr[word], BANK_W, ROW_W));
+        dispatch_row_r[word]  <= row_t'(i_addr[word] >> BANK_W);
+      end
+    end
+  end
+
+  // Request crossbar, the word of rank k into way k of its bank
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      logic [WORDS-1:0] entering;
+      push_entry[bank] = '0;
+      for (int word = 0; word < WORDS; word++) begin
+        entering[word] = push_word[word] && dispatch_bank_r[word] == bank_t'(bank);
+      end
+      push_count[bank] = count_t'($countones(entering));
+      for (int word = 0; word < WORDS; word++) begin
+        for (int way = 0; way < WAYS; way++) begin
+          if (entering[word] && int'(pending_rank[word]) == way) begin
+            push_entry[bank][way] = push_entry[bank][way] | entry_t'{
+                row: dispatch_row_r[word],
+                tag: dispatch_tag_r,
+                word: word_idx_t'(word)
+            };
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_queue
+    fnp_umem_queue #(
+        .DEPTH  (QUEUE_DEPTH),
+        .WAYS   (WAYS),
+        .ENTRY_W(ENTRY_W)
+    ) u_queue (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_push_count (push_count[bank]),
+        .i_push_entry (push_entry[bank]),
+        .o_free       (queue_free[bank]),
+        .o_valid      (head_valid[bank]),
+        .o_head       (head[bank]),
+        .i_pop        (i_bank_grant[bank]),
+        .o_entry_valid(entry_valid[bank]),
+        .o_entry      (entry[bank])
+    );
+  end
+
+  // Lanes. Every tag has one word in a column, so the tags waiting for a
+  // column name their banks, and the first LANES tags from the oldest one on
+  // win. Tags are decoded once and the oldest tag comes from a register, so
+  // no subtraction sits in front of the banks.
+  always_comb begin
+    from_oldest = ~((TAGS'(1) << oldest_tag) - 1'b1);
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      age[bank] = head[bank].tag - oldest_tag;
+      tag_onehot[bank] = TAGS'(1) << head[bank].tag;
+      word_onehot[bank] = head_valid[bank] ? (WORDS'(1) << head[bank].word) : '0;
+    end
+  end
+
+  always_comb begin
+    for (int word = 0; word < WORDS; word++) begin
+      logic [TAGS-1:0] rest;
+      logic [TAGS-1:0] later;
+      waiting_tag[word] = '0;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (word_onehot[bank][word]) begin
+          waiting_tag[word] = waiting_tag[word] | tag_onehot[bank];
+        end
+      end
+      rest = waiting_tag[word];
+      for (int lane = 0; lane < LANES; lane++) begin
+        later = rest & from_oldest;
+        if (later != '0) begin
+          lane_tag[word][lane] = later & (~later + 1'b1);
+        end else begin
+          lane_tag[word][lane] = rest & (~rest + 1'b1);
+        end
+        rest = rest & ~lane_tag[word][lane];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      holds_lane[bank] = 1'b0;
+      head_lane[bank]  = '0;
+      for (int word = 0; word < WORDS; word++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (word_onehot[bank][word] && (lane_tag[word][lane] & tag_onehot[bank]) != '0) begin
+            holds_lane[bank] = 1'b1;
+            head_lane[bank]  = head_lane[bank] | LANE_W'(lane);
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_side
+    assign o_bank_req[bank] = head_valid[bank] && holds_lane[bank];
+    assign o_bank_row[bank] = head[bank].row;
+    assign o_bank_age[bank] = age[bank];
+  end
+
+  assign o_bank_queued = head_valid;
+
+  // Row check of the writes. A write word waits for a read of the same bank
+  // row that is still in the dispatch register or in a queue, so an
+  // in-place update reads every word before it writes it. The bank takes
+  // one word of the port a cycle, so a read asking the bank goes first.
+  // Words pushed in this cycle are still pending here, which lets a write
+  // start while the dispatch register finishes.
+  if (HAS_WRITE) begin : g_write_hold
+    for (genvar word = 0; word < WORDS; word++) begin : g_word
+      bank_t write_bank;
+      row_t write_row;
+      logic [NUM_BANKS-1:0] queued_hit;
+      logic [WORDS-1:0] pending_hit;
+
+      assign write_bank = bank_t'(fnp_umem_pkg::bank_of(i_write_addr[word], BANK_W, ROW_W));
+      assign write_row  = row_t'(i_write_addr[word] >> BANK_W);
+
+      always_comb begin
+        for (int bank = 0; bank < NUM_BANKS; bank++) begin
+          queued_hit[bank] = 1'b0;
+          for (int place = 0; place < QUEUE_DEPTH; place++) begin
+            if (entry_valid[bank][place] && entry[bank][place].row == write_row) begin
+              queued_hit[bank] = 1'b1;
+            end
+          end
+        end
+        for (int older = 0; older < WORDS; older++) begin
+          pending_hit[older] = dispatch_valid_r && pending_r[older]
+              && dispatch_bank_r[older] == write_bank && dispatch_row_r[older] == write_row;
+        end
+      end
+
+      assign o_write_hold[word] = o_bank_req[write_bank] || queued_hit[write_bank]
+          || pending_hit != '0;
+    end
+  end else begin : g_no_write_hold
+    logic unused_write_hold;
+    assign unused_write_hold = ^{i_write_addr, entry_valid, entry};
+    assign o_write_hold = '0;
+  end
+
+  // Tag, column and lane of each granted word, on to its read data
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      access_valid_r <= '0;
+      return_valid_r <= '0;
+    end else begin
+      access_valid_r <= i_bank_grant;
+      return_valid_r <= access_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      access_tag_r[bank]  <= head[bank].tag;
+      access_word_r[bank] <= head[bank].word;
+      access_lane_r[bank] <= head_lane[bank];
+    end
+    return_tag_r  <= access_tag_r;
+    return_word_r <= access_word_r;
+    return_lane_r <= access_lane_r;
+  end
+
+  fnp_umem_assembly #(
+      .NUM_BANKS(NUM_BANKS),
+      .WORDS    (WORDS),
+      .TAGS     (TAGS),
+      .LANES    (LANES),
+      .HAS_WRITE(HAS_WRITE),
+      .HAS_REUSE(HAS_REUSE)
+  ) u_assembly (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_alloc       (accept || (HAS_WRITE && i_write_accept)),
+      .i_alloc_tag   (alloc_ptr_r[TAG_W-1:0]),
+      .i_alloc_en    (accept ? fetched : '0),
+      .i_alloc_write (!accept),
+      .i_alloc_reuse (accept && reuse),
+      .i_alloc_shift (i_reuse_shift),
+      .i_oldest_valid(oldest_valid),
+      .i_oldest_tag  (oldest_tag),
+      .o_release     (release_oldest),
+      .i_return_valid(return_valid_r),
+      .i_return_tag  (return_tag_r),
+      .i_return_word (return_word_r),
+      .i_return_lane (return_lane_r),
+      .i_bank_rdata  (i_bank_rdata),
+      .o_data_valid  (o_data_valid),
+      .o_data        (o_data),
+      .o_done        (o_done)
+  );
+
+`ifndef SYNTHESIS
+  // Checks
+  a_handshake_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_valid, o_ready}))
+  else $error("fnp_umem_read_port: unknown handshake");
+
+  a_request_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && !o_ready |=> i_valid && $stable(
+      {i_addr, i_en}
+  ))
+  else $error("fnp_umem_read_port: request dropped or changed before it was accepted");
+
+  a_one_kind_a_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(accept && i_write_accept))
+  else $error("fnp_umem_read_port: read and write accepted together");
+
+  a_write_when_allowed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write_accept |-> o_write_allowed)
+  else $error("fnp_umem_read_port: write accepted without a tag");
+
+  a_grant_needs_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_bank_grant & ~o_bank_req) == '0)
+  else $error("fnp_umem_read_port: grant without a request");
+
+  a_push_is_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (push_word & ~pending_r) == '0)
+  else $error("fnp_umem_read_port: word pushed twice");
+
+  a_outstanding_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(outstanding) <= TAGS)
+  else $error("fnp_umem_read_port: %0d requests outstanding", outstanding);
+
+  a_release_needs_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) release_oldest |-> oldest_valid)
+  else $error("fnp_umem_read_port: release with nothing outstanding");
+
+  // The oldest request holds lane 0 in every column it still needs
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_oldest_check
+    a_oldest_holds_lane :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        head_valid[bank] && head[bank].tag == oldest_tag |-> holds_lane[bank]
+        && head_lane[bank] == '0)
+    else $error("fnp_umem_read_port: oldest word at bank %0d holds no lane", bank);
+  end
+
+  // The oldest request finishes within its bound
+  localparam int HEAD_BOUND = 6 * WORDS + 8;
+  int head_age;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !oldest_valid || release_oldest) begin
+      head_age <= 0;
+    end else begin
+      head_age <= head_age + 1;
+    end
+  end
+
+  a_head_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_age < HEAD_BOUND)
+  else $error("fnp_umem_read_port: oldest request waited %0d cycles", head_age);
+`endif
+
+endmodule
