@@ -3,8 +3,11 @@
 // The 16-bit product is exact, so we place it at a fixed spot in a 55-bit
 // window and shift only the addend against it. Bits of the addend that fall
 // below the window are folded into a sticky bit of their own, which leaves the
-// rounding exact. The four stages are multiply, align and add, normalize, and
-// round, so a result leaves exactly MAC_LATENCY cycles after its operands.
+// rounding exact. The four stages are operand capture, decode with multiply
+// and align, add and count leading zeros, and normalize and round, so a result
+// leaves exactly MAC_LATENCY cycles after its operands. The first stage only
+// registers the operands, because the engine's operand and mode selects in
+// front of it already take most of the cycle.
 module fnp_mac
   import fnp_pkg::*;
 (
@@ -110,7 +113,37 @@ module fnp_mac
   endfunction
 
   // -----------------------------------------------------------------------
-  // Stage 1: decode, multiply, exponent difference
+  // Stage 1: operand capture
+
+  logic s1_valid_r;
+  logic [BF16_W-1:0] s1_a_r;
+  logic s1_a_present_r;
+  logic [BF16_W-1:0] s1_b_r;
+  logic s1_b_present_r;
+  logic [FP32_W-1:0] s1_c_r;
+  logic s1_c_present_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+    end else begin
+      s1_valid_r <= i_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      s1_a_r         <= i_a;
+      s1_a_present_r <= i_a_present;
+      s1_b_r         <= i_b;
+      s1_b_present_r <= i_b_present;
+      s1_c_r         <= i_c;
+      s1_c_present_r <= i_c_present;
+    end
+  end
+
+  // -----------------------------------------------------------------------
+  // Stage 2: decode, multiply, align
 
   logic a_sign;
   logic b_sign;
@@ -122,9 +155,9 @@ module fnp_mac
   logic [BF16_MAN_W-1:0] b_man;
   logic [FP32_MAN_W-1:0] c_man;
 
-  assign {a_sign, a_exp, a_man} = i_a;
-  assign {b_sign, b_exp, b_man} = i_b;
-  assign {c_sign, c_exp, c_man} = i_c;
+  assign {a_sign, a_exp, a_man} = s1_a_r;
+  assign {b_sign, b_exp, b_man} = s1_b_r;
+  assign {c_sign, c_exp, c_man} = s1_c_r;
 
   logic a_zero;
   logic a_inf;
@@ -163,10 +196,10 @@ module fnp_mac
   logic prod_sign;
   logic addend_sign;
 
-  assign prod_present = i_a_present && i_b_present;
-  assign sum_present  = prod_present || i_c_present;
+  assign prod_present = s1_a_present_r && s1_b_present_r;
+  assign sum_present  = prod_present || s1_c_present_r;
   assign prod_zero    = !prod_present || a_zero || b_zero;
-  assign addend_sign  = i_c_present ? c_sign : 1'b1;
+  assign addend_sign  = s1_c_present_r ? c_sign : 1'b1;
   assign prod_sign    = prod_present ? (a_sign ^ b_sign) : addend_sign;
 
   // Inf and NaN addends enter the datapath as 1.man, so that a payload passed
@@ -177,7 +210,7 @@ module fnp_mac
   always_comb begin
     addend_sig = '0;
     addend_exp = 8'd1;
-    if (i_c_present) begin
+    if (s1_c_present_r) begin
       addend_sig = {c_exp != '0, c_man};
       addend_exp = (c_exp == '0) ? 8'd1 : c_exp;
       if (c_special) begin
@@ -186,18 +219,34 @@ module fnp_mac
     end
   end
 
+  logic signed [SEXP_W-1:0] prod_anchor;
+  assign prod_anchor = a_norm_exp + b_norm_exp - PROD_BIAS;
+
+  // Special results
+  logic prod_inf;
+  logic force_nan;
+  logic force_inf;
+  logic inf_sign;
+  logic pass_special;
+
+  assign prod_inf = a_inf || b_inf;
+  assign force_nan = prod_present && (a_nan || b_nan || (a_inf && b_zero) || (a_zero && b_inf) ||
+                                      (s1_c_present_r && c_nan) ||
+                                      (s1_c_present_r && c_inf && prod_inf && (c_sign != prod_sign)));
+  assign force_inf = prod_present && (prod_inf || (s1_c_present_r && c_inf));
+  assign inf_sign = prod_inf ? prod_sign : c_sign;
+  assign pass_special = !prod_present && s1_c_present_r && c_special;
+
   logic [PROD_W-1:0] product;
   assign product = prod_zero ? '0 : a_sig * b_sig;
 
   // Both exponents are taken relative to the window anchor
-  logic signed [SEXP_W-1:0] prod_anchor;
   logic signed [SEXP_W-1:0] addend_anchor;
   logic signed [SEXP_W-1:0] anchor_diff;
   logic addend_larger;
   logic [SHIFT_W-1:0] align_shift;
   logic [ANCHOR_W-1:0] anchor;
 
-  assign prod_anchor   = a_norm_exp + b_norm_exp - PROD_BIAS;
   assign addend_anchor = SEXP_W'($signed({1'b0, addend_exp}));
   assign anchor_diff   = prod_anchor - addend_anchor;
   assign addend_larger = prod_zero || anchor_diff[SEXP_W-1];
@@ -212,105 +261,21 @@ module fnp_mac
     end
   end
 
-  // Special results
-  logic prod_inf;
-  logic force_nan;
-  logic force_inf;
-  logic inf_sign;
-  logic pass_special;
-
-  assign prod_inf = a_inf || b_inf;
-  assign force_nan = prod_present && (a_nan || b_nan || (a_inf && b_zero) || (a_zero && b_inf) ||
-                                      (i_c_present && c_nan) ||
-                                      (i_c_present && c_inf && prod_inf && (c_sign != prod_sign)));
-  assign force_inf = prod_present && (prod_inf || (i_c_present && c_inf));
-  assign inf_sign = prod_inf ? prod_sign : c_sign;
-  assign pass_special = !prod_present && i_c_present && c_special;
-
-  logic s1_valid_r;
-  logic s1_present_r;
-  logic [PROD_W-1:0] s1_product_r;
-  logic [FP32_SIG_W-1:0] s1_addend_r;
-  logic [SHIFT_W-1:0] s1_shift_r;
-  logic [ANCHOR_W-1:0] s1_anchor_r;
-  logic s1_prod_sign_r;
-  logic s1_addend_sign_r;
-  logic s1_nan_r;
-  logic s1_inf_r;
-  logic s1_inf_sign_r;
-  logic s1_pass_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s1_valid_r   <= 1'b0;
-      s1_present_r <= 1'b0;
-    end else begin
-      s1_valid_r   <= i_valid;
-      s1_present_r <= i_valid && sum_present;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      s1_product_r     <= product;
-      s1_addend_r      <= addend_sig;
-      s1_shift_r       <= align_shift;
-      s1_anchor_r      <= anchor;
-      s1_prod_sign_r   <= prod_sign;
-      s1_addend_sign_r <= addend_sign;
-      s1_nan_r         <= force_nan;
-      s1_inf_r         <= force_inf && !force_nan;
-      s1_inf_sign_r    <= inf_sign;
-      s1_pass_r        <= pass_special;
-    end
-  end
-
-  // -----------------------------------------------------------------------
-  // Stage 2: align the addend and add
-
   logic [ALIGN_W-1:0] addend_shifted;
   logic [ADDEND_WIN_W-1:0] addend_window;
-  logic [WINDOW_W-1:0] prod_window;
-  logic [WINDOW_W-1:0] addend_ext;
-  logic effective_sub;
-  logic [WINDOW_W-1:0] magnitude_sum;
-  logic [WINDOW_W-1:0] addend_minus_prod;
-  logic [WINDOW_W-1:0] prod_minus_addend;
-  logic [WINDOW_W-1:0] magnitude;
-  logic magnitude_sign;
 
-  assign addend_shifted = {s1_addend_r, {(ALIGN_W - FP32_SIG_W) {1'b0}}} >> s1_shift_r;
+  assign addend_shifted = {addend_sig, {(ALIGN_W - FP32_SIG_W) {1'b0}}} >> align_shift;
   assign addend_window = {
     addend_shifted[ALIGN_W-1-:ADDEND_WIN_W-1], |addend_shifted[ALIGN_DROP_W-1:0]
   };
-  assign addend_ext = WINDOW_W'(addend_window);
-  assign prod_window = WINDOW_W'({s1_product_r, {PROD_LSB{1'b0}}});
-  assign effective_sub = s1_prod_sign_r ^ s1_addend_sign_r;
-
-  // Both differences are formed so that the sign select waits on one carry chain
-  assign magnitude_sum = addend_ext + prod_window;
-  assign addend_minus_prod = addend_ext - prod_window;
-  assign prod_minus_addend = prod_window - addend_ext;
-
-  always_comb begin
-    if (!effective_sub) begin
-      magnitude = magnitude_sum;
-      magnitude_sign = s1_addend_sign_r;
-    end else if (addend_minus_prod[WINDOW_W-1]) begin
-      magnitude = prod_minus_addend;
-      magnitude_sign = s1_prod_sign_r;
-    end else begin
-      magnitude = addend_minus_prod;
-      magnitude_sign = s1_addend_sign_r;
-    end
-  end
 
   logic s2_valid_r;
   logic s2_present_r;
-  logic [WINDOW_W-1:0] s2_magnitude_r;
-  logic s2_sign_r;
-  logic s2_effective_sub_r;
+  logic [PROD_W-1:0] s2_product_r;
+  logic [ADDEND_WIN_W-1:0] s2_addend_r;
   logic [ANCHOR_W-1:0] s2_anchor_r;
+  logic s2_prod_sign_r;
+  logic s2_addend_sign_r;
   logic s2_nan_r;
   logic s2_inf_r;
   logic s2_inf_sign_r;
@@ -322,51 +287,78 @@ module fnp_mac
       s2_present_r <= 1'b0;
     end else begin
       s2_valid_r   <= s1_valid_r;
-      s2_present_r <= s1_present_r;
+      s2_present_r <= s1_valid_r && sum_present;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (s1_valid_r) begin
-      s2_magnitude_r     <= magnitude;
-      s2_sign_r          <= magnitude_sign;
-      s2_effective_sub_r <= effective_sub;
-      s2_anchor_r        <= s1_anchor_r;
-      s2_nan_r           <= s1_nan_r;
-      s2_inf_r           <= s1_inf_r;
-      s2_inf_sign_r      <= s1_inf_sign_r;
-      s2_pass_r          <= s1_pass_r;
+      s2_product_r     <= product;
+      s2_addend_r      <= addend_window;
+      s2_anchor_r      <= anchor;
+      s2_prod_sign_r   <= prod_sign;
+      s2_addend_sign_r <= addend_sign;
+      s2_nan_r         <= force_nan;
+      s2_inf_r         <= force_inf && !force_nan;
+      s2_inf_sign_r    <= inf_sign;
+      s2_pass_r        <= pass_special;
     end
   end
 
   // -----------------------------------------------------------------------
-  // Stage 3: normalize
+  // Stage 3: add, count leading zeros
+
+  logic [WINDOW_W-1:0] prod_window;
+  logic [WINDOW_W-1:0] addend_ext;
+  logic effective_sub;
+  logic [WINDOW_W-1:0] magnitude_sum;
+  logic [WINDOW_W-1:0] addend_minus_prod;
+  logic [WINDOW_W-1:0] prod_minus_addend;
+  logic [WINDOW_W-1:0] magnitude;
+  logic magnitude_sign;
+
+  assign addend_ext = WINDOW_W'(s2_addend_r);
+  assign prod_window = WINDOW_W'({s2_product_r, {PROD_LSB{1'b0}}});
+  assign effective_sub = s2_prod_sign_r ^ s2_addend_sign_r;
+
+  // Both differences are formed so that the sign select waits on one carry chain
+  assign magnitude_sum = addend_ext + prod_window;
+  assign addend_minus_prod = addend_ext - prod_window;
+  assign prod_minus_addend = prod_window - addend_ext;
+
+  always_comb begin
+    if (!effective_sub) begin
+      magnitude = magnitude_sum;
+      magnitude_sign = s2_addend_sign_r;
+    end else if (addend_minus_prod[WINDOW_W-1]) begin
+      magnitude = prod_minus_addend;
+      magnitude_sign = s2_prod_sign_r;
+    end else begin
+      magnitude = addend_minus_prod;
+      magnitude_sign = s2_addend_sign_r;
+    end
+  end
 
   // The left shift stops where the exponent reaches the subnormal range
   logic [LZC_W-1:0] zeros;
   logic [LZC_W-1:0] anchor_limit;
   logic [LZC_W-1:0] norm_shift;
-  logic [WINDOW_W-1:0] normalized;
-  logic [ANCHOR_W-1:0] exp_base;
   logic exact_zero;
   logic zero_sign;
 
-  assign zeros = leading_zeros(s2_magnitude_r);
+  assign zeros = leading_zeros(magnitude);
   assign anchor_limit = (s2_anchor_r > ANCHOR_W'(WINDOW_W)) ? LZC_W'(WINDOW_W) : LZC_W'(s2_anchor_r);
   assign norm_shift = (zeros < anchor_limit) ? zeros : anchor_limit;
-  assign normalized = s2_magnitude_r << norm_shift;
-  assign exp_base = s2_anchor_r - ANCHOR_W'(norm_shift);
-  assign exact_zero = (s2_magnitude_r == '0);
+  assign exact_zero = (magnitude == '0);
 
   // x + (-x) is +0, and zeros of one sign keep it
-  assign zero_sign = !s2_effective_sub_r && s2_sign_r;
+  assign zero_sign = !effective_sub && magnitude_sign;
 
   logic s3_valid_r;
   logic s3_present_r;
-  logic [FP32_SIG_W-1:0] s3_sig_r;
-  logic s3_guard_r;
-  logic s3_sticky_r;
-  logic [ANCHOR_W-1:0] s3_exp_r;
+  logic [WINDOW_W-1:0] s3_magnitude_r;
+  logic [LZC_W-1:0] s3_norm_shift_r;
+  logic [ANCHOR_W-1:0] s3_anchor_r;
   logic s3_sign_r;
   logic s3_zero_r;
   logic s3_nan_r;
@@ -386,21 +378,32 @@ module fnp_mac
 
   always_ff @(posedge i_clk) begin
     if (s2_valid_r) begin
-      s3_sig_r      <= normalized[WINDOW_W-1-:FP32_SIG_W];
-      s3_guard_r    <= normalized[GUARD_BIT];
-      s3_sticky_r   <= |normalized[GUARD_BIT-1:0];
-      s3_exp_r      <= exp_base;
-      s3_sign_r     <= exact_zero ? zero_sign : s2_sign_r;
-      s3_zero_r     <= exact_zero;
-      s3_nan_r      <= s2_nan_r;
-      s3_inf_r      <= s2_inf_r;
-      s3_inf_sign_r <= s2_inf_sign_r;
-      s3_pass_r     <= s2_pass_r;
+      s3_magnitude_r  <= magnitude;
+      s3_norm_shift_r <= norm_shift;
+      s3_anchor_r     <= s2_anchor_r;
+      s3_sign_r       <= exact_zero ? zero_sign : magnitude_sign;
+      s3_zero_r       <= exact_zero;
+      s3_nan_r        <= s2_nan_r;
+      s3_inf_r        <= s2_inf_r;
+      s3_inf_sign_r   <= s2_inf_sign_r;
+      s3_pass_r       <= s2_pass_r;
     end
   end
 
   // -----------------------------------------------------------------------
-  // Stage 4: round and pack
+  // Stage 4: normalize, round and pack
+
+  logic [WINDOW_W-1:0] normalized;
+  logic [ANCHOR_W-1:0] exp_base;
+  logic [FP32_SIG_W-1:0] rounded_sig;
+  logic guard;
+  logic sticky;
+
+  assign normalized = s3_magnitude_r << s3_norm_shift_r;
+  assign exp_base = s3_anchor_r - ANCHOR_W'(s3_norm_shift_r);
+  assign rounded_sig = normalized[WINDOW_W-1-:FP32_SIG_W];
+  assign guard = normalized[GUARD_BIT];
+  assign sticky = |normalized[GUARD_BIT-1:0];
 
   // The significand's leading one adds one to the exponent field, so a
   // subnormal that rounds up to 2^-126 and a significand that carries out both
@@ -412,8 +415,8 @@ module fnp_mac
   logic overflow;
   logic [FP32_W-1:0] result;
 
-  assign round_up   = s3_guard_r && (s3_sticky_r || s3_sig_r[0]);
-  assign packed_sum = {s3_exp_r, {FP32_MAN_W{1'b0}}} + PACK_W'(s3_sig_r) + PACK_W'(round_up);
+  assign round_up   = guard && (sticky || rounded_sig[0]);
+  assign packed_sum = {exp_base, {FP32_MAN_W{1'b0}}} + PACK_W'(rounded_sig) + PACK_W'(round_up);
   assign overflow   = (packed_sum[PACK_W-1:FP32_MAN_W] >= ANCHOR_W'(EXP_ONES));
 
   always_comb begin

@@ -85,7 +85,24 @@ module fnp_cmd_fetch
     return (value >= 32'(BURST_MAX)) ? 3'(BURST_MAX) : value[2:0];
   endfunction
 
-  assign pending = i_ring_head - fetch_index_r;
+  // The commands between the fetch index and the head are counted a cycle
+  // ahead, which takes the 32-bit difference off the request path. A head
+  // seen a cycle late only delays the fetch. Our own index moves would make
+  // the count stale, so the cycle after each move requests nothing.
+  cmd_index_t pending_r;
+  logic index_moved_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= '0;
+      index_moved_r <= 1'b1;
+    end else begin
+      pending_r <= i_ring_head - fetch_index_r;
+      index_moved_r <= i_tail_write || i_clear || load_request;
+    end
+  end
+
+  assign pending = pending_r;
   assign slot = 17'(fetch_index_r) & (i_ring_size - 17'd1);
   assign to_ring_end = i_ring_size - slot;
   assign page_slot = i_ring_base[11:6] + slot[5:0];
@@ -106,8 +123,22 @@ module fnp_cmd_fetch
     end
   end
 
+  // Every possible next index is formed from the register alone, so the
+  // count only selects one and no adder follows the count's compare chain.
+  // Counts past BURST_MAX never occur and read the last entry.
+  localparam int COUNT_VALUES = 2 ** $bits(count);
+
+  cmd_index_t next_index[COUNT_VALUES];
+
+  always_comb begin
+    for (int step = 0; step < COUNT_VALUES; step++) begin
+      next_index[step] = fetch_index_r + CMD_INDEX_W'((step > BURST_MAX) ? BURST_MAX : step);
+    end
+  end
+
   assign request_taken = req_valid_r && i_fetch_ready;
-  assign load_request  = !req_valid_r && i_run && !failed_r && !i_clear && count != '0;
+  assign load_request  = !req_valid_r && i_run && !failed_r && !i_clear && !index_moved_r
+      && count != '0;
 
   // Requests
   always_ff @(posedge i_clk) begin
@@ -122,7 +153,7 @@ module fnp_cmd_fetch
       fetch_index_r <= tail_r;
     end else if (load_request) begin
       req_valid_r   <= 1'b1;
-      fetch_index_r <= fetch_index_r + CMD_INDEX_W'(count);
+      fetch_index_r <= next_index[count];
     end else if (request_taken) begin
       req_valid_r <= 1'b0;
     end

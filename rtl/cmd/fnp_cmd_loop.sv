@@ -44,6 +44,7 @@ module fnp_cmd_loop
   logic [TRIP_W-1:0] index_r[LOOP_LEVELS];
   logic [LOOP_LEVELS-1:0] at_first_r;
   logic [LOOP_LEVELS-1:0] at_last_r;
+  step_extent_t tail_r[LOOP_LEVELS];
 
   logic out_valid_r;
   step_t out_step_r;
@@ -63,6 +64,27 @@ module fnp_cmd_loop
     result.drain_addr = value.drain_addr + increment.drain_addr;
     result.slot = value.slot + increment.slot;
     result.pe_index = value.pe_index + increment.pe_index;
+    return result;
+  endfunction
+
+  // A tail field of zero leaves that field alone, so it becomes the largest value
+  function automatic step_extent_t tail_limit(step_extent_t tail);
+    step_extent_t result;
+    result.a_rows = (tail.a_rows == '0) ? '1 : tail.a_rows;
+    result.a_cols = (tail.a_cols == '0) ? '1 : tail.a_cols;
+    result.b_rows = (tail.b_rows == '0) ? '1 : tail.b_rows;
+    result.b_cols = (tail.b_cols == '0) ? '1 : tail.b_cols;
+    result.out_lanes = (tail.out_lanes == '0) ? '1 : tail.out_lanes;
+    return result;
+  endfunction
+
+  function automatic step_extent_t extent_min(step_extent_t left, step_extent_t right);
+    step_extent_t result;
+    result.a_rows = (right.a_rows < left.a_rows) ? right.a_rows : left.a_rows;
+    result.a_cols = (right.a_cols < left.a_cols) ? right.a_cols : left.a_cols;
+    result.b_rows = (right.b_rows < left.b_rows) ? right.b_rows : left.b_rows;
+    result.b_cols = (right.b_cols < left.b_cols) ? right.b_cols : left.b_cols;
+    result.out_lanes = (right.out_lanes < left.out_lanes) ? right.out_lanes : left.out_lanes;
     return result;
   endfunction
 
@@ -97,6 +119,9 @@ module fnp_cmd_loop
       b_stride_r <= i_contract.b_stride;
       full_r <= i_contract.full;
       levels_r <= i_contract.levels;
+      for (int level = 0; level < LOOP_LEVELS; level++) begin
+        tail_r[level] <= tail_limit(i_contract.levels[level].tail);
+      end
     end
   end
 
@@ -159,6 +184,34 @@ module fnp_cmd_loop
     end
   end
 
+  // Extent clamp, as a tree of minimums over the full extent and the tails
+  // of the levels at their last index
+  localparam int CLAMP_LEAVES = 8;
+
+  step_extent_t clamp_leaf[  CLAMP_LEAVES];
+  step_extent_t clamp_pair[CLAMP_LEAVES/2];
+  step_extent_t clamp_quad[CLAMP_LEAVES/4];
+  step_extent_t extent;
+
+  always_comb begin
+    for (int leaf = 0; leaf < CLAMP_LEAVES; leaf++) begin
+      clamp_leaf[leaf] = '1;
+    end
+    clamp_leaf[0] = full_r;
+    for (int level = 0; level < LOOP_LEVELS; level++) begin
+      if (at_last_r[level]) begin
+        clamp_leaf[level+1] = tail_r[level];
+      end
+    end
+    for (int pair = 0; pair < CLAMP_LEAVES / 2; pair++) begin
+      clamp_pair[pair] = extent_min(clamp_leaf[2*pair], clamp_leaf[2*pair+1]);
+    end
+    for (int quad = 0; quad < CLAMP_LEAVES / 4; quad++) begin
+      clamp_quad[quad] = extent_min(clamp_pair[2*quad], clamp_pair[2*quad+1]);
+    end
+    extent = extent_min(clamp_quad[0], clamp_quad[1]);
+  end
+
   // Step fields
   step_t step;
 
@@ -166,34 +219,12 @@ module fnp_cmd_loop
     step = '0;
     step.setup = setup_r;
     step.fields = running_r[0];
-    step.extent = full_r;
+    step.extent = extent;
     step.pe_first = 1'b1;
     step.pe_last = 1'b1;
     step.acc_first = 1'b1;
     step.acc_last = 1'b1;
     for (int level = 0; level < LOOP_LEVELS; level++) begin
-      if (at_last_r[level]) begin
-        if (levels_r[level].tail.a_rows != '0
-            && levels_r[level].tail.a_rows < step.extent.a_rows) begin
-          step.extent.a_rows = levels_r[level].tail.a_rows;
-        end
-        if (levels_r[level].tail.a_cols != '0
-            && levels_r[level].tail.a_cols < step.extent.a_cols) begin
-          step.extent.a_cols = levels_r[level].tail.a_cols;
-        end
-        if (levels_r[level].tail.b_rows != '0
-            && levels_r[level].tail.b_rows < step.extent.b_rows) begin
-          step.extent.b_rows = levels_r[level].tail.b_rows;
-        end
-        if (levels_r[level].tail.b_cols != '0
-            && levels_r[level].tail.b_cols < step.extent.b_cols) begin
-          step.extent.b_cols = levels_r[level].tail.b_cols;
-        end
-        if (levels_r[level].tail.out_lanes != '0
-            && levels_r[level].tail.out_lanes < step.extent.out_lanes) begin
-          step.extent.out_lanes = levels_r[level].tail.out_lanes;
-        end
-      end
       if (levels_r[level].pe_reduce) begin
         step.pe_first = step.pe_first && at_first_r[level];
         step.pe_last  = step.pe_last && at_last_r[level];
@@ -233,6 +264,12 @@ module fnp_cmd_loop
 
 `ifndef SYNTHESIS
   // Checks
+  initial begin
+    if (LOOP_LEVELS + 1 > CLAMP_LEAVES) begin
+      $fatal(1, "fnp_cmd_loop: %0d levels do not fit the clamp tree", LOOP_LEVELS);
+    end
+  end
+
   a_step_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
       o_step_valid && !i_step_ready |=> o_step_valid && $stable(

@@ -1,8 +1,8 @@
 // FP32 add with round-to-nearest-even and present bits
 //
-// The first stage orders the operands by magnitude and settles the special
-// cases, the second aligns the smaller significand and adds, and the third
-// normalizes and rounds. Specials and absent operands skip the datapath on a
+// The first stage orders the operands by exponent, settles the special cases
+// and aligns the other significand, the second adds and counts leading
+// zeros, and the third normalizes and rounds. Specials and absent operands skip the datapath on a
 // bypass value, so a result always leaves exactly FADD_LATENCY cycles after
 // its operands.
 module fnp_fp32_add
@@ -51,15 +51,25 @@ module fnp_fp32_add
     return count;
   endfunction
 
+  // Alignment shift from the larger exponent, saturated
+  function automatic logic [SHIFT_W-1:0] shift_of(input logic [EXP_W-1:0] from_exp,
+                                                  input logic [EXP_W-1:0] to_exp);
+    logic [EXP_W-1:0] diff;
+    diff = from_exp - to_exp;
+    return (diff > EXP_W'(SHIFT_MAX)) ? SHIFT_W'(SHIFT_MAX) : diff[SHIFT_W-1:0];
+  endfunction
+
   // -----------------------------------------------------------------------
-  // Stage 1: order by magnitude, specials, bypass
+  // Stage 1: order by exponent, specials, bypass, align
 
   logic a_bigger;
   logic [FP32_W-1:0] larger;
   logic [MAG_W-1:0] smaller;
+  logic [EXP_W-1:0] a_exp;
+  logic [EXP_W-1:0] b_exp;
   logic [EXP_W-1:0] larger_exp;
-  logic [EXP_W-1:0] smaller_exp;
-  logic [EXP_W-1:0] exp_diff;
+  logic [SHIFT_W-1:0] a_over_b;
+  logic [SHIFT_W-1:0] b_over_a;
   logic [SHIFT_W-1:0] align_shift;
   logic a_nan;
   logic b_nan;
@@ -70,15 +80,19 @@ module fnp_fp32_add
   logic bypass;
   logic [FP32_W-1:0] bypass_value;
 
-  assign a_bigger = i_a[MAG_W-1:0] >= i_b[MAG_W-1:0];
+  // Operands are ordered by exponent alone, which keeps a 31-bit compare off
+  // the alignment path. With equal exponents the difference can come out
+  // negative, and stage 2 then takes the reversed one. Subnormals take
+  // exponent 1 with a hidden zero.
+  assign a_exp = (i_a[MAG_W-1:MAN_W] == '0) ? EXP_W'(1) : i_a[MAG_W-1:MAN_W];
+  assign b_exp = (i_b[MAG_W-1:MAN_W] == '0) ? EXP_W'(1) : i_b[MAG_W-1:MAN_W];
+  assign a_bigger = a_exp >= b_exp;
   assign larger = a_bigger ? i_a : i_b;
   assign smaller = a_bigger ? i_b[MAG_W-1:0] : i_a[MAG_W-1:0];
-
-  // Subnormals take exponent 1 with a hidden zero
-  assign larger_exp = (larger[MAG_W-1:MAN_W] == '0) ? EXP_W'(1) : larger[MAG_W-1:MAN_W];
-  assign smaller_exp = (smaller[MAG_W-1:MAN_W] == '0) ? EXP_W'(1) : smaller[MAG_W-1:MAN_W];
-  assign exp_diff = larger_exp - smaller_exp;
-  assign align_shift = (exp_diff > EXP_W'(SHIFT_MAX)) ? SHIFT_W'(SHIFT_MAX) : exp_diff[SHIFT_W-1:0];
+  assign a_over_b = shift_of(a_exp, b_exp);
+  assign b_over_a = shift_of(b_exp, a_exp);
+  assign larger_exp = a_bigger ? a_exp : b_exp;
+  assign align_shift = a_bigger ? a_over_b : b_over_a;
 
   assign a_nan = (i_a[MAG_W-1:MAN_W] == EXP_ONES) && (i_a[MAN_W-1:0] != '0);
   assign b_nan = (i_b[MAG_W-1:MAN_W] == EXP_ONES) && (i_b[MAN_W-1:0] != '0);
@@ -98,6 +112,16 @@ module fnp_fp32_add
     end
   end
 
+  // Alignment sits here and the leading-zero count in stage 2, because the
+  // count, the shift and the rounding add together miss the clock.
+  logic [  SIG_W-1:0] small_sig;
+  logic [ALIGN_W-1:0] aligned_wide;
+  logic [ WORK_W-1:0] aligned;
+
+  assign small_sig = {smaller[MAG_W-1:MAN_W] != '0, smaller[MAN_W-1:0]};
+  assign aligned_wide = {small_sig, (ALIGN_W - SIG_W)'(0)} >> align_shift;
+  assign aligned = {aligned_wide[ALIGN_W-1-:WORK_W-1], |aligned_wide[ALIGN_W-WORK_W:0]};
+
   logic s1_valid_r;
   logic s1_present_r;
   logic s1_bypass_r;
@@ -106,9 +130,8 @@ module fnp_fp32_add
   logic s1_sign_r;
   logic s1_zero_sign_r;
   logic [EXP_W-1:0] s1_exp_r;
-  logic [SHIFT_W-1:0] s1_shift_r;
   logic [SIG_W-1:0] s1_big_sig_r;
-  logic [SIG_W-1:0] s1_small_sig_r;
+  logic [WORK_W-1:0] s1_small_work_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -127,26 +150,44 @@ module fnp_fp32_add
       s1_sign_r <= larger[MAG_W];
       s1_zero_sign_r <= i_a[MAG_W] && i_b[MAG_W];
       s1_exp_r <= larger_exp;
-      s1_shift_r <= align_shift;
       s1_big_sig_r <= {larger[MAG_W-1:MAN_W] != '0, larger[MAN_W-1:0]};
-      s1_small_sig_r <= {smaller[MAG_W-1:MAN_W] != '0, smaller[MAN_W-1:0]};
+      s1_small_work_r <= aligned;
     end
   end
 
   // -----------------------------------------------------------------------
-  // Stage 2: align and add
+  // Stage 2: add, count leading zeros
 
-  logic [ALIGN_W-1:0] aligned_wide;
-  logic [ WORK_W-1:0] aligned;
-  logic [  SUM_W-1:0] big_work;
-  logic [  SUM_W-1:0] small_work;
-  logic [  SUM_W-1:0] sum;
+  logic [SUM_W-1:0] big_work;
+  logic [SUM_W-1:0] small_work;
+  logic [SUM_W-1:0] difference;
+  logic [SUM_W-1:0] reversed;
+  logic [SUM_W-1:0] sum;
+  logic sum_sign;
+  logic [LZC_W-1:0] zeros;
+  logic [NORM_EXP_W-1:0] shift_limit;
+  logic [LZC_W-1:0] left_shift;
 
-  assign aligned_wide = {s1_small_sig_r, (ALIGN_W - SIG_W)'(0)} >> s1_shift_r;
-  assign aligned = {aligned_wide[ALIGN_W-1-:WORK_W-1], |aligned_wide[ALIGN_W-WORK_W:0]};
-  assign big_work = {1'b0, s1_big_sig_r, GRS_W'(0)};
-  assign small_work = {1'b0, aligned};
-  assign sum = s1_subtract_r ? big_work - small_work : big_work + small_work;
+  assign big_work   = {1'b0, s1_big_sig_r, GRS_W'(0)};
+  assign small_work = {1'b0, s1_small_work_r};
+  assign difference = big_work - small_work;
+  assign reversed   = small_work - big_work;
+
+  always_comb begin
+    sum = big_work + small_work;
+    sum_sign = s1_sign_r;
+    if (s1_subtract_r && difference[SUM_W-1]) begin
+      sum = reversed;
+      sum_sign = !s1_sign_r;
+    end else if (s1_subtract_r) begin
+      sum = difference;
+    end
+  end
+
+  // The left shift stops at exponent 1, which leaves a subnormal
+  assign zeros = leading_zeros(sum[WORK_W-1:0]);
+  assign shift_limit = NORM_EXP_W'(s1_exp_r) - 1'b1;
+  assign left_shift = (NORM_EXP_W'(zeros) > shift_limit) ? shift_limit[LZC_W-1:0] : zeros;
 
   logic s2_valid_r;
   logic s2_present_r;
@@ -156,6 +197,7 @@ module fnp_fp32_add
   logic s2_zero_sign_r;
   logic [EXP_W-1:0] s2_exp_r;
   logic [SUM_W-1:0] s2_sum_r;
+  logic [LZC_W-1:0] s2_left_shift_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -170,19 +212,17 @@ module fnp_fp32_add
       s2_present_r <= s1_present_r;
       s2_bypass_r <= s1_bypass_r;
       s2_bypass_value_r <= s1_bypass_value_r;
-      s2_sign_r <= s1_sign_r;
+      s2_sign_r <= sum_sign;
       s2_zero_sign_r <= s1_zero_sign_r;
       s2_exp_r <= s1_exp_r;
       s2_sum_r <= sum;
+      s2_left_shift_r <= left_shift;
     end
   end
 
   // -----------------------------------------------------------------------
   // Stage 3: normalize and round
 
-  logic [LZC_W-1:0] zeros;
-  logic [NORM_EXP_W-1:0] shift_limit;
-  logic [LZC_W-1:0] left_shift;
   logic [WORK_W-1:0] norm;
   logic [NORM_EXP_W-1:0] norm_exp;
   logic [EXP_W-1:0] exp_field;
@@ -192,18 +232,13 @@ module fnp_fp32_add
   logic overflow;
   logic [FP32_W-1:0] result;
 
-  // The left shift stops at exponent 1, which leaves a subnormal
-  assign zeros = leading_zeros(s2_sum_r[WORK_W-1:0]);
-  assign shift_limit = NORM_EXP_W'(s2_exp_r) - 1'b1;
-  assign left_shift = (NORM_EXP_W'(zeros) > shift_limit) ? shift_limit[LZC_W-1:0] : zeros;
-
   always_comb begin
     if (s2_sum_r[SUM_W-1]) begin
       norm = {s2_sum_r[SUM_W-1:2], |s2_sum_r[1:0]};
       norm_exp = NORM_EXP_W'(s2_exp_r) + 1'b1;
     end else begin
-      norm = s2_sum_r[WORK_W-1:0] << left_shift;
-      norm_exp = NORM_EXP_W'(s2_exp_r) - NORM_EXP_W'(left_shift);
+      norm = s2_sum_r[WORK_W-1:0] << s2_left_shift_r;
+      norm_exp = NORM_EXP_W'(s2_exp_r) - NORM_EXP_W'(s2_left_shift_r);
     end
   end
 
