@@ -68,7 +68,6 @@
 #define FNP_ERR_ILLEGAL_FORMAT  2u
 #define FNP_ERR_ILLEGAL_FIELD   3u
 #define FNP_ERR_REGION_OVERLAP  4u
-#define FNP_ERR_UNSUPPORTED     5u
 #define FNP_ERR_SLVERR          8u
 #define FNP_ERR_DECERR          9u
 #define FNP_ERR_FETCH_SLVERR    10u
@@ -113,6 +112,72 @@
 #define FNP_SPACE_DRAM          1u
 #define FNP_SPACE_UMEM          2u
 #define FNP_SPACE_ACC           3u
+
+/* PARAM: w1 to w15 are the FP32 scalars P[0] to P[14] */
+#define FNP_PARAM_WORDS         15u
+
+/* VECTOR: operation and scalar base p in w0, rows and columns in w1, one
+   word per operand from w2 (base and row pitch in unified-memory words), and
+   one format field per operand in w9 */
+#define FNP_VEC_OP_SHIFT        4u
+#define FNP_VEC_OP_MASK         0xFu
+#define FNP_VEC_PARAM_SHIFT     8u
+#define FNP_VEC_PARAM_MASK      0xFu
+#define FNP_VEC_SHAPE_WORD      1u
+#define FNP_VEC_ROWS_SHIFT      0u
+#define FNP_VEC_COLS_SHIFT      16u
+#define FNP_VEC_OPERAND_WORD    2u
+#define FNP_VEC_BASE_SHIFT      0u
+#define FNP_VEC_PITCH_SHIFT     16u
+#define FNP_VEC_FORMAT_WORD     9u
+#define FNP_VEC_FORMAT_BITS     3u
+#define FNP_VEC_FORMAT_MASK     0x7u
+
+/* Operand roles, in the order of the operand words and format fields */
+#define FNP_VEC_X               0u
+#define FNP_VEC_Y               1u
+#define FNP_VEC_U               2u
+#define FNP_VEC_V               3u
+#define FNP_VEC_Z               4u
+#define FNP_VEC_Z2              5u
+#define FNP_VEC_Z3              6u
+#define FNP_VEC_OPERANDS        7u
+
+/* Vector operations */
+#define FNP_VOP_COPY            0u
+#define FNP_VOP_ADD             1u
+#define FNP_VOP_SUB             2u
+#define FNP_VOP_MUL             3u
+#define FNP_VOP_FMA             4u
+#define FNP_VOP_MIN             5u
+#define FNP_VOP_MAX             6u
+#define FNP_VOP_SCALE           7u
+#define FNP_VOP_AXPY            8u
+#define FNP_VOP_DIV             9u
+#define FNP_VOP_SQRT            10u
+#define FNP_VOP_QUANT           11u
+#define FNP_VOP_DEQUANT         12u
+#define FNP_VOP_SGD             13u
+#define FNP_VOP_ADAMW           14u
+
+/* Word 0 of a VECTOR */
+static inline uint32_t fnp_vec_word0(uint32_t op, uint32_t scalar_base)
+{
+    return FNP_OP_VECTOR | ((op & FNP_VEC_OP_MASK) << FNP_VEC_OP_SHIFT)
+        | ((scalar_base & FNP_VEC_PARAM_MASK) << FNP_VEC_PARAM_SHIFT);
+}
+
+/* Operand word of a VECTOR, written to word FNP_VEC_OPERAND_WORD + role */
+static inline uint32_t fnp_vec_operand(uint32_t base, uint32_t pitch)
+{
+    return ((base & 0xFFFFu) << FNP_VEC_BASE_SHIFT) | ((pitch & 0xFFFFu) << FNP_VEC_PITCH_SHIFT);
+}
+
+/* Format field of one operand role, ORed into word FNP_VEC_FORMAT_WORD */
+static inline uint32_t fnp_vec_format(uint32_t role, uint32_t format)
+{
+    return (format & FNP_VEC_FORMAT_MASK) << (FNP_VEC_FORMAT_BITS * role);
+}
 
 /* High word of a region: base[39:32], length in 16-byte granules, space */
 static inline uint32_t fnp_region_high(uint64_t base, uint32_t granules, uint32_t space)

@@ -1,6 +1,7 @@
 // Unit testbench of fnp_cmd with behavioral responders on every port
 module tb_fnp_cmd;
   import fnp_pkg::*;
+  import fnp_cmd_pkg::*;
 
   parameter int NUM_ENGINES = 32;
 
@@ -106,6 +107,16 @@ module tb_fnp_cmd;
   sb_tag_t nan_tag;
   logic wb_credit;
 
+  // Vector unit
+  logic vpu_valid;
+  vpu_cmd_t vpu_cmd;
+  logic vpu_ready;
+  logic vpu_done;
+  sb_tag_t vpu_done_tag;
+  logic vpu_nan;
+  sb_tag_t vpu_nan_tag;
+  logic vpu_idle;
+
   fnp_cmd #(
       .NUM_ENGINES(NUM_ENGINES)
   ) u_dut (
@@ -165,6 +176,14 @@ module tb_fnp_cmd;
       .i_dma_err         (dma_err),
       .i_dma_err_resp    (dma_err_resp),
       .i_dma_err_index   (dma_err_index),
+      .o_vpu_valid       (vpu_valid),
+      .o_vpu_cmd         (vpu_cmd),
+      .i_vpu_ready       (vpu_ready),
+      .i_vpu_done        (vpu_done),
+      .i_vpu_done_tag    (vpu_done_tag),
+      .i_vpu_nan         (vpu_nan),
+      .i_vpu_nan_tag     (vpu_nan_tag),
+      .i_vpu_idle        (vpu_idle),
       .o_fetch_a_valid   (fetch_a_valid),
       .o_fetch_a         (fetch_a),
       .i_fetch_a_ready   (fetch_a_ready),
@@ -306,11 +325,41 @@ module tb_fnp_cmd;
     return r;
   endfunction
 
-  // Program as the ordering check sees it: 0 none, 1 load, 2 store, 3 contract
+  // Regions as closed ranges of granules, the way the ordering check compares them
+  typedef struct {
+    int space;
+    longint first;
+    longint last;
+  } span_s;
+
+  function automatic span_s to_span(region_s r);
+    span_s s;
+    s.space = r.space;
+    s.first = longint'(r.base[39:4]);
+    s.last  = s.first + longint'(r.length) - 1;
+    return s;
+  endfunction
+
+  function automatic span_s make_span(int space, int first, int last);
+    span_s s;
+    s.space = space;
+    s.first = longint'(first);
+    s.last  = longint'(last);
+    return s;
+  endfunction
+
+  // Program as the ordering check sees it: 0 none, 1 load, 2 store, 3 contract, 4 vector
   int prog_kind[int];
-  region_s prog_read[int];
-  region_s prog_write[int];
+  span_s prog_read[int][READ_REGIONS];
+  span_s prog_write[int][WRITE_REGIONS];
   int program_length;
+
+  task automatic set_regions(int index, region_s read, region_s write);
+    for (int region = 0; region < READ_REGIONS; region++) prog_read[index][region].space = 0;
+    for (int region = 0; region < WRITE_REGIONS; region++) prog_write[index][region].space = 0;
+    prog_read[index][0]  = to_span(read);
+    prog_write[index][0] = to_span(write);
+  endtask
 
   task automatic put(command_t command);
     ring_mem[program_length]  = command;
@@ -320,8 +369,7 @@ module tb_fnp_cmd;
 
   // The DRAM address of a DMA command is its index, so that a mislabelled command shows
   task automatic put_dma(bit store, region_s read, region_s write);
-    prog_read[program_length] = read;
-    prog_write[program_length] = write;
+    set_regions(program_length, read, write);
     ring_mem[program_length] = make_dma(store, read, write);
     ring_mem[program_length][32+:32] = program_length;
     prog_kind[program_length] = store ? 2 : 1;
@@ -329,23 +377,59 @@ module tb_fnp_cmd;
   endtask
 
   task automatic put_contract(region_s read, region_s write);
-    prog_read[program_length]  = read;
-    prog_write[program_length] = write;
-    ring_mem[program_length]   = make_contract(read, write);
-    prog_kind[program_length]  = 3;
+    set_regions(program_length, read, write);
+    ring_mem[program_length]  = make_contract(read, write);
+    prog_kind[program_length] = 3;
     program_length++;
   endtask
 
+  // COPY of one BF16 row from X to Z, pitch 1, other operands unused
+  function automatic command_t make_vector(int op, int rows, int cols, int x_base, int z_base,
+                                           int x_format, int z_format);
+    logic [31:0] w[16];
+    foreach (w[word]) w[word] = '0;
+    w[0] = 32'(OP_VECTOR) | (32'(op) << 4);
+    w[1] = 32'(rows) | (32'(cols) << 16);
+    w[2] = 32'(x_base) | (32'd1 << 16);
+    w[6] = 32'(z_base) | (32'd1 << 16);
+    w[9] = 32'(x_format) | (32'(z_format) << 12);
+    return make_words(w);
+  endfunction
+
+  task automatic put_copy(int cols, int x_base, int z_base);
+    int words = (2 * cols + 15) / 16;
+    ring_mem[program_length] = make_vector(int'(VOP_COPY), 1, cols, x_base, z_base, 0, 0);
+    set_regions(program_length, region(0, 0, 0), region(0, 0, 0));
+    prog_read[program_length][0] = make_span(2, x_base, x_base + words - 1);
+    prog_write[program_length][0] = make_span(2, z_base, z_base + words - 1);
+    prog_kind[program_length] = 4;
+    program_length++;
+  endtask
+
+  function automatic bit spans_overlap(span_s a, span_s b);
+    return a.space != 0 && a.space == b.space && a.first <= b.last && b.first <= a.last;
+  endfunction
+
   function automatic bit overlap(region_s a, region_s b);
-    longint a_first = longint'(a.base[39:4]);
-    longint b_first = longint'(b.base[39:4]);
-    return a.space != 0 && a.space == b.space && a_first <= b_first + longint'(b.length) - 1
-        && b_first <= a_first + longint'(a.length) - 1;
+    return spans_overlap(to_span(a), to_span(b));
   endfunction
 
   function automatic bit conflicts(int earlier, int later);
-    return overlap(prog_write[earlier], prog_read[later]) || overlap(
-        prog_write[earlier], prog_write[later]) || overlap(prog_read[earlier], prog_write[later]);
+    bit found = 1'b0;
+    for (int write = 0; write < WRITE_REGIONS; write++) begin
+      for (int read = 0; read < READ_REGIONS; read++) begin
+        if (spans_overlap(
+                prog_write[earlier][write], prog_read[later][read]
+            ) || spans_overlap(
+                prog_read[earlier][read], prog_write[later][write]
+            ))
+          found = 1'b1;
+      end
+      for (int other = 0; other < WRITE_REGIONS; other++) begin
+        if (spans_overlap(prog_write[earlier][write], prog_write[later][other])) found = 1'b1;
+      end
+    end
+    return found;
   endfunction
 
   // Observed issue and retirement
@@ -519,6 +603,77 @@ module tb_fnp_cmd;
     end
   end
 
+  // Vector unit responder. It takes a command whenever it is ready, finishes
+  // them in queue order, drops its work on abort and can stay busy after it.
+  done_s vpu_pending[$];
+  int vpu_latency[int];
+  int vpu_latency_max;
+  int vpu_last_due;
+  int vpu_busy_until;
+  bit vpu_hold;
+  bit vpu_expect_all;
+  vpu_cmd_t expected_vpu[int];
+  sb_tag_t vpu_tag_of[int];
+  int vpu_checked;
+  int vpu_nan_at;
+  sb_tag_t vpu_nan_tag_value;
+  int vpu_after_abort;
+
+  task automatic check_vpu(vpu_cmd_t seen);
+    vpu_cmd_t want;
+    int index = int'(seen.index);
+    if (!expected_vpu.exists(index)) begin
+      if (vpu_expect_all) fail($sformatf("vector command %0d not expected", index));
+      return;
+    end
+    want = expected_vpu[index];
+    want.tag = seen.tag;
+    if (seen != want) begin
+      fail($sformatf("vector command %0d: seen %h, expected %h", index, seen, want));
+    end
+    vpu_checked++;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      vpu_ready <= 1'b0;
+      vpu_done  <= 1'b0;
+      vpu_nan   <= 1'b0;
+      vpu_pending.delete();
+      vpu_last_due = 0;
+      if (rst_n && vpu_valid) vpu_after_abort++;
+    end else begin
+      done_s item;
+      if (vpu_valid && vpu_ready) begin
+        item.index = int'(vpu_cmd.index);
+        item.tag = vpu_cmd.tag;
+        vpu_last_due = max(
+          vpu_last_due + 1,
+          cycle + (vpu_latency.exists(
+            item.index
+          ) ? vpu_latency[item.index] : 2 + $urandom_range(
+              vpu_latency_max))
+        );
+        item.due = vpu_last_due;
+        vpu_pending.push_back(item);
+        vpu_tag_of[item.index] = item.tag;
+        record_issue(item.index);
+        check_vpu(vpu_cmd);
+      end
+      vpu_ready <= !vpu_hold && $urandom_range(3) != 0;
+      vpu_done  <= 1'b0;
+      if (vpu_pending.size() != 0 && vpu_pending[0].due <= cycle) begin
+        vpu_done <= 1'b1;
+        vpu_done_tag <= vpu_pending[0].tag;
+        record_done(vpu_pending[0].index);
+        void'(vpu_pending.pop_front());
+      end
+      vpu_nan <= cycle == vpu_nan_at;
+      vpu_nan_tag <= vpu_nan_tag_value;
+    end
+    vpu_idle <= rst_n && vpu_pending.size() == 0 && cycle >= vpu_busy_until;
+  end
+
   // Operand block responders, blocks in request order
   int block_latency_max;
   bit conflicts_on = 1'b1;
@@ -596,6 +751,9 @@ module tb_fnp_cmd;
 
   int predicted_time[$];
   int predicted_row[$];
+  int acc_nan_at;
+  sb_tag_t acc_nan_tag_value;
+  sb_tag_t contract_tag_seen[$];
 
   task automatic arrival(int row, int at);
     predicted_time.push_back(at - RNET_LATENCY);
@@ -696,6 +854,7 @@ module tb_fnp_cmd;
         step_b_seen.push_back(step_b);
       end
       if (ce_valid) begin
+        if (ce_ctl.update.last) contract_tag_seen.push_back(ce_ctl.update.tag);
         if (step_time.size() == 0 || cycle - step_time[0] != DNET_LATENCY) begin
           fail($sformatf(
                "engine control not DNET_LATENCY after its step (%0d)",
@@ -737,6 +896,9 @@ module tb_fnp_cmd;
         end
       end
 
+      nan <= cycle == acc_nan_at;
+      nan_tag <= acc_nan_tag_value;
+
       landed <= 1'b0;
       if (landed_due.size() != 0 && landed_due[0] <= cycle) begin
         landed <= 1'b1;
@@ -761,6 +923,7 @@ module tb_fnp_cmd;
   bit barrier_irq_seen[$];
   int err_events;
   int abort_done_events;
+  int nan_seen[$];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -770,6 +933,7 @@ module tb_fnp_cmd;
         if (in_flight != 0) fail("barrier completed with a command in flight");
       end
       if (err_event) err_events++;
+      if (nan_event) nan_seen.push_back(int'(nan_index));
       if (abort_done_event) abort_done_events++;
     end
   end
@@ -788,7 +952,7 @@ module tb_fnp_cmd;
     int waited = 0;
     repeat (8) @(posedge clk);
     while (!(idle && load_pending.size() == 0 && store_pending.size() == 0
-             && landed_due.size() == 0) && waited < limit) begin
+             && vpu_pending.size() == 0 && landed_due.size() == 0) && waited < limit) begin
       @(posedge clk);
       waited++;
     end
@@ -1191,8 +1355,15 @@ module tb_fnp_cmd;
     command_t command;
     base = make_contract(region(2, 40'h100, 1), region(3, 40'h0, 1));
 
+    // An all-zero VECTOR is a COPY of zero rows
     cases.push_back(make_simple(int'(OP_VECTOR), 0));
-    codes.push_back(int'(ERR_UNSUPPORTED));
+    codes.push_back(int'(ERR_ILLEGAL_FIELD));
+    cases.push_back(make_vector(15, 1, 8, 'h100, 'h200, 0, 0));
+    codes.push_back(int'(ERR_ILLEGAL_FIELD));
+    cases.push_back(make_vector(int'(VOP_COPY), 1, 8, 'h100, 'h200, 3, 0));
+    codes.push_back(int'(ERR_ILLEGAL_FORMAT));
+    cases.push_back(make_vector(int'(VOP_COPY), 1, 8, 'h100, 'h100, 0, 1));
+    codes.push_back(int'(ERR_REGION_OVERLAP));
     cases.push_back(make_simple(9, 0));
     codes.push_back(int'(ERR_ILLEGAL_OPCODE));
     cases.push_back(make_simple(15, 0));
@@ -1286,6 +1457,443 @@ module tb_fnp_cmd;
     if (err_events != cases.size()) fail($sformatf("%0d error events", err_events));
   endtask
 
+  // Scoreboard items as decode hands them over, checked by index against the
+  // model, since commands after a stop are handed over again on the restart
+  typedef struct {
+    int kind;
+    int err;
+    span_s reads[READ_REGIONS];
+    span_s writes[WRITE_REGIONS];
+  } item_s;
+
+  item_s expected_item[int];
+  bit item_seen[int];
+  int items_checked;
+
+  function automatic bit span_matches(range_t seen, span_s want);
+    if (int'(seen.space) != want.space) return 1'b0;
+    return want.space == 0 || (longint'(seen.first) == want.first
+                               && longint'(seen.last) == want.last);
+  endfunction
+
+  function automatic string range_text(range_t seen);
+    return $sformatf("(%0d %0d %0d)", seen.space, seen.first, seen.last);
+  endfunction
+
+  function automatic string span_text(span_s want);
+    return $sformatf("(%0d %0d %0d)", want.space, want.first, want.last);
+  endfunction
+
+  task automatic check_item(sb_item_t seen);
+    item_s want;
+    int index = int'(seen.index);
+    if (!expected_item.exists(index)) begin
+      fail($sformatf("scoreboard item %0d not expected", index));
+      return;
+    end
+    want = expected_item[index];
+    if (int'(seen.kind) != want.kind || int'(seen.err) != want.err) begin
+      fail($sformatf(
+           "item %0d: kind %0d code %0d, expected kind %0d code %0d",
+           index,
+           seen.kind,
+           seen.err,
+           want.kind,
+           want.err
+           ));
+    end
+    for (int region = 0; region < READ_REGIONS; region++) begin
+      if (!span_matches(seen.reads[region], want.reads[region])) begin
+        fail($sformatf(
+             "item %0d read region %0d: %s, expected %s",
+             index,
+             region,
+             range_text(
+                 seen.reads[region]
+             ),
+             span_text(
+                 want.reads[region]
+             )
+             ));
+      end
+    end
+    for (int region = 0; region < WRITE_REGIONS; region++) begin
+      if (!span_matches(seen.writes[region], want.writes[region])) begin
+        fail($sformatf(
+             "item %0d write region %0d: %s, expected %s",
+             index,
+             region,
+             range_text(
+                 seen.writes[region]
+             ),
+             span_text(
+                 want.writes[region]
+             )
+             ));
+      end
+    end
+    item_seen[index] = 1'b1;
+    items_checked++;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.item_valid && u_dut.item_ready && expected_item.size() != 0) begin
+      check_item(u_dut.item);
+    end
+  end
+
+  // Ordering rules of a vector case: W a b, b issues after a retired; O a b,
+  // b issues before a retires
+  bit rule_kind  [$];
+  int rule_first [$];
+  int rule_second[$];
+
+  task automatic load_vector_case(string path);
+    int file;
+    string line;
+    string kind;
+    int slot;
+    int index;
+    int value;
+    int fields[21];
+    int operand[28];
+    logic [31:0] scalars[VEC_PARAMS];
+    logic [511:0] data;
+    item_s item;
+    vpu_cmd_t command;
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      fail($sformatf("cannot open case file %s", path));
+      return;
+    end
+    while ($fgets(
+        line, file
+    ) != 0) begin
+      void'($sscanf(line, "%s", kind));
+      if (kind == "H") begin
+        void'($sscanf(line, "H %d", program_length));
+      end else if (kind == "C") begin
+        void'($sscanf(line, "C %d %h", slot, data));
+        ring_mem[slot]  = data;
+        prog_kind[slot] = 0;
+      end else if (kind == "I") begin
+        void'($sscanf(
+            line,
+            "I %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+            index,
+            item.kind,
+            item.err,
+            fields[0],
+            fields[1],
+            fields[2],
+            fields[3],
+            fields[4],
+            fields[5],
+            fields[6],
+            fields[7],
+            fields[8],
+            fields[9],
+            fields[10],
+            fields[11],
+            fields[12],
+            fields[13],
+            fields[14],
+            fields[15],
+            fields[16],
+            fields[17],
+            fields[18],
+            fields[19],
+            fields[20]
+        ));
+        for (int region = 0; region < READ_REGIONS; region++) begin
+          item.reads[region] = make_span(fields[3*region], fields[3*region+1], fields[3*region+2]);
+          prog_read[index][region] = item.reads[region];
+        end
+        for (int region = 0; region < WRITE_REGIONS; region++) begin
+          item.writes[region] =
+              make_span(fields[12+3*region], fields[12+3*region+1], fields[12+3*region+2]);
+          prog_write[index][region] = item.writes[region];
+        end
+        expected_item[index] = item;
+        // Kinds of the model: 0 contract, 1 load, 2 store, 3 vector, 4 illegal
+        case (item.kind)
+          0: begin
+            prog_kind[index] = 3;
+            contract_order.push_back(index);
+          end
+          1: prog_kind[index] = 1;
+          2: prog_kind[index] = 2;
+          3: prog_kind[index] = 4;
+          default: prog_kind[index] = 0;
+        endcase
+      end else if (kind == "V") begin
+        void'($sscanf(
+            line,
+            "V %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h %h %h %h %h %h %h %h",
+            index,
+            fields[0],
+            fields[1],
+            fields[2],
+            operand[0],
+            operand[1],
+            operand[2],
+            operand[3],
+            operand[4],
+            operand[5],
+            operand[6],
+            operand[7],
+            operand[8],
+            operand[9],
+            operand[10],
+            operand[11],
+            operand[12],
+            operand[13],
+            operand[14],
+            operand[15],
+            operand[16],
+            operand[17],
+            operand[18],
+            operand[19],
+            operand[20],
+            operand[21],
+            operand[22],
+            operand[23],
+            operand[24],
+            operand[25],
+            operand[26],
+            operand[27],
+            scalars[0],
+            scalars[1],
+            scalars[2],
+            scalars[3],
+            scalars[4],
+            scalars[5],
+            scalars[6],
+            scalars[7]
+        ));
+        command = '0;
+        command.op = vec_op_e'(fields[0]);
+        command.rows = VEC_DIM_W'(fields[1]);
+        command.cols = VEC_DIM_W'(fields[2]);
+        for (int role = 0; role < VEC_OPERANDS; role++) begin
+          command.operand[role].used  = operand[4*role] != 0;
+          command.operand[role].fmt   = prec_e'(operand[4*role+1]);
+          command.operand[role].base  = umem_addr_t'(operand[4*role+2]);
+          command.operand[role].pitch = umem_addr_t'(operand[4*role+3]);
+        end
+        for (int scalar = 0; scalar < VEC_PARAMS; scalar++) begin
+          command.param[scalar] = scalars[scalar];
+        end
+        command.index = cmd_index_t'(index);
+        expected_vpu[index] = command;
+      end else if (kind == "L") begin
+        void'($sscanf(line, "L %d %d", index, value));
+        dma_latency[index] = value;
+        vpu_latency[index] = value;
+      end else if (kind == "W" || kind == "O") begin
+        void'($sscanf(line, "%s %d %d", kind, index, value));
+        rule_kind.push_back(kind == "W");
+        rule_first.push_back(index);
+        rule_second.push_back(value);
+      end
+    end
+    $fclose(file);
+  endtask
+
+  // Every illegal command stops the block. The test then clears the stop and
+  // moves RING_TAIL past it, as software would.
+  task automatic test_vector();
+    string path;
+    int resume = 0;
+    int illegal = 0;
+    int expected_next;
+    if (!$value$plusargs("cases=%s", path)) begin
+      fail("no +cases file");
+      return;
+    end
+    load_vector_case(path);
+    if (expected_item.size() == 0) fail("case file holds no commands");
+    vpu_expect_all = 1'b1;
+    start_ring(1024, program_length);
+    forever begin
+      int waited = 0;
+      repeat (8) @(posedge clk);
+      while (!stopped && !(idle && load_pending.size() == 0 && store_pending.size() == 0
+                           && vpu_pending.size() == 0 && landed_due.size() == 0)
+             && waited < TIMEOUT) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited >= TIMEOUT) begin
+        fail("timed out");
+        break;
+      end
+      expected_next = -1;
+      for (int index = program_length - 1; index >= resume; index--) begin
+        if (expected_item.exists(index) && expected_item[index].err != 0) expected_next = index;
+      end
+      if (!stopped) begin
+        if (expected_next >= 0) fail($sformatf("illegal command %0d did not stop", expected_next));
+        break;
+      end
+      illegal++;
+      if (int'(err_index) != expected_next || int'(err_next) != expected_next
+          || expected_next < 0 || int'(err_code) != expected_item[expected_next].err) begin
+        fail($sformatf(
+             "stop with ERR_CODE %0d ERR_INDEX %0d ERR_NEXT %0d, expected command %0d",
+             err_code,
+             err_index,
+             err_next,
+             expected_next
+             ));
+        break;
+      end
+      resume = int'(err_index) + 1;
+      enable <= 1'b0;
+      @(posedge clk);
+      // Fetch bursts still under way would be taken for the first commands after the clear
+      while (fetch_queue.size() != 0 || fetch_data_valid) @(posedge clk);
+      ctrl_clear <= 1'b1;
+      @(posedge clk);
+      ctrl_clear <= 1'b0;
+      tail_write <= 1'b1;
+      tail_wdata <= cmd_index_t'(resume);
+      @(posedge clk);
+      tail_write <= 1'b0;
+      @(posedge clk);
+      enable <= 1'b1;
+    end
+    foreach (expected_item[index]) begin
+      if (!item_seen.exists(index))
+        fail($sformatf("command %0d never reached the scoreboard", index));
+    end
+    if (vpu_checked != expected_vpu.size()) begin
+      fail($sformatf("%0d of %0d vector commands checked", vpu_checked, expected_vpu.size()));
+    end
+    if (err_events != illegal)
+      fail($sformatf("%0d error events for %0d stops", err_events, illegal));
+    foreach (rule_kind[rule]) begin
+      int first = rule_first[rule];
+      int second = rule_second[rule];
+      if (!issue_time.exists(second) || !done_time.exists(first)) begin
+        fail($sformatf("rule %0d %0d: a command never ran", first, second));
+      end else if (rule_kind[rule] && issue_time[second] <= done_time[first]) begin
+        fail($sformatf(
+             "command %0d issued at %0d before %0d retired at %0d",
+             second,
+             issue_time[second],
+             first,
+             done_time[first]
+             ));
+      end else if (!rule_kind[rule] && issue_time[second] >= done_time[first]) begin
+        fail($sformatf(
+             "command %0d waited until %0d for %0d, which it does not touch",
+             second,
+             issue_time[second],
+             first
+             ));
+      end
+    end
+    $display("vector: %0d items and %0d vector commands checked, %0d stops, %0d rules",
+             items_checked, vpu_checked, illegal, rule_kind.size());
+  endtask
+
+  // NaN from the accumulation memory and the vector unit, alone and in one
+  // cycle. Seven loads first, so that the older command of a pair has the
+  // higher tag.
+  task automatic fire_nan(int acc_index, int vpu_index);
+    int at = cycle + 2;
+    if (acc_index >= 0) begin
+      if (done_time.exists(acc_index)) fail($sformatf("CONTRACT %0d retired too early", acc_index));
+      acc_nan_tag_value = contract_tag_seen[$];
+      acc_nan_at = at;
+    end
+    if (vpu_index >= 0) begin
+      if (done_time.exists(vpu_index)) fail($sformatf("VECTOR %0d retired too early", vpu_index));
+      vpu_nan_tag_value = vpu_tag_of[vpu_index];
+      vpu_nan_at = at;
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic test_vector_nan();
+    int expected[$];
+    for (int command = 0; command < 7; command++) begin
+      put_dma(0, region(1, 40'h10000 + 40'(64 * command), 1), region(2, 40'(16 * command), 1));
+    end
+    put_contract(region(2, 40'h10000, 1), region(2, 40'h20000, 1));
+    put_copy(8, 'h100, 'h200);
+    put_copy(8, 'h300, 'h400);
+    put_contract(region(2, 40'h11000, 1), region(2, 40'h21000, 1));
+    contract_order.push_back(7);
+    contract_order.push_back(10);
+    vpu_latency[8] = 600;
+    vpu_latency[9] = 600;
+    start_ring(16, program_length);
+
+    // CONTRACT 7 (tag 7) older than VECTOR 8 (tag 0)
+    while (!(contract_tag_seen.size() == 1 && vpu_tag_of.exists(8))) @(posedge clk);
+    fire_nan(7, 8);
+    expected.push_back(7);
+
+    // VECTOR 9 older than CONTRACT 10
+    while (!(contract_tag_seen.size() == 2 && vpu_tag_of.exists(9))) @(posedge clk);
+    fire_nan(10, 9);
+    expected.push_back(9);
+
+    // One source alone
+    fire_nan(-1, 8);
+    expected.push_back(8);
+    wait_idle(TIMEOUT);
+    if (nan_seen != expected) fail($sformatf("NaN indices %p, expected %p", nan_seen, expected));
+  endtask
+
+  // Abort with one VECTOR running and one waiting in the queue
+  task automatic test_vector_abort();
+    int waited = 0;
+    int abort_cycle;
+    put_copy(8, 'h100, 'h200);
+    put_copy(8, 'h300, 'h400);
+    put_dma(0, region(1, 40'h10000, 1), region(2, 40'h8000, 1));
+    vpu_latency[0] = 1000;
+    start_ring(16, program_length);
+    while (!issue_time.exists(0)) @(posedge clk);
+    vpu_hold = 1'b1;
+    while (!vpu_valid) @(posedge clk);
+    repeat (20) @(posedge clk);
+    if (!vpu_valid) fail("second VECTOR not waiting in the queue");
+
+    // The vector unit takes 300 cycles to stop
+    abort_set <= 1'b1;
+    vpu_busy_until = cycle + 300;
+    abort_cycle = cycle;
+    @(posedge clk);
+    abort_set <= 1'b0;
+    vpu_hold = 1'b0;
+    while (!abort_done && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!abort_done) fail("abort did not finish within 2000 cycles");
+    else if (cycle < vpu_busy_until) fail("abort done while the vector unit was busy");
+    if (vpu_after_abort != 0)
+      fail($sformatf("vector queue valid in %0d cycles of the abort", vpu_after_abort));
+    if (issue_time.exists(1)) fail("queued VECTOR issued");
+    $display("abort done %0d cycles after the request", cycle - abort_cycle);
+
+    // Idle follows the vector unit too
+    enable <= 1'b0;
+    ctrl_clear <= 1'b1;
+    vpu_busy_until = cycle + 50;
+    @(posedge clk);
+    ctrl_clear <= 1'b0;
+    repeat (10) @(posedge clk);
+    if (idle) fail("idle while the vector unit is busy");
+    repeat (60) @(posedge clk);
+    if (!idle || abort_done || aborting || stopped) fail("not idle after clear");
+  endtask
+
+
   initial begin
     rst_n = 1'b0;
     cycle = 0;
@@ -1306,6 +1914,13 @@ module tb_fnp_cmd;
     published = 0;
     fetch_latency_max = 30;
     dma_latency_max = 60;
+    vpu_latency_max = 60;
+    vpu_busy_until = 0;
+    vpu_hold = 1'b0;
+    vpu_expect_all = 1'b0;
+    vpu_nan_at = -1;
+    vpu_after_abort = 0;
+    acc_nan_at = -1;
     block_latency_max = 10;
     program_length = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "steps";
@@ -1314,20 +1929,23 @@ module tb_fnp_cmd;
     rst_n <= 1'b1;
     @(posedge clk);
     case (test_name)
-      "steps":       test_steps();
-      "order":       test_order();
-      "full":        test_full();
-      "wrap":        test_wrap();
-      "empty":       test_empty();
-      "illegal":     test_illegal();
-      "dma_error":   test_dma_error();
-      "fetch_error": test_fetch_error();
-      "barrier":     test_barrier();
-      "abort":       test_abort();
-      "codes":       test_codes();
-      "retail":      test_retail();
-      "stall":       test_stall();
-      default:       fail($sformatf("unknown test %s", test_name));
+      "steps":        test_steps();
+      "order":        test_order();
+      "full":         test_full();
+      "wrap":         test_wrap();
+      "empty":        test_empty();
+      "illegal":      test_illegal();
+      "dma_error":    test_dma_error();
+      "fetch_error":  test_fetch_error();
+      "barrier":      test_barrier();
+      "abort":        test_abort();
+      "codes":        test_codes();
+      "retail":       test_retail();
+      "stall":        test_stall();
+      "vector":       test_vector();
+      "vector_nan":   test_vector_nan();
+      "vector_abort": test_vector_abort();
+      default:        fail($sformatf("unknown test %s", test_name));
     endcase
     repeat (10) @(posedge clk);
     $display("%s: %0d commands issued, %0d retired, at most %0d in flight, %0d barriers",

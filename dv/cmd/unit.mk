@@ -5,13 +5,16 @@ CMD_TB    := dv/cmd/tb_fnp_cmd.f
 CMD_SEEDS := 1 2 3
 
 # Scenarios that need no case file, and those that also run in Verilator for coverage
-CMD_DIRECTED := order full wrap empty illegal dma_error fetch_error barrier codes retail stall
-CMD_VLT      := order fetch_error barrier codes retail
+CMD_DIRECTED := order full wrap empty illegal dma_error fetch_error barrier codes retail stall \
+                vector_nan vector_abort
+CMD_VLT      := order fetch_error barrier codes retail vector_nan vector_abort
 
 CMD_TESTS := $(foreach seed,$(CMD_SEEDS),cmd_steps_$(seed)_sim cmd_steps_late_$(seed)_sim) \
              cmd_steps_small_sim cmd_abort_sim cmd_dense_os_sim cmd_dense_ws_sim \
              $(addprefix cmd_,$(addsuffix _sim,$(CMD_DIRECTED))) \
              cmd_steps_1_vlt cmd_steps_small_vlt cmd_abort_vlt \
+             $(foreach seed,$(CMD_SEEDS),cmd_vector_$(seed)_sim) cmd_vector_order_sim \
+             cmd_vector_small_sim cmd_vector_1_vlt cmd_vector_order_vlt \
              $(addprefix cmd_,$(addsuffix _vlt,$(CMD_VLT)))
 
 TESTS += $(CMD_TESTS)
@@ -54,6 +57,34 @@ test-cmd_dense_os_sim: cmd-cases
 
 test-cmd_dense_ws_sim: cmd-cases
 	$(call sim_test,cmd_dense_ws_sim,$(CMD_TB),tb_fnp_cmd,6,+test=steps +min_rate=95 +cases=$(CMD_BUILD)/dense_ws.txt)
+
+# VECTOR decode, illegal codes and regions, and its ordering against other commands
+.PHONY: cmd-vector-cases
+cmd-vector-cases:
+	@mkdir -p $(CMD_BUILD)
+	@for seed in $(CMD_SEEDS); do \
+	  $(PYTHON) dv/cmd/vector_model.py --out $(CMD_BUILD)/vector_$$seed.txt --seed $$seed || exit 1; \
+	done
+	$(PYTHON) dv/cmd/vector_model.py --out $(CMD_BUILD)/vector_order.txt --scenario order
+
+define cmd_vector_rules
+test-cmd_vector_$(1)_sim: cmd-vector-cases
+	$$(call sim_test,cmd_vector_$(1)_sim,$(CMD_TB),tb_fnp_cmd,$(1),+test=vector +cases=$(CMD_BUILD)/vector_$(1).txt)
+endef
+
+$(foreach seed,$(CMD_SEEDS),$(eval $(call cmd_vector_rules,$(seed))))
+
+test-cmd_vector_1_vlt: cmd-vector-cases
+	$(call vlt_test,cmd_vector_1_vlt,$(CMD_TB),tb_fnp_cmd,1,+test=vector +cases=$(CMD_BUILD)/vector_1.txt)
+
+test-cmd_vector_small_sim: cmd-vector-cases
+	$(call sim_test,cmd_vector_small_sim,$(CMD_TB),tb_fnp_cmd,2,-GNUM_ENGINES=4 +test=vector +cases=$(CMD_BUILD)/vector_2.txt)
+
+test-cmd_vector_order_sim: cmd-vector-cases
+	$(call sim_test,cmd_vector_order_sim,$(CMD_TB),tb_fnp_cmd,1,+test=vector +cases=$(CMD_BUILD)/vector_order.txt)
+
+test-cmd_vector_order_vlt: cmd-vector-cases
+	$(call vlt_test,cmd_vector_order_vlt,$(CMD_TB),tb_fnp_cmd,2,+test=vector +cases=$(CMD_BUILD)/vector_order.txt)
 
 test-cmd_abort_sim: cmd-cases
 	$(call sim_test,cmd_abort_sim,$(CMD_TB),tb_fnp_cmd,1,+test=abort +cases=$(CMD_BUILD)/steps_1.txt)

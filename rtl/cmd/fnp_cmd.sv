@@ -1,8 +1,8 @@
 // Command sequencer
 //
 // Commands flow from the ring fetch through decode into the region
-// scoreboard, which releases them in order to the DMA queues and to the
-// contraction path. There the loop expander turns a CONTRACT into steps,
+// scoreboard, which releases them in order to the DMA queues, the vector
+// queue and the contraction path. There the loop expander turns a CONTRACT into steps,
 // the operand stage requests the blocks they install and the issue stage
 // sends the steps to the networks and engines.
 module fnp_cmd
@@ -75,6 +75,16 @@ module fnp_cmd
     input  logic       [1:0] i_dma_err_resp,
     input  cmd_index_t       i_dma_err_index,
 
+    // Vector queue
+    output logic     o_vpu_valid,
+    output vpu_cmd_t o_vpu_cmd,
+    input  logic     i_vpu_ready,
+    input  logic     i_vpu_done,
+    input  sb_tag_t  i_vpu_done_tag,
+    input  logic     i_vpu_nan,
+    input  sb_tag_t  i_vpu_nan_tag,
+    input  logic     i_vpu_idle,
+
     // Operand fetch
     output logic       o_fetch_a_valid,
     output fetch_req_t o_fetch_a,
@@ -129,6 +139,7 @@ module fnp_cmd
   sb_item_t item;
   contract_t decoded_contract;
   dma_cmd_t decoded_dma;
+  vpu_cmd_t decoded_vpu;
   logic item_ready;
   sb_tag_t alloc_tag;
   logic sb_empty;
@@ -144,6 +155,8 @@ module fnp_cmd
   logic store_valid;
   logic load_ready;
   logic store_ready;
+  logic vpu_valid;
+  logic vpu_ready;
   logic head_illegal;
   err_code_e head_err;
   cmd_index_t head_index;
@@ -199,6 +212,7 @@ module fnp_cmd
       .i_ring_pending    (i_ring_head != o_ring_tail),
       .i_dma_quiet       (i_dma_quiet),
       .i_datapath_quiet  (i_datapath_quiet),
+      .i_vpu_idle        (i_vpu_idle),
       .o_run             (run),
       .o_run_fetch       (run_fetch),
       .o_clear           (clear),
@@ -267,6 +281,7 @@ module fnp_cmd
       .o_item         (item),
       .o_contract     (decoded_contract),
       .o_dma          (decoded_dma),
+      .o_vpu          (decoded_vpu),
       .i_item_ready   (item_ready),
       .i_alloc_tag    (alloc_tag),
       .i_sb_empty     (sb_empty),
@@ -287,6 +302,7 @@ module fnp_cmd
       .i_item                (item),
       .i_contract            (decoded_contract),
       .i_dma                 (decoded_dma),
+      .i_vpu                 (decoded_vpu),
       .o_item_ready          (item_ready),
       .o_alloc_tag           (alloc_tag),
       .o_empty               (sb_empty),
@@ -299,6 +315,9 @@ module fnp_cmd
       .o_store_valid         (store_valid),
       .o_store_cmd           (o_store_cmd),
       .i_store_ready         (store_ready),
+      .o_vpu_valid           (vpu_valid),
+      .o_vpu_cmd             (o_vpu_cmd),
+      .i_vpu_ready           (vpu_ready),
       .i_load_done           (i_load_done),
       .i_load_done_tag       (i_load_done_tag),
       .i_store_done          (i_store_done),
@@ -307,8 +326,12 @@ module fnp_cmd
       .i_landed_tag          (i_landed_tag),
       .i_contract_done       (contract_done),
       .i_contract_done_tag   (contract_done_tag),
+      .i_vpu_done            (i_vpu_done),
+      .i_vpu_done_tag        (i_vpu_done_tag),
       .i_nan                 (i_nan),
       .i_nan_tag             (i_nan_tag),
+      .i_vpu_nan             (i_vpu_nan),
+      .i_vpu_nan_tag         (i_vpu_nan_tag),
       .o_nan_event           (o_nan_event),
       .o_nan_index           (o_nan_index),
       .o_head_illegal        (head_illegal),
@@ -324,6 +347,8 @@ module fnp_cmd
   assign o_store_valid = store_valid && !o_abort;
   assign load_ready = i_load_ready && !o_abort;
   assign store_ready = i_store_ready && !o_abort;
+  assign o_vpu_valid = vpu_valid && !o_abort;
+  assign vpu_ready = i_vpu_ready && !o_abort;
 
   fnp_cmd_loop #(
       .NUM_ENGINES(NUM_ENGINES)
@@ -441,8 +466,8 @@ module fnp_cmd
 
   a_abort_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_abort |-> !o_fetch_valid && !o_load_valid && !o_store_valid && !o_fetch_a_valid
-      && !o_fetch_b_valid)
+      o_abort |-> !o_fetch_valid && !o_load_valid && !o_store_valid && !o_vpu_valid
+      && !o_fetch_a_valid && !o_fetch_b_valid)
   else $error("fnp_cmd: request raised during abort");
 
   a_abort_done_quiet :

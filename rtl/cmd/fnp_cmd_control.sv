@@ -36,6 +36,7 @@ module fnp_cmd_control
     input logic i_ring_pending,
     input logic i_dma_quiet,
     input logic i_datapath_quiet,
+    input logic i_vpu_idle,
 
     output logic o_run,
     output logic o_run_fetch,
@@ -89,7 +90,7 @@ module fnp_cmd_control
 
   logic quiet;
 
-  assign quiet = i_dma_quiet && i_datapath_quiet && !i_busy;
+  assign quiet = i_dma_quiet && i_datapath_quiet && i_vpu_idle && !i_busy;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_ctrl_clear) begin
@@ -154,7 +155,8 @@ module fnp_cmd_control
     if (!i_rst_n) begin
       idle_r <= 1'b1;
     end else begin
-      idle_r <= !aborting_r && !i_busy && !i_unissued && !(o_run_fetch && i_ring_pending);
+      idle_r <= !aborting_r && !i_busy && !i_unissued && i_vpu_idle
+          && !(o_run_fetch && i_ring_pending);
     end
   end
 

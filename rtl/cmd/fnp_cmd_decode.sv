@@ -1,10 +1,12 @@
 // Command decode
 //
-// The first stage takes one command a cycle from the buffer, applies LOOP
-// and CONFIG to the decoder state, checks fields and copies the loop nest into
-// a CONTRACT. The second stage checks a command's own regions against each
-// other and hands it to the scoreboard, illegal commands included, so that
-// the illegal mark stays in program order. BARRIER waits in the first stage.
+// The first stage takes one command a cycle from the buffer, applies LOOP,
+// PARAM and CONFIG to the decoder state, checks fields and copies the loop
+// nest into a CONTRACT or the scalars into a VECTOR. The second stage checks a
+// command's own regions against each other and hands it to the scoreboard,
+// illegal commands included, so that the illegal mark stays in program order.
+// A VECTOR stays two more cycles in the second stage while its operand
+// extents are multiplied out and summed. BARRIER waits in the first stage.
 module fnp_cmd_decode
   import fnp_pkg::*;
   import fnp_cmd_pkg::*;
@@ -32,6 +34,7 @@ module fnp_cmd_decode
     output sb_item_t  o_item,
     output contract_t o_contract,
     output dma_cmd_t  o_dma,
+    output vpu_cmd_t  o_vpu,
     input  logic      i_item_ready,
     input  sb_tag_t   i_alloc_tag,
     input  logic      i_sb_empty,
@@ -63,17 +66,25 @@ module fnp_cmd_decode
   // Decoder state
   loop_level_t [LOOP_LEVELS-1:0] loop_r;
   prec_cfg_t prec_r;
+  logic [PARAM_WORDS-1:0][FP32_W-1:0] param_r;
 
   // Second stage
   logic b_valid_r;
   sb_item_t b_item_r;
   contract_t b_contract_r;
   dma_xfer_t b_xfer_r;
+  vpu_cmd_t b_vpu_r;
+  logic b_ready;
   logic b_push;
   logic a_go;
 
-  assign b_push = b_valid_r && i_item_ready;
-  assign a_go   = i_cmd_valid && i_run && !i_clear && (!b_valid_r || b_push);
+  // VECTOR extents
+  logic product_pending_r;
+  logic extent_pending_r;
+
+  assign b_ready = b_valid_r && !product_pending_r && !extent_pending_r;
+  assign b_push = b_ready && i_item_ready;
+  assign a_go = i_cmd_valid && i_run && !i_clear && (!b_valid_r || b_push);
 
   // Regions
   function automatic range_t decode_region(logic [31:4] low, logic [31:0] high);
@@ -261,6 +272,82 @@ module fnp_cmd_decode
         || xfer.count[2] == '0 || region_empty(w[13][31:8]) || region_empty(w[15][31:8]);
   end
 
+  // VECTOR
+  vpu_cmd_t vector;
+  vec_op_e vector_op;
+  vec_mask_t vector_used;
+  logic [3:0] scalar_base;
+  logic [4:0] scalar_index;
+  prec_e [VEC_OPERANDS-1:0] vector_format;
+  umem_addr_t [VEC_OPERANDS-1:0] row_words;
+  umem_addr_t words_int8;
+  umem_addr_t words_bf16;
+  umem_addr_t words_fp32;
+  umem_addr_t words_scale;
+  logic [VEC_DIM_W-1:0] rows_minus_one;
+  logic vector_format_bad;
+  logic pitch_bad;
+  logic vector_field_bad;
+
+  // Row words of each element size and of a scale row
+  always_comb begin
+    words_int8  = umem_addr_t'((17'(w[1][31:16]) + 17'd15) >> 4);
+    words_bf16  = umem_addr_t'((17'(w[1][31:16]) + 17'd7) >> 3);
+    words_fp32  = umem_addr_t'((17'(w[1][31:16]) + 17'd3) >> 2);
+    words_scale = umem_addr_t'((17'(w[1][31:16]) + 17'd127) >> 7);
+  end
+
+  always_comb begin
+    vector = '0;
+    vector_op = vec_op_e'(w[0][7:4]);
+    vector_used = vec_operands(vector_op);
+    scalar_base = w[0][11:8];
+    vector.op = vector_op;
+    vector.rows = w[1][15:0];
+    vector.cols = w[1][31:16];
+    rows_minus_one = vector.rows - 1'b1;
+    vector_format_bad = 1'b0;
+    pitch_bad = 1'b0;
+
+    for (int operand = 0; operand < VEC_OPERANDS; operand++) begin
+      vector_format[operand] = prec_e'(resolve(w[9][3*operand+:3], prec_r));
+      row_words[operand] = '0;
+      if (vector_used[operand]) begin
+        vector.operand[operand].used  = 1'b1;
+        vector.operand[operand].fmt   = vector_format[operand];
+        vector.operand[operand].base  = w[2+operand][15:0];
+        vector.operand[operand].pitch = w[2+operand][31:16];
+        if (!vec_format_ok(vector_op, operand, vector_format[operand])) begin
+          vector_format_bad = 1'b1;
+        end
+        if (vec_scale_operand(vector_op, operand)) begin
+          row_words[operand] = words_scale;
+        end else begin
+          case (vector_format[operand])
+            PREC_INT8: row_words[operand] = words_int8;
+            PREC_BF16: row_words[operand] = words_bf16;
+            default:   row_words[operand] = words_fp32;
+          endcase
+        end
+        if (VEC_OUTPUTS[operand] && vector.rows > 16'd1
+            && vector.operand[operand].pitch < row_words[operand]) begin
+          pitch_bad = 1'b1;
+        end
+      end
+    end
+
+    // Scalars past P[14] read as zero
+    for (int scalar = 0; scalar < VEC_PARAMS; scalar++) begin
+      scalar_index = 5'(scalar_base) + 5'(scalar);
+      if (32'(scalar_index) < PARAM_WORDS) begin
+        vector.param[scalar] = param_r[scalar_index[3:0]];
+      end
+    end
+
+    vector_field_bad = vector.rows == '0 || vector.cols == '0 || pitch_bad
+        || 32'(scalar_base) + 32'(vec_scalars(vector_op)) > PARAM_WORDS;
+  end
+
   // Scoreboard item of the first stage
   sb_item_t item;
   logic to_scoreboard;
@@ -306,7 +393,14 @@ module fnp_cmd_decode
         end
       end
       OP_VECTOR: begin
-        item.err = ERR_UNSUPPORTED;
+        item.kind = SB_VECTOR;
+        if (vector_op == VOP_RSVD) begin
+          item.err = ERR_ILLEGAL_FIELD;
+        end else if (vector_format_bad) begin
+          item.err = ERR_ILLEGAL_FORMAT;
+        end else if (vector_field_bad) begin
+          item.err = ERR_ILLEGAL_FIELD;
+        end
       end
       default: begin
         item.err = ERR_ILLEGAL_OPCODE;
@@ -324,11 +418,17 @@ module fnp_cmd_decode
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      loop_r <= '0;
-      prec_r <= '0;
+      loop_r  <= '0;
+      prec_r  <= '0;
+      param_r <= '0;
     end else begin
       if (consume && opcode == OP_LOOP && !loop_bad) begin
         loop_r[level_index] <= level;
+      end
+      if (consume && opcode == OP_PARAM) begin
+        for (int scalar = 0; scalar < PARAM_WORDS; scalar++) begin
+          param_r[scalar] <= w[scalar+1];
+        end
       end
       if (consume && opcode == OP_CONFIG && !config_bad) begin
         prec_r <= config_prec;
@@ -361,18 +461,101 @@ module fnp_cmd_decode
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       b_valid_r <= 1'b0;
-    end else if (consume && to_scoreboard) begin
-      b_valid_r <= 1'b1;
-    end else if (b_push) begin
-      b_valid_r <= 1'b0;
+      product_pending_r <= 1'b0;
+      extent_pending_r <= 1'b0;
+    end else begin
+      if (consume && to_scoreboard) begin
+        b_valid_r <= 1'b1;
+      end else if (b_push) begin
+        b_valid_r <= 1'b0;
+      end
+      product_pending_r <= consume && opcode == OP_VECTOR;
+      extent_pending_r  <= product_pending_r;
     end
   end
+
+  umem_addr_t b_rows_minus_one_r;
+  umem_addr_t [VEC_OPERANDS-1:0] b_row_words_r;
 
   always_ff @(posedge i_clk) begin
     if (consume && to_scoreboard) begin
       b_item_r <= item;
       b_contract_r <= contract;
       b_xfer_r <= xfer;
+      b_vpu_r <= vector;
+      b_rows_minus_one_r <= rows_minus_one;
+      b_row_words_r <= row_words;
+    end
+  end
+
+  // VECTOR extents. The multiplies get a cycle of their own, and the sums,
+  // the limit and the overlap of outputs with inputs the next one. Each
+  // pitch is multiplied in two byte halves, because a full 16 x 16 product
+  // misses the clock at the slow corner, and the halves are added with the
+  // base.
+  localparam int HALF_W = UMEM_ADDR_W / 2;
+  localparam int PRODUCT_W = UMEM_ADDR_W + HALF_W;
+  localparam int EXTENT_W = 2 * UMEM_ADDR_W + 1;
+
+  logic [VEC_OPERANDS-1:0][PRODUCT_W-1:0] product_low_r;
+  logic [VEC_OPERANDS-1:0][PRODUCT_W-1:0] product_high_r;
+  logic [VEC_OPERANDS-1:0][EXTENT_W-1:0] extent_end;
+  umem_addr_t [VEC_OPERANDS-1:0] last_word;
+  umem_addr_t [VEC_OPERANDS-1:0] last_word_r;
+  logic limit_bad;
+  logic limit_bad_r;
+  logic vector_overlap;
+  logic vector_overlap_r;
+  logic shares_word;
+  logic same_place;
+
+  always_ff @(posedge i_clk) begin
+    if (product_pending_r) begin
+      for (int operand = 0; operand < VEC_OPERANDS; operand++) begin
+        product_low_r[operand] <= PRODUCT_W'(b_rows_minus_one_r)
+            * PRODUCT_W'(b_vpu_r.operand[operand].pitch[HALF_W-1:0]);
+        product_high_r[operand] <= PRODUCT_W'(b_rows_minus_one_r)
+            * PRODUCT_W'(b_vpu_r.operand[operand].pitch[UMEM_ADDR_W-1:HALF_W]);
+      end
+    end
+  end
+
+  always_comb begin
+    limit_bad = 1'b0;
+    for (int operand = 0; operand < VEC_OPERANDS; operand++) begin
+      extent_end[operand] = EXTENT_W'(b_vpu_r.operand[operand].base)
+          + EXTENT_W'(product_low_r[operand]) + (EXTENT_W'(product_high_r[operand]) << HALF_W)
+          + EXTENT_W'(b_row_words_r[operand]) - 1'b1;
+      last_word[operand] = extent_end[operand][UMEM_ADDR_W-1:0];
+      if (b_vpu_r.operand[operand].used && extent_end[operand][2*UMEM_ADDR_W:UMEM_ADDR_W] != '0)
+      begin
+        limit_bad = 1'b1;
+      end
+    end
+
+    // Past the limit the extents wrap, but the limit error then takes precedence
+    vector_overlap = 1'b0;
+    for (int target = VOPND_Z; target < VEC_OPERANDS; target++) begin
+      for (int other = 0; other < target; other++) begin
+        shares_word = b_vpu_r.operand[target].used && b_vpu_r.operand[other].used
+            && b_vpu_r.operand[target].base <= last_word[other]
+            && b_vpu_r.operand[other].base <= last_word[target];
+        same_place = other < VOPND_Z
+            && b_vpu_r.operand[target].base == b_vpu_r.operand[other].base
+            && b_vpu_r.operand[target].pitch == b_vpu_r.operand[other].pitch
+            && b_row_words_r[target] == b_row_words_r[other];
+        if (shares_word && !same_place) begin
+          vector_overlap = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (extent_pending_r) begin
+      last_word_r <= last_word;
+      limit_bad_r <= limit_bad;
+      vector_overlap_r <= vector_overlap;
     end
   end
 
@@ -387,9 +570,30 @@ module fnp_cmd_decode
     end
   end
 
+  // A VECTOR's regions are its used operands' extents in the unified memory
+  range_t [VEC_OPERANDS-1:0] vector_range;
+
+  always_comb begin
+    for (int operand = 0; operand < VEC_OPERANDS; operand++) begin
+      vector_range[operand].space = b_vpu_r.operand[operand].used ? SPACE_UMEM : SPACE_NONE;
+      vector_range[operand].first = (GRANULE_W + 1)'(b_vpu_r.operand[operand].base);
+      vector_range[operand].last  = (GRANULE_W + 1)'(last_word_r[operand]);
+    end
+  end
+
   always_comb begin
     o_item = b_item_r;
-    if (b_item_r.kind != SB_ILLEGAL && own_overlap) begin
+    if (b_item_r.kind == SB_VECTOR) begin
+      o_item.reads  = vector_range[VOPND_V:VOPND_X];
+      o_item.writes = vector_range[VOPND_Z3:VOPND_Z];
+      if (limit_bad_r) begin
+        o_item.kind = SB_ILLEGAL;
+        o_item.err  = ERR_ILLEGAL_FIELD;
+      end else if (vector_overlap_r) begin
+        o_item.kind = SB_ILLEGAL;
+        o_item.err  = ERR_REGION_OVERLAP;
+      end
+    end else if (b_item_r.kind != SB_ILLEGAL && own_overlap) begin
       o_item.kind = SB_ILLEGAL;
       o_item.err  = ERR_REGION_OVERLAP;
     end
@@ -399,16 +603,22 @@ module fnp_cmd_decode
     end
   end
 
-  assign o_item_valid = b_valid_r;
+  assign o_item_valid = b_ready;
 
   always_comb begin
     o_contract = b_contract_r;
     o_contract.setup.tag = i_alloc_tag;
   end
 
-  assign o_dma.xfer = b_xfer_r;
-  assign o_dma.tag = i_alloc_tag;
+  assign o_dma.xfer  = b_xfer_r;
+  assign o_dma.tag   = i_alloc_tag;
   assign o_dma.index = b_item_r.index;
+
+  always_comb begin
+    o_vpu = b_vpu_r;
+    o_vpu.tag = i_alloc_tag;
+    o_vpu.index = b_item_r.index;
+  end
 
   assign o_busy = b_valid_r;
   assign o_next_valid = b_valid_r || i_cmd_valid;
@@ -418,7 +628,7 @@ module fnp_cmd_decode
   // Checks
   a_item_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      o_item_valid && !i_item_ready |=> o_item_valid && $stable(
+      !i_clear && o_item_valid && !i_item_ready |=> o_item_valid && $stable(
       o_item
   ))
   else $error("fnp_cmd_decode: item dropped or changed before the scoreboard took it");
@@ -427,6 +637,18 @@ module fnp_cmd_decode
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_item_valid |-> (o_item.kind == SB_ILLEGAL) == (o_item.err != ERR_NONE))
   else $error("fnp_cmd_decode: illegal kind and error code disagree");
+
+  a_vector_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      !i_clear && product_pending_r |-> b_valid_r && b_item_r.kind inside {SB_VECTOR, SB_ILLEGAL}
+      ##1 extent_pending_r ##1 o_item_valid)
+  else $error("fnp_cmd_decode: VECTOR handed over before its extents were known");
+
+  a_vector_regions :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_item_valid && o_item.kind == SB_VECTOR |-> o_item.reads[VOPND_X].space == SPACE_UMEM
+      && o_item.writes[0].space == SPACE_UMEM && o_vpu.operand[VOPND_X].used)
+  else $error("fnp_cmd_decode: VECTOR without its X input and Z output");
 
   a_barrier_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_barrier_event |-> $past(

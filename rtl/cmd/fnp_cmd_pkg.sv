@@ -14,11 +14,12 @@ package fnp_cmd_pkg;
     logic [GRANULE_W:0] first;
   } range_t;
 
-  typedef enum logic [1:0] {
-    SB_CONTRACT = 2'd0,
-    SB_LOAD     = 2'd1,
-    SB_STORE    = 2'd2,
-    SB_ILLEGAL  = 2'd3
+  typedef enum logic [2:0] {
+    SB_CONTRACT = 3'd0,
+    SB_LOAD     = 3'd1,
+    SB_STORE    = 3'd2,
+    SB_VECTOR   = 3'd3,
+    SB_ILLEGAL  = 3'd4
   } sb_kind_e;
 
   // Fields that advance by a per-level increment
@@ -102,6 +103,72 @@ package fnp_cmd_pkg;
     range_t [READ_REGIONS-1:0] reads;
     range_t [WRITE_REGIONS-1:0] writes;
   } sb_item_t;
+
+  // Operands and scalars of each vector operation
+  typedef logic [VEC_OPERANDS-1:0] vec_mask_t;
+
+  localparam int unsigned VEC_SCALARS_W = 3;
+  localparam vec_mask_t VEC_X = vec_mask_t'(1 << VOPND_X);
+  localparam vec_mask_t VEC_Y = vec_mask_t'(1 << VOPND_Y);
+  localparam vec_mask_t VEC_U = vec_mask_t'(1 << VOPND_U);
+  localparam vec_mask_t VEC_V = vec_mask_t'(1 << VOPND_V);
+  localparam vec_mask_t VEC_Z = vec_mask_t'(1 << VOPND_Z);
+  localparam vec_mask_t VEC_Z2 = vec_mask_t'(1 << VOPND_Z2);
+  localparam vec_mask_t VEC_Z3 = vec_mask_t'(1 << VOPND_Z3);
+  localparam vec_mask_t VEC_OUTPUTS = VEC_Z | VEC_Z2 | VEC_Z3;
+
+  function automatic vec_mask_t vec_operands(vec_op_e op);
+    vec_mask_t used;
+    case (op)
+      VOP_COPY, VOP_SCALE, VOP_SQRT: used = VEC_X | VEC_Z;
+      VOP_ADD, VOP_SUB, VOP_MUL, VOP_MIN, VOP_MAX, VOP_AXPY, VOP_DIV, VOP_DEQUANT:
+      used = VEC_X | VEC_Y | VEC_Z;
+      VOP_FMA: used = VEC_X | VEC_Y | VEC_U | VEC_Z;
+      VOP_QUANT: used = VEC_X | VEC_Z | VEC_Z2;
+      VOP_SGD: used = VEC_X | VEC_Y | VEC_U | VEC_Z | VEC_Z2;
+      VOP_ADAMW: used = VEC_X | VEC_Y | VEC_U | VEC_V | VEC_Z | VEC_Z2 | VEC_Z3;
+      default: used = '0;
+    endcase
+    return used;
+  endfunction
+
+  function automatic logic [VEC_SCALARS_W-1:0] vec_scalars(vec_op_e op);
+    logic [VEC_SCALARS_W-1:0] count;
+    case (op)
+      VOP_SCALE, VOP_AXPY: count = 3'd1;
+      VOP_SGD: count = 3'd3;
+      VOP_ADAMW: count = 3'd7;
+      default: count = 3'd0;
+    endcase
+    return count;
+  endfunction
+
+  // Scale rows of QUANT and DEQUANT, one FP32 value per group of columns
+  function automatic logic vec_scale_operand(vec_op_e op, int unsigned role);
+    return (op == VOP_QUANT && role == VOPND_Z2) || (op == VOP_DEQUANT && role == VOPND_Y);
+  endfunction
+
+  // Formats that an operation takes or writes in each role
+  function automatic logic vec_format_ok(vec_op_e op, int unsigned role, prec_e format);
+    logic float;
+    logic ok;
+    float = format == PREC_BF16 || format == PREC_FP32;
+    case (op)
+      VOP_QUANT: begin
+        if (role == VOPND_Z) ok = format == PREC_INT8;
+        else if (role == VOPND_Z2) ok = format == PREC_FP32;
+        else ok = float;
+      end
+      VOP_DEQUANT: begin
+        if (role == VOPND_X) ok = format == PREC_INT8;
+        else if (role == VOPND_Y) ok = format == PREC_FP32;
+        else ok = float;
+      end
+      VOP_SGD, VOP_ADAMW: ok = float;
+      default: ok = format != PREC_RESERVED;
+    endcase
+    return ok;
+  endfunction
 
   function automatic logic ranges_overlap(range_t a, range_t b);
     return a.space != SPACE_NONE && a.space == b.space && a.first <= b.last && b.first <= a.last;

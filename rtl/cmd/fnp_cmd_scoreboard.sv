@@ -10,7 +10,8 @@ module fnp_cmd_scoreboard
   import fnp_cmd_pkg::*;
 #(
     parameter int CONTRACT_DEPTH = 2,
-    parameter int DMA_DEPTH = 4
+    parameter int DMA_DEPTH = 4,
+    parameter int VECTOR_DEPTH = 2
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -23,6 +24,7 @@ module fnp_cmd_scoreboard
     input  sb_item_t  i_item,
     input  contract_t i_contract,
     input  dma_cmd_t  i_dma,
+    input  vpu_cmd_t  i_vpu,
     output logic      o_item_ready,
     output sb_tag_t   o_alloc_tag,
     output logic      o_empty,
@@ -37,6 +39,9 @@ module fnp_cmd_scoreboard
     output logic      o_store_valid,
     output dma_cmd_t  o_store_cmd,
     input  logic      i_store_ready,
+    output logic      o_vpu_valid,
+    output vpu_cmd_t  o_vpu_cmd,
+    input  logic      i_vpu_ready,
 
     // Retirement
     input logic    i_load_done,
@@ -47,9 +52,13 @@ module fnp_cmd_scoreboard
     input sb_tag_t i_landed_tag,
     input logic    i_contract_done,
     input sb_tag_t i_contract_done_tag,
+    input logic    i_vpu_done,
+    input sb_tag_t i_vpu_done_tag,
 
     input  logic       i_nan,
     input  sb_tag_t    i_nan_tag,
+    input  logic       i_vpu_nan,
+    input  sb_tag_t    i_vpu_nan_tag,
     output logic       o_nan_event,
     output cmd_index_t o_nan_index,
 
@@ -66,6 +75,7 @@ module fnp_cmd_scoreboard
   localparam int PTR_W = SB_TAG_W + 1;
   localparam int CONTRACT_COUNT_W = $clog2(CONTRACT_DEPTH + 1);
   localparam int QUEUE_COUNT_W = $clog2(DMA_DEPTH + 1);
+  localparam int VECTOR_COUNT_W = $clog2(VECTOR_DEPTH + 1);
 
   logic [SB_ENTRIES-1:0] valid_r;
   logic [SB_ENTRIES-1:0] issued_r;
@@ -105,6 +115,9 @@ module fnp_cmd_scoreboard
     if (i_contract_done) begin
       retiring[i_contract_done_tag] = 1'b1;
     end
+    if (i_vpu_done) begin
+      retiring[i_vpu_done_tag] = 1'b1;
+    end
   end
 
   // Allocation
@@ -114,6 +127,7 @@ module fnp_cmd_scoreboard
   logic contract_fifo_ready;
   logic load_fifo_ready;
   logic store_fifo_ready;
+  logic vector_fifo_ready;
   logic [SB_ENTRIES-1:0] new_depends;
 
   assign full = (alloc_ptr_r ^ free_ptr_r) == {1'b1, SB_TAG_W'(0)};
@@ -123,6 +137,7 @@ module fnp_cmd_scoreboard
       SB_CONTRACT: queue_room = contract_fifo_ready;
       SB_LOAD:     queue_room = load_fifo_ready;
       SB_STORE:    queue_room = store_fifo_ready;
+      SB_VECTOR:   queue_room = vector_fifo_ready;
       default:     queue_room = 1'b1;
     endcase
   end
@@ -242,15 +257,19 @@ module fnp_cmd_scoreboard
   logic contract_fifo_valid;
   logic load_fifo_valid;
   logic store_fifo_valid;
+  logic vector_fifo_valid;
   logic [CONTRACT_COUNT_W-1:0] contract_count;
   logic [QUEUE_COUNT_W-1:0] load_count;
   logic [QUEUE_COUNT_W-1:0] store_count;
+  logic [VECTOR_COUNT_W-1:0] vector_count;
   logic [CONTRACT_COUNT_W-1:0] contract_released_r;
   logic [QUEUE_COUNT_W-1:0] load_released_r;
   logic [QUEUE_COUNT_W-1:0] store_released_r;
+  logic [VECTOR_COUNT_W-1:0] vector_released_r;
   logic contract_pop;
   logic load_pop;
   logic store_pop;
+  logic vector_pop;
 
   assign queue_rst_n = i_rst_n && !i_clear;
 
@@ -299,48 +318,77 @@ module fnp_cmd_scoreboard
       .o_count(store_count)
   );
 
+  fnp_fifo #(
+      .DEPTH(VECTOR_DEPTH),
+      .WIDTH($bits(vpu_cmd_t))
+  ) u_vector_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(queue_rst_n),
+      .i_valid(allocate && i_item.kind == SB_VECTOR),
+      .o_ready(vector_fifo_ready),
+      .i_data (i_vpu),
+      .o_valid(vector_fifo_valid),
+      .i_ready(vector_pop),
+      .o_data (o_vpu_cmd),
+      .o_count(vector_count)
+  );
+
   assign o_contract_valid = contract_released_r != '0;
   assign o_load_valid = load_released_r != '0;
   assign o_store_valid = store_released_r != '0;
   assign contract_pop = o_contract_valid && i_contract_ready;
   assign load_pop = o_load_valid && i_load_ready;
   assign store_pop = o_store_valid && i_store_ready;
+  assign o_vpu_valid = vector_released_r != '0;
+  assign vector_pop = o_vpu_valid && i_vpu_ready;
   assign o_contract_queue_empty = !o_contract_valid;
 
   logic release_contract;
   logic release_load;
   logic release_store;
+  logic release_vector;
 
   assign release_contract = issue && kind_r[issue_tag] == SB_CONTRACT;
   assign release_load = issue && kind_r[issue_tag] == SB_LOAD;
   assign release_store = issue && kind_r[issue_tag] == SB_STORE;
+  assign release_vector = issue && kind_r[issue_tag] == SB_VECTOR;
 
   always_ff @(posedge i_clk) begin
     if (!queue_rst_n) begin
       contract_released_r <= '0;
       load_released_r <= '0;
       store_released_r <= '0;
+      vector_released_r <= '0;
     end else begin
       contract_released_r <= contract_released_r + CONTRACT_COUNT_W'(release_contract)
           - CONTRACT_COUNT_W'(contract_pop);
       load_released_r <= load_released_r + QUEUE_COUNT_W'(release_load) - QUEUE_COUNT_W'(load_pop);
       store_released_r <= store_released_r + QUEUE_COUNT_W'(release_store)
           - QUEUE_COUNT_W'(store_pop);
+      vector_released_r <= vector_released_r + VECTOR_COUNT_W'(release_vector)
+          - VECTOR_COUNT_W'(vector_pop);
     end
   end
 
-  // NaN report with the index of the command
+  // NaN report with the index of the command. When the accumulation memory
+  // and the vector unit report in one cycle, the older entry gives the index.
+  sb_tag_t nan_tag;
+  logic acc_nan_older;
+
+  assign acc_nan_older = sb_tag_t'(i_nan_tag - free_tag) <= sb_tag_t'(i_vpu_nan_tag - free_tag);
+  assign nan_tag = (i_nan && (!i_vpu_nan || acc_nan_older)) ? i_nan_tag : i_vpu_nan_tag;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_nan_event <= 1'b0;
     end else begin
-      o_nan_event <= i_nan;
+      o_nan_event <= i_nan || i_vpu_nan;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_nan) begin
-      o_nan_index <= index_r[i_nan_tag];
+    if (i_nan || i_vpu_nan) begin
+      o_nan_index <= index_r[nan_tag];
     end
   end
 
@@ -376,35 +424,55 @@ module fnp_cmd_scoreboard
   a_released_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       contract_released_r <= contract_count && load_released_r <= load_count
-      && store_released_r <= store_count)
+      && store_released_r <= store_count && vector_released_r <= vector_count)
   else $error("fnp_cmd_scoreboard: more payloads released than queued");
 
   a_released_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (!o_contract_valid || contract_fifo_valid) && (!o_load_valid || load_fifo_valid)
-      && (!o_store_valid || store_fifo_valid))
+      && (!o_store_valid || store_fifo_valid) && (!o_vpu_valid || vector_fifo_valid))
   else $error("fnp_cmd_scoreboard: released payload missing");
 
+  // A clear is a one-cycle synchronous reset of the queues, so each hold check
+  // also looks at the clear in its first cycle
   a_contract_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      o_contract_valid && !i_contract_ready |=> o_contract_valid && $stable(
+      !i_clear && o_contract_valid && !i_contract_ready |=> o_contract_valid && $stable(
       o_contract
   ))
   else $error("fnp_cmd_scoreboard: contraction dropped before the loop expander took it");
 
   a_load_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      o_load_valid && !i_load_ready |=> o_load_valid && $stable(
+      !i_clear && o_load_valid && !i_load_ready |=> o_load_valid && $stable(
       o_load_cmd
   ))
   else $error("fnp_cmd_scoreboard: load command dropped before it was taken");
 
   a_store_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      o_store_valid && !i_store_ready |=> o_store_valid && $stable(
+      !i_clear && o_store_valid && !i_store_ready |=> o_store_valid && $stable(
       o_store_cmd
   ))
   else $error("fnp_cmd_scoreboard: store command dropped before it was taken");
+
+  a_vector_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      !i_clear && o_vpu_valid && !i_vpu_ready |=> o_vpu_valid && $stable(
+      o_vpu_cmd
+  ))
+  else $error("fnp_cmd_scoreboard: vector command dropped before the vector unit took it");
+
+  a_vector_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      o_vpu_valid |-> valid_r[o_vpu_cmd.tag] && issued_r[o_vpu_cmd.tag]
+      && kind_r[o_vpu_cmd.tag] == SB_VECTOR && index_r[o_vpu_cmd.tag] == o_vpu_cmd.index)
+  else $error("fnp_cmd_scoreboard: vector command does not match its entry");
+
+  a_vector_nan_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      i_vpu_nan |-> valid_r[i_vpu_nan_tag] && issued_r[i_vpu_nan_tag])
+  else $error("fnp_cmd_scoreboard: vector NaN for an entry that is not live");
 
   a_item_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) allocate |-> !valid_r[alloc_tag])
