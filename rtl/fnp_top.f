@@ -8,4 +8,5 @@
 -F ce/ce.f
 -F rnet/rnet.f
 -F acc/acc.f
+-F vpu/vpu.f
 -F top/top.f

@@ -3,7 +3,8 @@
 // it and streams contraction steps through the two distribution networks into
 // the engine array. Partial sums leave the engines through the reduction
 // network into the accumulation memory, which drains finished rows back into
-// the unified memory.
+// the unified memory. The vector unit works on the unified memory through
+// its own port.
 module fnp_top
   import fnp_pkg::*;
 #(
@@ -196,6 +197,16 @@ module fnp_top
   logic ce_valid;
   ce_ctl_t ce_ctl;
 
+  // Vector queue and completions
+  logic vpu_valid;
+  vpu_cmd_t vpu_cmd;
+  logic vpu_ready;
+  logic vpu_done;
+  sb_tag_t vpu_done_tag;
+  logic vpu_nan;
+  sb_tag_t vpu_nan_tag;
+  logic vpu_idle;
+
   // Accumulation completions
   logic landed;
   sb_tag_t landed_tag;
@@ -262,6 +273,14 @@ module fnp_top
       .i_dma_err         (dma_err),
       .i_dma_err_resp    (dma_err_resp),
       .i_dma_err_index   (dma_err_index),
+      .o_vpu_valid       (vpu_valid),
+      .o_vpu_cmd         (vpu_cmd),
+      .i_vpu_ready       (vpu_ready),
+      .i_vpu_done        (vpu_done),
+      .i_vpu_done_tag    (vpu_done_tag),
+      .i_vpu_nan         (vpu_nan),
+      .i_vpu_nan_tag     (vpu_nan_tag),
+      .i_vpu_idle        (vpu_idle),
       .o_fetch_a_valid   (fetch_a_valid),
       .o_fetch_a         (fetch_a),
       .i_fetch_a_ready   (fetch_a_ready),
@@ -383,64 +402,90 @@ module fnp_top
   logic wb_ready;
   logic wb_done;
 
-  // The vector unit is not part of this release, so its port is idle
+  // Vector unit on its own unified-memory port
+  logic vp_valid;
+  logic vp_write;
   logic [VPU_PORT_WORDS-1:0][UMEM_ADDR_W-1:0] vp_addr;
+  logic [VPU_PORT_WORDS-1:0] vp_en;
   logic [VPU_PORT_WORDS-1:0][UMEM_WORD_W-1:0] vp_wdata;
   logic vp_ready;
   logic vp_data_valid;
   logic [VPU_PORT_WORDS-1:0][UMEM_WORD_W-1:0] vp_rdata;
   logic vp_done;
-  assign vp_addr  = '0;
-  assign vp_wdata = '0;
+
+  fnp_vpu #(
+      .LANES(VPU_LANES)
+  ) u_vpu (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_abort        (abort),
+      .i_cmd_valid    (vpu_valid),
+      .i_cmd          (vpu_cmd),
+      .o_cmd_ready    (vpu_ready),
+      .o_done         (vpu_done),
+      .o_done_tag     (vpu_done_tag),
+      .o_nan          (vpu_nan),
+      .o_nan_tag      (vpu_nan_tag),
+      .o_idle         (vpu_idle),
+      .o_vp_valid     (vp_valid),
+      .o_vp_write     (vp_write),
+      .o_vp_addr      (vp_addr),
+      .o_vp_en        (vp_en),
+      .o_vp_data      (vp_wdata),
+      .i_vp_ready     (vp_ready),
+      .i_vp_data_valid(vp_data_valid),
+      .i_vp_data      (vp_rdata),
+      .i_vp_done      (vp_done)
+  );
 
   fnp_umem #(
       .NUM_BANKS (UMEM_BANKS),
       .BANK_WORDS(UMEM_BANK_WORDS)
   ) u_umem (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_dw_valid     (uw_valid),
-      .i_dw_addr      (uw_addr),
-      .i_dw_en        (uw_en),
-      .i_dw_data      (uw_data),
-      .o_dw_ready     (uw_ready),
-      .o_dw_done      (uw_done),
-      .i_dr_valid     (ur_valid),
-      .i_dr_addr      (ur_addr),
-      .i_dr_en        (ur_en),
-      .o_dr_ready     (ur_ready),
-      .o_dr_data_valid(ur_data_valid),
-      .o_dr_data      (ur_data),
-      .i_fa_valid     (fetch_a_valid),
-      .i_fa_req       (fetch_a),
-      .o_fa_ready     (fetch_a_ready),
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_dw_valid      (uw_valid),
+      .i_dw_addr       (uw_addr),
+      .i_dw_en         (uw_en),
+      .i_dw_data       (uw_data),
+      .o_dw_ready      (uw_ready),
+      .o_dw_done       (uw_done),
+      .i_dr_valid      (ur_valid),
+      .i_dr_addr       (ur_addr),
+      .i_dr_en         (ur_en),
+      .o_dr_ready      (ur_ready),
+      .o_dr_data_valid (ur_data_valid),
+      .o_dr_data       (ur_data),
+      .i_fa_valid      (fetch_a_valid),
+      .i_fa_req        (fetch_a),
+      .o_fa_ready      (fetch_a_ready),
       .o_fa_block_valid(block_a_valid),
-      .o_fa_block     (block_a),
-      .o_fa_conflict  (fetch_a_conflict),
-      .o_fa_dma_loss  (fetch_a_dma_loss),
-      .i_fb_valid     (fetch_b_valid),
-      .i_fb_req       (fetch_b),
-      .o_fb_ready     (fetch_b_ready),
+      .o_fa_block      (block_a),
+      .o_fa_conflict   (fetch_a_conflict),
+      .o_fa_dma_loss   (fetch_a_dma_loss),
+      .i_fb_valid      (fetch_b_valid),
+      .i_fb_req        (fetch_b),
+      .o_fb_ready      (fetch_b_ready),
       .o_fb_block_valid(block_b_valid),
-      .o_fb_block     (block_b),
-      .o_fb_conflict  (fetch_b_conflict),
-      .o_fb_dma_loss  (fetch_b_dma_loss),
-      .i_wb_valid     (wb_valid),
-      .i_wb_addr      (wb_addr),
-      .i_wb_en        (wb_en),
-      .i_wb_data      (wb_data),
-      .o_wb_ready     (wb_ready),
-      .o_wb_done      (wb_done),
-      .i_vp_valid     (1'b0),
-      .i_vp_write     (1'b0),
-      .i_vp_addr      (vp_addr),
-      .i_vp_en        ('0),
-      .i_vp_data      (vp_wdata),
-      .o_vp_ready     (vp_ready),
-      .o_vp_data_valid(vp_data_valid),
-      .o_vp_data      (vp_rdata),
-      .o_vp_done      (vp_done),
-      .i_abort        (abort)
+      .o_fb_block      (block_b),
+      .o_fb_conflict   (fetch_b_conflict),
+      .o_fb_dma_loss   (fetch_b_dma_loss),
+      .i_wb_valid      (wb_valid),
+      .i_wb_addr       (wb_addr),
+      .i_wb_en         (wb_en),
+      .i_wb_data       (wb_data),
+      .o_wb_ready      (wb_ready),
+      .o_wb_done       (wb_done),
+      .i_vp_valid      (vp_valid),
+      .i_vp_write      (vp_write),
+      .i_vp_addr       (vp_addr),
+      .i_vp_en         (vp_en),
+      .i_vp_data       (vp_wdata),
+      .o_vp_ready      (vp_ready),
+      .o_vp_data_valid (vp_data_valid),
+      .o_vp_data       (vp_rdata),
+      .o_vp_done       (vp_done),
+      .i_abort         (abort)
   );
 
   // Distribution networks
@@ -454,31 +499,31 @@ module fnp_top
   fnp_dnet #(
       .LANES(LANES)
   ) u_dnet_a (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
       .i_block_valid(block_a_valid),
-      .i_block     (block_a),
-      .i_step_valid(step_valid),
-      .i_step      (step_a),
-      .i_invalidate(invalidate),
-      .o_valid     (a_valid),
-      .o_lanes     (a_lanes),
-      .o_present   (a_present)
+      .i_block      (block_a),
+      .i_step_valid (step_valid),
+      .i_step       (step_a),
+      .i_invalidate (invalidate),
+      .o_valid      (a_valid),
+      .o_lanes      (a_lanes),
+      .o_present    (a_present)
   );
 
   fnp_dnet #(
       .LANES(LANES)
   ) u_dnet_b (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
       .i_block_valid(block_b_valid),
-      .i_block     (block_b),
-      .i_step_valid(step_valid),
-      .i_step      (step_b),
-      .i_invalidate(invalidate),
-      .o_valid     (b_valid),
-      .o_lanes     (b_lanes),
-      .o_present   (b_present)
+      .i_block      (block_b),
+      .i_step_valid (step_valid),
+      .i_step       (step_b),
+      .i_invalidate (invalidate),
+      .o_valid      (b_valid),
+      .o_lanes      (b_lanes),
+      .o_present    (b_present)
   );
 
   // Engine array. Every engine carries the same update sideband, and the
@@ -490,19 +535,19 @@ module fnp_top
 
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_engine
     fnp_ce u_ce (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
         .i_lanes_valid(a_valid && b_valid),
         .i_ctl_valid  (ce_valid),
         .i_ctl        (ce_ctl),
-        .i_a        (a_lanes[PE_DIM*engine+:PE_DIM]),
-        .i_a_present(a_present[PE_DIM*engine+:PE_DIM]),
-        .i_b        (b_lanes[PE_DIM*engine+:PE_DIM]),
-        .i_b_present(b_present[PE_DIM*engine+:PE_DIM]),
-        .o_valid    (engine_valid[engine]),
-        .o_sum      (engine_sum[PE_DIM*engine+:PE_DIM]),
-        .o_present  (engine_present[PE_DIM*engine+:PE_DIM]),
-        .o_update   (engine_update[engine])
+        .i_a          (a_lanes[PE_DIM*engine+:PE_DIM]),
+        .i_a_present  (a_present[PE_DIM*engine+:PE_DIM]),
+        .i_b          (b_lanes[PE_DIM*engine+:PE_DIM]),
+        .i_b_present  (b_present[PE_DIM*engine+:PE_DIM]),
+        .o_valid      (engine_valid[engine]),
+        .o_sum        (engine_sum[PE_DIM*engine+:PE_DIM]),
+        .o_present    (engine_present[PE_DIM*engine+:PE_DIM]),
+        .o_update     (engine_update[engine])
     );
   end
 
@@ -531,31 +576,30 @@ module fnp_top
       .LANES   (LANES),
       .ACC_ROWS(ACC_ROWS)
   ) u_acc (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_valid    (reduced_valid),
-      .i_lanes    (reduced_sum),
-      .i_present  (reduced_present),
-      .i_update   (reduced_update),
-      .o_wb_valid (wb_valid),
-      .o_wb_addr  (wb_addr),
-      .o_wb_en    (wb_en),
-      .o_wb_data  (wb_data),
-      .i_wb_ready (wb_ready),
-      .i_wb_done  (wb_done),
-      .o_landed   (landed),
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (reduced_valid),
+      .i_lanes     (reduced_sum),
+      .i_present   (reduced_present),
+      .i_update    (reduced_update),
+      .o_wb_valid  (wb_valid),
+      .o_wb_addr   (wb_addr),
+      .o_wb_en     (wb_en),
+      .o_wb_data   (wb_data),
+      .i_wb_ready  (wb_ready),
+      .i_wb_done   (wb_done),
+      .o_landed    (landed),
       .o_landed_tag(landed_tag),
-      .o_nan      (acc_nan),
-      .o_nan_tag  (acc_nan_tag),
-      .o_wb_credit(wb_credit),
-      .i_abort    (abort),
-      .o_quiet    (acc_quiet)
+      .o_nan       (acc_nan),
+      .o_nan_tag   (acc_nan_tag),
+      .o_wb_credit (wb_credit),
+      .i_abort     (abort),
+      .o_quiet     (acc_quiet)
   );
 
-  // Ports and outputs with no reader in this release
+  // Engine outputs that the reduction network does not read
   logic unused_signals;
-  assign unused_signals = ^{engine_valid[NUM_ENGINES-1:1], engine_update[NUM_ENGINES-1:1],
-                            vp_ready, vp_data_valid, vp_rdata, vp_done, VPU_LANES[0]};
+  assign unused_signals = ^{engine_valid[NUM_ENGINES-1:1], engine_update[NUM_ENGINES-1:1]};
 
   // Assertions
 `ifndef SYNTHESIS

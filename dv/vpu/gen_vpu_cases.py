@@ -1,0 +1,585 @@
+#!/usr/bin/env python3
+"""Writes VECTOR commands, memory images and expected results for tb_fnp_vpu."""
+
+import argparse
+import random
+import struct
+
+import softfloatpy as sf
+
+BF16, FP32, INT8 = 0, 1, 2
+SIZE = {BF16: 2, FP32: 4, INT8: 1}
+NAN32 = 0x7FC00000
+NAN16 = 0x7FC0
+
+OPS = ["COPY", "ADD", "SUB", "MUL", "FMA", "MIN", "MAX", "SCALE", "AXPY", "DIV", "SQRT",
+       "QUANT", "DEQUANT", "SGD", "ADAMW"]
+OP_CODE = {name: code for code, name in enumerate(OPS)}
+
+# Inputs, outputs and scalar count of every operation
+INPUTS = {"COPY": "X", "ADD": "XY", "SUB": "XY", "MUL": "XY", "FMA": "XYU", "MIN": "XY",
+          "MAX": "XY", "SCALE": "X", "AXPY": "XY", "DIV": "XY", "SQRT": "X", "QUANT": "X",
+          "DEQUANT": "XY", "SGD": "XYU", "ADAMW": "XYUV"}
+OUTPUTS = {"QUANT": ["Z", "Z2"], "SGD": ["Z", "Z2"], "ADAMW": ["Z", "Z2", "Z3"]}
+ROLES = ["X", "Y", "U", "V", "Z", "Z2", "Z3"]
+
+
+# FP32 through SoftFloat, on bit patterns
+
+
+def f32(bits):
+    return sf.Float32.from_bytes(int(bits).to_bytes(4, "big"))
+
+
+def bits_of(value):
+    return int.from_bytes(value.to_bytes(), "big")
+
+
+def is_nan(bits):
+    return (bits & 0x7F800000) == 0x7F800000 and (bits & 0x7FFFFF) != 0
+
+
+def canon(bits):
+    return NAN32 if is_nan(bits) else bits
+
+
+def add(x, y):
+    return canon(bits_of(sf.f32_add(f32(x), f32(y))))
+
+
+def sub(x, y):
+    return canon(bits_of(sf.f32_sub(f32(x), f32(y))))
+
+
+def mul(x, y):
+    return canon(bits_of(sf.f32_mul(f32(x), f32(y))))
+
+
+def mul_add(x, y, z):
+    return canon(bits_of(sf.f32_mul_add(f32(x), f32(y), f32(z))))
+
+
+def div(x, y):
+    return canon(bits_of(sf.f32_div(f32(x), f32(y))))
+
+
+def sqrt(x):
+    return canon(bits_of(sf.f32_sqrt(f32(x))))
+
+
+def order_key(bits):
+    return (~bits & 0xFFFFFFFF) if bits & 0x80000000 else (bits | 0x80000000)
+
+
+def minimum(x, y):
+    if is_nan(x) or is_nan(y):
+        return NAN32
+    return x if order_key(x) <= order_key(y) else y
+
+
+def maximum(x, y):
+    if is_nan(x) or is_nan(y):
+        return NAN32
+    return x if order_key(x) >= order_key(y) else y
+
+
+def as_float(bits):
+    return struct.unpack("<f", struct.pack("<I", bits))[0]
+
+
+def float_bits(value):
+    return struct.unpack("<I", struct.pack("<f", value))[0]
+
+
+# Conversions
+
+
+def load_value(raw, fmt):
+    if fmt == BF16:
+        return raw << 16
+    if fmt == INT8:
+        code = raw - 256 if raw & 0x80 else raw
+        return float_bits(float(code))
+    return raw
+
+
+def to_int8(bits, lowest):
+    if is_nan(bits):
+        return 0
+    value = as_float(bits)
+    if value in (float("inf"), float("-inf")):
+        return 127 if value > 0 else lowest
+    whole = bits_of(sf.f32_round_to_int(f32(bits), sf.RoundingMode.NEAR_EVEN, False))
+    code = int(as_float(whole))
+    return max(lowest, min(127, code))
+
+
+def store_value(bits, fmt, lowest=-128):
+    if fmt == FP32:
+        return canon(bits)
+    if fmt == BF16:
+        if is_nan(bits):
+            return NAN16
+        return int.from_bytes(sf.f32_to_bf16(f32(bits)).to_bytes(), "big")
+    return to_int8(bits, lowest) & 0xFF
+
+
+# Operand values
+
+
+def random_fp32(rng, special):
+    pick = rng.random()
+    if pick < special:
+        return rng.choice([0x00000000, 0x80000000, 0x7F800000, 0xFF800000, 0x7FC00000,
+                           0xFFC12345, 0x00000001, 0x807FFFFF, 0x7F7FFFFF, 0x00400000])
+    sign = rng.getrandbits(1) << 31
+    exponent = max(1, min(254, int(rng.gauss(127, 12))))
+    return sign | (exponent << 23) | rng.getrandbits(23)
+
+
+def random_raw(rng, fmt, special):
+    if fmt == INT8:
+        return rng.getrandbits(8)
+    bits = random_fp32(rng, special)
+    return bits >> 16 if fmt == BF16 else bits
+
+
+# Command construction
+
+
+class Memory:
+    """Word image of the unified memory, and the words a command may write."""
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.init = {}
+        self.expect = {}
+        self.next_free = rng.randrange(0, 64)
+
+    def allocate(self, words):
+        base = self.next_free
+        self.next_free += words + self.rng.randrange(0, 9)
+        assert self.next_free < 0xFF00, "memory image does not fit"
+        return base
+
+    def filler(self, addr):
+        if addr not in self.init:
+            self.init[addr] = self.rng.getrandbits(128)
+        return self.init[addr]
+
+
+def row_words(cols, fmt):
+    return (cols * SIZE[fmt] + 15) // 16
+
+
+def scale_row_words(cols):
+    return ((cols + 31) // 32 + 3) // 4
+
+
+def write_row(words, base, values, size):
+    """values as integers of size bytes, packed little-endian from base, rest zero."""
+    data = bytearray(len(words) * 16)
+    for index, value in enumerate(values):
+        data[index * size:(index + 1) * size] = value.to_bytes(size, "little")
+    for word in range(len(words)):
+        words[word] = int.from_bytes(data[16 * word:16 * word + 16], "little")
+
+
+class Command:
+    def __init__(self, rng, memory, op, rows, cols, fmts, tag, inplace=None, special=0.02,
+                 values=None, params=None):
+        self.op = op
+        self.rows = rows
+        self.cols = cols
+        self.fmts = fmts
+        self.tag = tag
+        self.params = params or [float_bits(rng.uniform(-2, 2)) for _ in range(8)]
+        self.operands = {}
+        self.values = {}
+        self.outputs = {}
+        groups = (cols + 31) // 32
+        for role in INPUTS[op]:
+            fmt = fmts[role]
+            scale = op == "DEQUANT" and role == "Y"
+            words = scale_row_words(cols) if scale else row_words(cols, fmt)
+            # An input may repeat one row with a pitch of 0, unless it is written in place
+            pitch = rng.choice([words + gap for gap in (0, 0, 1, 3, 7)])
+            if rng.random() < 0.15 and role not in (inplace or {}).values():
+                pitch = 0
+            base = memory.allocate((rows - 1) * pitch + words)
+            self.operands[role] = (base, pitch, fmt)
+            count = groups if scale else cols
+            size = 4 if scale else SIZE[fmt]
+            grid = []
+            for row in range(rows):
+                if pitch == 0 and row > 0:
+                    raws = grid[0]
+                elif values and role in values:
+                    raws = values[role][row]
+                elif scale:
+                    raws = [random_fp32(rng, special) for _ in range(count)]
+                else:
+                    raws = [random_raw(rng, fmt, special) for _ in range(count)]
+                grid.append(raws)
+                addrs = [base + row * pitch + word for word in range(words)]
+                row_image = [0] * words
+                write_row(row_image, base, raws, size)
+                # Bytes past the last column hold garbage, which the unit must ignore
+                for index, addr in enumerate(addrs):
+                    used_bytes = count * size - 16 * index
+                    garbage = rng.getrandbits(128)
+                    if used_bytes < 16:
+                        keep = (1 << (8 * max(used_bytes, 0))) - 1
+                        row_image[index] = (row_image[index] & keep) | (garbage & ~keep
+                                                                         & ((1 << 128) - 1))
+                    memory.init[addr] = row_image[index]
+                for word in range(words, pitch):
+                    memory.filler(base + row * pitch + word)
+            self.values[role] = [[(load_value(raw, FP32) if scale else load_value(raw, fmt))
+                                  for raw in raws] for raws in grid]
+        for role in OUTPUTS.get(op, ["Z"]):
+            fmt = fmts[role]
+            scale = op == "QUANT" and role == "Z2"
+            words = scale_row_words(cols) if scale else row_words(cols, fmt)
+            if inplace and role in inplace:
+                base, pitch, _ = self.operands[inplace[role]]
+            else:
+                pitch = words + rng.choice([0, 0, 2, 5]) if rows > 1 else rng.choice([0, words])
+                base = memory.allocate((rows - 1) * pitch + words)
+                for row in range(rows):
+                    for word in range(pitch if rows > 1 else words):
+                        memory.filler(base + row * pitch + word)
+            self.operands[role] = (base, pitch, fmt)
+
+    def compute(self):
+        """Expected output rows as integers per element, and whether a NaN is stored."""
+        op, p = self.op, self.params
+        x = self.values.get("X")
+        y = self.values.get("Y")
+        u = self.values.get("U")
+        v = self.values.get("V")
+        out = {role: [] for role in OUTPUTS.get(op, ["Z"])}
+        for row in range(self.rows):
+            if op == "QUANT":
+                codes, scales = [], []
+                for start in range(0, self.cols, 32):
+                    group = x[row][start:start + 32]
+                    code, scale = quantize(group)
+                    codes += code
+                    scales.append(scale)
+                out["Z"].append(codes)
+                out["Z2"].append(scales)
+                continue
+            if op == "SGD":
+                zs, ms = [], []
+                for col in range(self.cols):
+                    g1 = mul_add(p[0], x[row][col], y[row][col])
+                    m1 = mul_add(p[1], u[row][col], g1)
+                    ms.append(m1)
+                    zs.append(mul_add(p[2], m1, x[row][col]))
+                out["Z"].append(zs)
+                out["Z2"].append(ms)
+                continue
+            if op == "ADAMW":
+                zs, ms, vs = [], [], []
+                for col in range(self.cols):
+                    w, g, m, vv = x[row][col], y[row][col], u[row][col], v[row][col]
+                    m1 = mul_add(p[0], m, mul(p[1], g))
+                    v1 = mul_add(p[2], vv, mul(p[3], mul(g, g)))
+                    d = mul_add(sqrt(v1), p[4], p[5])
+                    q = div(m1, d)
+                    zs.append(mul_add(p[6], w, q ^ 0x80000000))
+                    ms.append(m1)
+                    vs.append(v1)
+                out["Z"].append(zs)
+                out["Z2"].append(ms)
+                out["Z3"].append(vs)
+                continue
+            zs = []
+            for col in range(self.cols):
+                a = x[row][col]
+                b = y[row][col] if y and op != "DEQUANT" else None
+                if op == "COPY":
+                    z = canon(a)
+                elif op == "ADD":
+                    z = add(a, b)
+                elif op == "SUB":
+                    z = sub(a, b)
+                elif op == "MUL":
+                    z = mul(a, b)
+                elif op == "FMA":
+                    z = mul_add(a, b, u[row][col])
+                elif op == "MIN":
+                    z = minimum(a, b)
+                elif op == "MAX":
+                    z = maximum(a, b)
+                elif op == "SCALE":
+                    z = mul(p[0], a)
+                elif op == "AXPY":
+                    z = mul_add(p[0], a, b)
+                elif op == "DIV":
+                    z = div(a, b)
+                elif op == "SQRT":
+                    z = sqrt(a)
+                else:
+                    z = mul(a, y[row][col // 32])
+                zs.append(z)
+            out["Z"].append(zs)
+        return out
+
+    def emit(self, memory, abort_after=0, reset_after=0, perf=False):
+        lines = []
+        result = self.compute()
+        nan = False
+        for role, rows in result.items():
+            base, pitch, fmt = self.operands[role]
+            scale = self.op == "QUANT" and role == "Z2"
+            size = 4 if scale else SIZE[fmt]
+            words = scale_row_words(self.cols) if scale else row_words(self.cols, fmt)
+            for row, values in enumerate(rows):
+                stored = []
+                for value in values:
+                    if scale:
+                        stored.append(canon(value))
+                    else:
+                        stored.append(store_value(value, fmt, -127 if self.op == "QUANT" else -128))
+                    if (scale or self.op != "QUANT") and is_nan(value):
+                        nan = True
+                image = [0] * words
+                write_row(image, base, stored, size)
+                for word in range(words):
+                    memory.expect[base + row * pitch + word] = image[word]
+        accesses = 0
+        groups = (self.cols + 31) // 32
+        for role in list(INPUTS[self.op]) + OUTPUTS.get(self.op, ["Z"]):
+            scaled = (self.op == "DEQUANT" and role == "Y") or (self.op == "QUANT" and role == "Z2")
+            accesses += self.rows * ((groups + 3) // 4 if scaled else groups)
+        lines.append(f"case {OP_CODE[self.op]} {self.rows} {self.cols} {self.tag} {accesses} "
+                     f"{int(nan)} {abort_after} {reset_after} {int(perf)}")
+        for index, role in enumerate(ROLES):
+            base, pitch, fmt = self.operands.get(role, (0, 0, FP32))
+            used = int(role in self.operands)
+            lines.append(f"operand {index} {used} {base:x} {pitch:x} {fmt}")
+        for index, value in enumerate(self.params):
+            lines.append(f"param {index} {value:08x}")
+        return lines
+
+
+def quantize(group):
+    if any(is_nan(value) for value in group):
+        return [0] * len(group), NAN32
+    amax = max(group, key=lambda value: value & 0x7FFFFFFF) & 0x7FFFFFFF
+    if amax == 0:
+        return [0] * len(group), 0
+    scale = div(amax, float_bits(127.0))
+    if amax < 0x03800000:
+        two64 = float_bits(2.0 ** 64)
+        group = [mul(value, two64) for value in group]
+        amax = mul(amax, two64)
+    r = div(float_bits(127.0), amax)
+    return [mul(value, r) for value in group], scale
+
+
+# Test suites
+
+
+def formats_for(rng, op):
+    fp = [BF16, FP32]
+    if op == "QUANT":
+        return {"X": rng.choice(fp), "Z": INT8, "Z2": FP32}
+    if op == "DEQUANT":
+        return {"X": INT8, "Y": FP32, "Z": rng.choice(fp)}
+    choices = fp if op in ("SGD", "ADAMW") else [BF16, FP32, INT8]
+    return {role: rng.choice(choices) for role in ROLES}
+
+
+def adamw_params(rng):
+    beta1, beta2 = 0.9, 0.999
+    eta, lam, eps, t = rng.choice([1e-3, 3e-4]), 0.01, 1e-8, rng.randrange(1, 50)
+    alpha = eta * (1 - beta2 ** t) ** 0.5 / (1 - beta1 ** t)
+    values = [beta1, 1 - beta1, beta2, 1 - beta2, 1 / alpha,
+              eps * (1 - beta2 ** t) ** 0.5 / alpha, 1 - eta * lam, 0.0]
+    return [float_bits(value) for value in values]
+
+
+def optimizer_values(rng, op, rows, cols, fmts):
+    def grid(scale, positive=False):
+        rows_out = []
+        for _ in range(rows):
+            row = []
+            for _ in range(cols):
+                value = abs(rng.gauss(0, scale)) if positive else rng.gauss(0, scale)
+                bits = float_bits(value)
+                row.append(bits)
+            rows_out.append(row)
+        return rows_out
+
+    values = {"X": grid(1.0), "Y": grid(0.1), "U": grid(0.01)}
+    if op == "ADAMW":
+        values["V"] = grid(0.001, positive=True)
+    for role in values:
+        if fmts[role] == BF16:
+            values[role] = [[bits >> 16 for bits in row] for row in values[role]]
+    return values
+
+
+def quant_values(rng, rows, cols, fmt):
+    result = []
+    for _ in range(rows):
+        row = []
+        for start in range(0, cols, 32):
+            kind = rng.choice(["normal", "normal", "zero", "tiny", "nan", "inf", "subnormal"])
+            for _ in range(min(32, cols - start)):
+                if kind == "zero":
+                    bits = rng.choice([0, 0x80000000])
+                elif kind == "tiny":
+                    bits = (rng.getrandbits(1) << 31) | (rng.randrange(1, 7) << 23) \
+                        | rng.getrandbits(23)
+                elif kind == "subnormal":
+                    bits = (rng.getrandbits(1) << 31) | rng.getrandbits(20)
+                else:
+                    bits = random_fp32(rng, 0.0)
+                row.append(bits)
+            if kind in ("nan", "inf"):
+                position = len(row) - 1 - rng.randrange(0, min(32, cols - start))
+                row[position] = NAN32 if kind == "nan" else 0xFF800000
+        if fmt == BF16:
+            row = [bits >> 16 for bits in row]
+        result.append(row)
+    return result
+
+
+def suite(rng, test, memory, first_tag):
+    commands = []
+    tag = first_tag
+
+    def add_command(op, rows, cols, **kwargs):
+        nonlocal tag
+        fmts = kwargs.pop("fmts", None) or formats_for(rng, op)
+        command = Command(rng, memory, op, rows, cols, fmts, tag % 8, **kwargs)
+        tag += 1
+        commands.append(command)
+        return command
+
+    if test == "ops":
+        for op in OPS:
+            for _ in range(3):
+                rows = rng.randrange(1, 4)
+                cols = rng.choice([1, 7, 31, 32, 33, 64, 70, 95, 130])
+                kwargs = {}
+                fmts = formats_for(rng, op)
+                if op == "ADAMW":
+                    kwargs["params"] = adamw_params(rng)
+                    kwargs["values"] = optimizer_values(rng, op, rows, cols, fmts)
+                if op == "SGD":
+                    kwargs["params"] = [float_bits(1e-4), float_bits(0.9), float_bits(-0.01)] \
+                        + [0] * 5
+                if op == "QUANT":
+                    kwargs["values"] = {"X": quant_values(rng, rows, cols, fmts["X"])}
+                add_command(op, rows, cols, fmts=fmts, **kwargs)
+    elif test == "random":
+        for _ in range(60):
+            op = rng.choice(OPS)
+            rows, cols = rng.randrange(1, 7), rng.randrange(1, 300)
+            kwargs = {"special": rng.choice([0.0, 0.02, 0.2])}
+            fmts = formats_for(rng, op)
+            if op == "ADAMW":
+                kwargs["params"] = adamw_params(rng)
+            add_command(op, rows, cols, fmts=fmts, **kwargs)
+    elif test == "formats":
+        for op in ["COPY", "ADD", "FMA", "MIN", "DIV"]:
+            for fmt in [BF16, FP32, INT8]:
+                for out_fmt in [BF16, FP32, INT8]:
+                    fmts = {role: fmt for role in ROLES}
+                    fmts["Z"] = out_fmt
+                    add_command(op, rng.randrange(1, 3), rng.choice([5, 40, 100]), fmts=fmts,
+                                special=0.1)
+    elif test == "inplace":
+        for op, pairs in [("ADAMW", {"Z": "X", "Z2": "U", "Z3": "V"}), ("SGD", {"Z": "X", "Z2": "U"}),
+                          ("ADD", {"Z": "X"}), ("SCALE", {"Z": "X"})]:
+            rows, cols = rng.randrange(2, 4), rng.choice([40, 77, 96])
+            fmts = formats_for(rng, op)
+            for out, src in pairs.items():
+                fmts[out] = fmts[src]
+            kwargs = {"inplace": pairs}
+            if op == "ADAMW":
+                kwargs["params"] = adamw_params(rng)
+                kwargs["values"] = optimizer_values(rng, op, rows, cols, fmts)
+            add_command(op, rows, cols, fmts=fmts, **kwargs)
+    elif test == "quant":
+        for _ in range(6):
+            rows, cols = rng.randrange(1, 4), rng.choice([32, 45, 128, 160, 200])
+            fmts = formats_for(rng, "QUANT")
+            add_command("QUANT", rows, cols, fmts=fmts,
+                        values={"X": quant_values(rng, rows, cols, fmts["X"])})
+            add_command("DEQUANT", rows, cols, special=0.05)
+    elif test == "nan":
+        for op in ["ADD", "DIV", "SQRT", "ADAMW", "COPY", "QUANT"]:
+            for special in [0.0, 0.3]:
+                fmts = formats_for(rng, op)
+                if op == "COPY":
+                    fmts["Z"] = INT8 if special else FP32
+                kwargs = {"special": special}
+                if op == "ADAMW":
+                    kwargs["params"] = adamw_params(rng)
+                    if not special:
+                        kwargs["values"] = optimizer_values(rng, op, 2, 40, fmts)
+                if op == "QUANT" and not special:
+                    kwargs["values"] = {"X": [[float_bits(rng.gauss(0, 1)) >> (16 if fmts["X"] == BF16 else 0)
+                                               for _ in range(40)] for _ in range(2)]}
+                add_command(op, 2, 40, fmts=fmts, **kwargs)
+    elif test in ("abort", "reset"):
+        fmts = formats_for(rng, "ADAMW")
+        first = add_command("ADAMW", 12, 256, fmts=fmts, params=adamw_params(rng),
+                            values=optimizer_values(rng, "ADAMW", 12, 256, fmts))
+        first.interrupt = (test, rng.randrange(150, 400))
+        add_command("ADD", 2, 50)
+        add_command("QUANT", 2, 64, values={"X": quant_values(rng, 2, 64, fmts["X"])},
+                    fmts={"X": fmts["X"], "Z": INT8, "Z2": FP32})
+    elif test == "perf":
+        fmts = {role: FP32 for role in ROLES}
+        for rows in [4, 16]:
+            add_command("ADAMW", rows, 256, fmts=fmts, params=adamw_params(rng),
+                        values=optimizer_values(rng, "ADAMW", rows, 256, fmts)).perf = True
+        qfmts = {"X": BF16, "Z": INT8, "Z2": FP32}
+        for rows in [4, 16]:
+            add_command("QUANT", rows, 512, fmts=qfmts,
+                        values={"X": quant_values(rng, rows, 512, BF16)}).perf = True
+    else:
+        raise SystemExit(f"unknown test {test}")
+    return commands
+
+
+SUITES = ["ops", "random", "formats", "inplace", "quant", "nan", "abort", "reset", "perf"]
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--test", required=True, help="a suite, or all of them in turn")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    rng = random.Random(f"{args.test}:{args.seed}")
+    memory = Memory(rng)
+    commands = []
+    for test in SUITES if args.test == "all" else [args.test]:
+        commands += suite(rng, test, memory, len(commands))
+    lines = []
+    for command in commands:
+        kind, after = getattr(command, "interrupt", ("", 0))
+        before = dict(memory.expect)
+        memory.expect = {}
+        lines += command.emit(memory, after if kind == "abort" else 0,
+                              after if kind == "reset" else 0, getattr(command, "perf", False))
+        for addr, data in sorted(memory.expect.items()):
+            lines.append(f"expect {addr:x} {data:032x}")
+        memory.expect.update(before)
+        lines.append("end")
+    # The image goes first, so that every command reads what the generator wrote
+    image = [f"init {addr:x} {data:032x}" for addr, data in sorted(memory.init.items())]
+    with open(args.out, "w") as handle:
+        handle.write("\n".join(image + lines) + "\nfinish\n")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,434 @@
+// Runs generated VECTOR commands through fnp_vpu against a behavioral vector
+// port of the unified memory and checks every written word, NaN report,
+// abort and reset
+module tb_fnp_vpu;
+  import fnp_pkg::*;
+
+  localparam int MEM_WORDS = 1 << UMEM_ADDR_W;
+  localparam longint QUIET_LIMIT = 2000;
+  localparam longint COMMAND_LIMIT = 200000;
+
+  logic clk;
+  logic rst_n;
+  logic cmd_valid;
+  vpu_cmd_t cmd;
+  logic cmd_ready;
+  logic done;
+  sb_tag_t done_tag;
+  logic nan;
+  sb_tag_t nan_tag;
+  logic vp_valid;
+  logic vp_write;
+  umem_addr_t [VPU_PORT_WORDS-1:0] vp_addr;
+  logic [VPU_PORT_WORDS-1:0] vp_en;
+  logic [VPU_PORT_WORDS-1:0][UMEM_WORD_W-1:0] vp_wdata;
+  logic vp_ready;
+  logic vp_data_valid;
+  logic [VPU_PORT_WORDS-1:0][UMEM_WORD_W-1:0] vp_rdata;
+  logic vp_done;
+  logic abort;
+  logic quiet;
+
+  fnp_vpu u_dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_cmd_valid    (cmd_valid),
+      .i_cmd          (cmd),
+      .o_cmd_ready    (cmd_ready),
+      .o_done         (done),
+      .o_done_tag     (done_tag),
+      .o_nan          (nan),
+      .o_nan_tag      (nan_tag),
+      .o_vp_valid     (vp_valid),
+      .o_vp_write     (vp_write),
+      .o_vp_addr      (vp_addr),
+      .o_vp_en        (vp_en),
+      .o_vp_data      (vp_wdata),
+      .i_vp_ready     (vp_ready),
+      .i_vp_data_valid(vp_data_valid),
+      .i_vp_data      (vp_rdata),
+      .i_vp_done      (vp_done),
+      .i_abort        (abort),
+      .o_idle         (quiet)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  longint cycle;
+  initial cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  int errors;
+  int stall_pct;
+  int latency_min;
+  int latency_max;
+  int max_overhead;
+  int max_growth;
+  bit trace;
+  initial trace = $test$plusargs("trace");
+
+  // Memory image and expectations
+  logic [UMEM_WORD_W-1:0] mem[MEM_WORDS];
+  logic [UMEM_WORD_W-1:0] init_image[int];
+  logic [UMEM_WORD_W-1:0] expect_all[int];
+  logic [UMEM_WORD_W-1:0] expect_now[int];
+
+  // Port model: requests complete in acceptance order after a random latency
+  typedef struct {
+    bit write;
+    longint due;
+    logic [VPU_PORT_WORDS-1:0][UMEM_WORD_W-1:0] data;
+  } completion_t;
+
+  completion_t pending[$];
+  longint last_due;
+  bit write_outside;
+  int writes_in_abort;
+  longint abort_cycle;
+  int dropped_writes;
+
+  always @(posedge clk) begin
+    vp_data_valid <= 1'b0;
+    vp_done <= 1'b0;
+    if (!rst_n) begin
+      pending.delete();
+      vp_ready <= 1'b0;
+      last_due = 0;
+    end else begin
+      if (vp_valid && vp_ready) begin
+        completion_t entry;
+        longint due;
+        due = cycle + longint'($urandom_range(latency_max, latency_min));
+        if (due <= last_due) due = last_due + 1;
+        last_due = due;
+        entry.write = vp_write;
+        entry.due = due;
+        for (int word = 0; word < VPU_PORT_WORDS; word++) begin
+          entry.data[word] = {$urandom, $urandom, $urandom, $urandom};
+          if (vp_en[word] && !vp_write) entry.data[word] = mem[vp_addr[word]];
+        end
+        if (trace) begin
+          $display("%0d: %s %h en %b", cycle, vp_write ? "write" : "read", vp_addr[0], vp_en);
+        end
+        if (vp_write) begin
+          if (abort) begin
+            // The bank drops a write while abort is high
+            writes_in_abort++;
+            dropped_writes++;
+          end else begin
+            for (int word = 0; word < VPU_PORT_WORDS; word++) begin
+              if (vp_en[word]) begin
+                if (!expect_now.exists(int'(vp_addr[word]))) begin
+                  $error("write to %h outside the command's output", vp_addr[word]);
+                  errors++;
+                end
+                mem[vp_addr[word]] = vp_wdata[word];
+              end
+            end
+          end
+        end
+        pending.push_back(entry);
+      end
+      if (pending.size() > 0 && pending[0].due <= cycle) begin
+        completion_t head;
+        head = pending.pop_front();
+        if (head.write) begin
+          vp_done <= 1'b1;
+        end else begin
+          vp_data_valid <= 1'b1;
+          vp_rdata <= head.data;
+        end
+      end
+      vp_ready <= $urandom_range(99) >= stall_pct;
+    end
+  end
+
+  // Done and NaN reports
+  int done_count;
+  int nan_count;
+  sb_tag_t last_done_tag;
+  sb_tag_t last_nan_tag;
+
+  always @(posedge clk) begin
+    if (rst_n && done) begin
+      done_count++;
+      last_done_tag = done_tag;
+    end
+    if (rst_n && nan) begin
+      nan_count++;
+      last_nan_tag = nan_tag;
+      if (!done) begin
+        $error("NaN report without the done pulse");
+        errors++;
+      end
+    end
+  end
+
+  task automatic wait_cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic reset_dut();
+    rst_n <= 1'b0;
+    cmd_valid <= 1'b0;
+    abort <= 1'b0;
+    wait_cycles(4);
+    rst_n <= 1'b1;
+  endtask
+
+  // One command. Returns the cycles from acceptance to done.
+  task automatic run_command(input vpu_cmd_t command, input int accesses, input bit expect_nan,
+                             input int abort_after, input int reset_after, output longint taken);
+    longint start;
+    int done_before;
+    int nan_before;
+    bit finished;
+    done_before = done_count;
+    nan_before  = nan_count;
+    cmd <= command;
+    cmd_valid <= 1'b1;
+    @(posedge clk);
+    while (!cmd_ready) @(posedge clk);
+    cmd_valid <= 1'b0;
+    start = cycle;
+    finished = 1'b0;
+    taken = 0;
+    while (!finished) begin
+      @(posedge clk);
+      if (done_count != done_before) begin
+        finished = 1'b1;
+        taken = cycle - start;
+      end else if (abort_after != 0 && cycle - start == longint'(abort_after)) begin
+        abort_cycle = cycle;
+        writes_in_abort = 0;
+        abort <= 1'b1;
+        @(posedge clk);
+        while (!quiet) begin
+          @(posedge clk);
+          if (cycle - abort_cycle > QUIET_LIMIT) begin
+            $error("not quiet %0d cycles after abort", QUIET_LIMIT);
+            errors++;
+            break;
+          end
+        end
+        $display("abort: quiet %0d cycles after the request, %0d held write dropped",
+                 cycle - abort_cycle, writes_in_abort);
+        if (writes_in_abort > 1) begin
+          $error("%0d writes accepted during abort", writes_in_abort);
+          errors++;
+        end
+        wait_cycles(3);
+        abort <= 1'b0;
+        wait_cycles(2);
+        finished = 1'b1;
+      end else if (reset_after != 0 && cycle - start == longint'(reset_after)) begin
+        reset_dut();
+        wait_cycles(2);
+        finished = 1'b1;
+      end else if (cycle - start > COMMAND_LIMIT) begin
+        $error("command %0d did not finish", command.index);
+        errors++;
+        finished = 1'b1;
+      end
+    end
+
+    if (abort_after != 0 || reset_after != 0) begin
+      // Interrupted: every output word is either old or new, and nothing was reported
+      foreach (expect_now[addr]) begin
+        if (mem[addr] !== expect_now[addr] && mem[addr] !== init_image[addr]) begin
+          $error("word %h of the interrupted command is %h", addr, mem[addr]);
+          errors++;
+        end
+        mem[addr] = expect_now[addr];
+      end
+      if (done_count != done_before) begin
+        $error("interrupted command reported done");
+        errors++;
+      end
+    end else begin
+      wait_cycles(2);
+      foreach (expect_now[addr]) begin
+        if (mem[addr] !== expect_now[addr]) begin
+          $error("command %0d op %0d word %h: %h, expected %h", command.index, command.op, addr,
+                 mem[addr], expect_now[addr]);
+          errors++;
+        end
+      end
+      if (last_done_tag != command.tag) begin
+        $error("done tag %0d, expected %0d", last_done_tag, command.tag);
+        errors++;
+      end
+      if ((nan_count != nan_before) != expect_nan) begin
+        $error("command %0d: NaN report %0d, expected %0d", command.index, nan_count != nan_before,
+               expect_nan);
+        errors++;
+      end else if (expect_nan && last_nan_tag != command.tag) begin
+        $error("NaN tag %0d, expected %0d", last_nan_tag, command.tag);
+        errors++;
+      end
+      if (done_count != done_before + 1) begin
+        $error("%0d done pulses for one command", done_count - done_before);
+        errors++;
+      end
+    end
+  endtask
+
+  // Case file
+  initial begin
+    string path;
+    string word;
+    int fd;
+    int count;
+    int command_count;
+    vpu_cmd_t command;
+    int op, rows, cols, tag, accesses, nan_flag, abort_after, reset_after, perf_flag;
+    int stall_setting;
+    int latency_setting;
+    longint taken;
+    longint first_overhead;
+    int perf_index;
+
+    errors = 0;
+    done_count = 0;
+    nan_count = 0;
+    dropped_writes = 0;
+    command_count = 0;
+    perf_index = 0;
+    first_overhead = 0;
+    if (!$value$plusargs("stall=%d", stall_pct)) stall_pct = 30;
+    if (!$value$plusargs("lat_min=%d", latency_min)) latency_min = 6;
+    if (!$value$plusargs("lat_max=%d", latency_max)) latency_max = 14;
+    if (!$value$plusargs("max_overhead=%d", max_overhead)) max_overhead = 150;
+    if (!$value$plusargs("max_growth=%d", max_growth)) max_growth = 4;
+    if (!$value$plusargs("cases=%s", path)) $fatal(1, "no +cases file");
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+
+    for (int addr = 0; addr < MEM_WORDS; addr++) mem[addr] = '0;
+    cmd = '0;
+    cmd_valid = 1'b0;
+    abort = 1'b0;
+    rst_n = 1'b0;
+    wait_cycles(4);
+    rst_n <= 1'b1;
+    wait_cycles(2);
+
+    while ($fscanf(
+        fd, "%s", word
+    ) == 1 && word != "finish") begin
+      if (word == "init") begin
+        int addr;
+        logic [UMEM_WORD_W-1:0] data;
+        count = $fscanf(fd, "%h %h", addr, data);
+        mem[addr] = data;
+        init_image[addr] = data;
+      end else if (word == "case") begin
+        count = $fscanf(
+            fd,
+            "%d %d %d %d %d %d %d %d %d",
+            op,
+            rows,
+            cols,
+            tag,
+            accesses,
+            nan_flag,
+            abort_after,
+            reset_after,
+            perf_flag
+        );
+        command = '0;
+        command.op = vec_op_e'(op);
+        command.rows = VEC_DIM_W'(rows);
+        command.cols = VEC_DIM_W'(cols);
+        command.tag = sb_tag_t'(tag);
+        command.index = cmd_index_t'(command_count);
+        expect_now.delete();
+      end else if (word == "operand") begin
+        int index, used, base, pitch, fmt;
+        count = $fscanf(fd, "%d %d %h %h %d", index, used, base, pitch, fmt);
+        command.operand[index].used = used[0];
+        command.operand[index].base = umem_addr_t'(base);
+        command.operand[index].pitch = umem_addr_t'(pitch);
+        command.operand[index].fmt = prec_e'(fmt);
+      end else if (word == "param") begin
+        int index;
+        logic [FP32_W-1:0] value;
+        count = $fscanf(fd, "%d %h", index, value);
+        command.param[index] = value;
+      end else if (word == "expect") begin
+        int addr;
+        logic [UMEM_WORD_W-1:0] data;
+        count = $fscanf(fd, "%h %h", addr, data);
+        expect_now[addr] = data;
+        expect_all[addr] = data;
+      end else if (word == "end") begin
+        // Measured commands see a port that is always ready, at a fixed latency
+        stall_setting   = stall_pct;
+        latency_setting = latency_max;
+        if (perf_flag != 0) begin
+          stall_pct   = 0;
+          latency_max = latency_min;
+          wait_cycles(2);
+        end
+        run_command(command, accesses, nan_flag != 0, abort_after, reset_after, taken);
+        stall_pct   = stall_setting;
+        latency_max = latency_setting;
+        if (perf_flag != 0) begin
+          longint overhead;
+          overhead = taken - longint'(accesses);
+          $display("perf: op %0d %0d x %0d, %0d cycles for %0d port accesses, overhead %0d", op,
+                   rows, cols, taken, accesses, overhead);
+          if (overhead > longint'(max_overhead)) begin
+            $error("op %0d took %0d cycles over its port-bound count, limit %0d", op, overhead,
+                   max_overhead);
+            errors++;
+          end
+          // Pairs of the same operation at two sizes must have the same overhead
+          if (perf_index % 2 == 0) begin
+            first_overhead = overhead;
+          end else if (overhead - first_overhead > longint'(max_growth)) begin
+            $error("op %0d overhead grew from %0d to %0d cycles with size", op, first_overhead,
+                   overhead);
+            errors++;
+          end
+          perf_index++;
+        end
+        command_count++;
+      end else begin
+        $fatal(1, "bad case file word %s", word);
+      end
+    end
+
+    // Words outside every output kept their image
+    foreach (init_image[addr]) begin
+      if (!expect_all.exists(addr) && mem[addr] !== init_image[addr]) begin
+        $error("word %h outside every output changed to %h", addr, mem[addr]);
+        errors++;
+      end
+    end
+
+    $display("%0d commands, %0d done pulses, %0d NaN reports, %0d writes dropped in abort",
+             command_count, done_count, nan_count, dropped_writes);
+    if (errors == 0 && command_count > 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+  // Port protocol
+  a_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vp_valid && !vp_ready |=> vp_valid && $stable(
+      {vp_write, vp_addr, vp_en, vp_wdata}
+  ))
+  else $error("request changed before it was accepted");
+
+  a_addresses_consecutive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vp_valid |-> vp_addr[1] == vp_addr[0] + umem_addr_t'(1) && vp_en[0])
+  else $error("request words not consecutive from an enabled first word");
+
+endmodule

@@ -1,0 +1,347 @@
+// Vector unit store side: conversion, packing and the store buffer
+//
+// A store action takes one result register of every lane, converts it to the
+// output's format, zeroes the lanes past the beat's last column and packs the
+// beat into a write record at the address of the output's walker. QUANT
+// scales are collected four to a word and written when the word is full or
+// the row ends. Records wait in a RAM, and a two-entry queue in flops in front
+// of the port hides the RAM's read cycle.
+module fnp_vpu_store
+  import fnp_pkg::*;
+#(
+    parameter int LANES = VPU_LANES_MAX,
+    parameter int STORE_SLOTS = VPU_STORE_SLOTS,
+    parameter int STORE_COUNT_W = $clog2(STORE_SLOTS + 1),
+    parameter int BEAT_W = UMEM_WORD_W * VPU_PORT_WORDS
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_flush,
+
+    // Command
+    input logic                                     i_start,
+    input logic                                     i_quant,
+    input logic         [            VEC_DIM_W-1:0] i_cols,
+    input vec_operand_t [VEC_OPERANDS-1:VEC_INPUTS] i_operand,
+
+    // Store actions
+    input logic                                        i_fire,
+    input logic [      2:0]                            i_output,
+    input logic [      3:0]                            i_hold,
+    input logic [      1:0]                            i_group,
+    input logic                                        i_scale_push,
+    input logic [LANES-1:0][VPU_HOLDS-1:0][FP32_W-1:0] i_holds,
+
+    // Occupancy
+    output logic [STORE_COUNT_W-1:0] o_count,
+    output logic                     o_push,
+    output logic                     o_busy,
+    output logic                     o_nan,
+
+    // Head record to the port
+    output logic                                             o_head_valid,
+    output umem_addr_t                                       o_head_addr,
+    output logic       [VPU_PORT_WORDS-1:0]                  o_head_en,
+    output logic       [VPU_PORT_WORDS-1:0][UMEM_WORD_W-1:0] o_head_data,
+    input  logic                                             i_head_take
+);
+
+  localparam int OUTPUTS = VEC_OPERANDS - VEC_INPUTS;
+  localparam int PTR_W = $clog2(STORE_SLOTS);
+  localparam int RECORD_W = UMEM_ADDR_W + VPU_PORT_WORDS + BEAT_W;
+  localparam int SCALES = UMEM_WORD_W / FP32_W;
+
+  typedef struct packed {
+    umem_addr_t addr;
+    logic [VPU_PORT_WORDS-1:0] en;
+    logic [BEAT_W-1:0] data;
+  } record_t;
+
+  function automatic logic is_nan(input logic [FP32_W-2:0] magnitude);
+    return magnitude[30:23] == 8'hFF && magnitude[22:0] != '0;
+  endfunction
+
+  function automatic logic [BF16_W-1:0] to_bf16(input logic [FP32_W-1:0] value);
+    logic round_up;
+    round_up = value[15] && (value[14:0] != '0 || value[16]);
+    return is_nan(value[FP32_W-2:0]) ? BF16_CANONICAL_NAN : value[31:16] + BF16_W'(round_up);
+  endfunction
+
+  // Nearest integer, ties to even, saturated to -128 (or -127 for codes) to 127
+  function automatic logic [7:0] to_int8(input logic [FP32_W-1:0] value, input logic code);
+    logic [7:0] exponent;
+    logic [23:0] significand;
+    logic [8:0] whole;
+    logic [23:0] below;
+    logic [23:0] half;
+    logic round_up;
+    logic [8:0] magnitude;
+    logic [7:0] result;
+    int shift;
+    exponent = value[30:23];
+    significand = {1'b1, value[22:0]};
+    magnitude = '0;
+    if (exponent >= 8'd135) begin
+      magnitude = 9'd256;
+    end else if (exponent >= 8'd126) begin
+      shift = 150 - int'(exponent);
+      whole = 9'(significand >> shift);
+      below = significand & ((24'd1 << shift) - 24'd1);
+      half = 24'd1 << (shift - 1);
+      round_up = below > half || (below == half && whole[0]);
+      magnitude = whole + 9'(round_up);
+    end
+    if (is_nan(value[FP32_W-2:0])) begin
+      result = '0;
+    end else if (!value[31]) begin
+      result = (magnitude > 9'd127) ? 8'd127 : magnitude[7:0];
+    end else if (magnitude > (code ? 9'd127 : 9'd128)) begin
+      result = code ? 8'h81 : 8'h80;
+    end else begin
+      result = 8'(-magnitude[7:0]);
+    end
+    return result;
+  endfunction
+
+  // QUANT writes codes saturated at -127 and collects its scales
+  logic quant_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      quant_r <= 1'b0;
+    end else if (i_start) begin
+      quant_r <= i_quant;
+    end
+  end
+
+  // Walkers
+  umem_addr_t [OUTPUTS-1:0] walk_addr;
+  logic [OUTPUTS-1:0][2:0] walk_words_m1;
+  logic [OUTPUTS-1:0][4:0] walk_cols_m1;
+  prec_e [OUTPUTS-1:0] walk_fmt;
+  logic [OUTPUTS-1:0] walk_advance;
+
+  for (genvar out = 0; out < OUTPUTS; out++) begin : g_walk
+    assign walk_advance[out] = i_fire && int'(i_output) == VEC_INPUTS + out;
+
+    fnp_vpu_store_walk u_walk (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_start   (i_start),
+        .i_cols    (i_cols),
+        .i_scale   (i_quant && out == VOPND_Z2 - VEC_INPUTS),
+        .i_operand (i_operand[VEC_INPUTS+out]),
+        .i_advance (walk_advance[out]),
+        .o_addr    (walk_addr[out]),
+        .o_words_m1(walk_words_m1[out]),
+        .o_cols_m1 (walk_cols_m1[out]),
+        .o_fmt     (walk_fmt[out])
+    );
+  end
+
+  // Stage 1: the beat's values and its place
+  logic [1:0] out_index;
+  logic scale_store;
+  logic pack_valid_r;
+  logic pack_scale_r;
+  logic pack_push_r;
+  logic [1:0] pack_group_r;
+  umem_addr_t pack_addr_r;
+  logic [2:0] pack_words_m1_r;
+  logic [4:0] pack_cols_m1_r;
+  prec_e pack_fmt_r;
+  logic [LANES-1:0][FP32_W-1:0] pack_lanes_r;
+
+  assign out_index   = 2'(int'(i_output) - VEC_INPUTS);
+  assign scale_store = quant_r && int'(i_output) == VOPND_Z2;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      pack_valid_r <= 1'b0;
+    end else begin
+      pack_valid_r <= i_fire;
+    end
+  end
+
+  // The walker and the result register of the store, selected by compare
+  umem_addr_t fire_addr;
+  logic [2:0] fire_words_m1;
+  logic [4:0] fire_cols_m1;
+  prec_e fire_fmt;
+  logic [LANES-1:0][FP32_W-1:0] fire_lanes;
+
+  always_comb begin
+    fire_addr = walk_addr[0];
+    fire_words_m1 = walk_words_m1[0];
+    fire_cols_m1 = walk_cols_m1[0];
+    fire_fmt = walk_fmt[0];
+    for (int out = 1; out < OUTPUTS; out++) begin
+      if (int'(out_index) == out) begin
+        fire_addr = walk_addr[out];
+        fire_words_m1 = walk_words_m1[out];
+        fire_cols_m1 = walk_cols_m1[out];
+        fire_fmt = walk_fmt[out];
+      end
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      fire_lanes[lane] = i_holds[lane][0];
+      for (int hold = 1; hold < VPU_HOLDS; hold++) begin
+        if (int'(i_hold) == hold) fire_lanes[lane] = i_holds[lane][hold];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_fire) begin
+      pack_scale_r <= scale_store;
+      pack_push_r <= !scale_store || i_scale_push;
+      pack_group_r <= i_group;
+      pack_addr_r <= fire_addr;
+      pack_words_m1_r <= fire_words_m1;
+      pack_cols_m1_r <= fire_cols_m1;
+      pack_fmt_r <= fire_fmt;
+      pack_lanes_r <= fire_lanes;
+    end
+  end
+
+  // Stage 2: conversion and packing
+  logic [SCALES-1:0][FP32_W-1:0] scales_r;
+  logic [SCALES-1:0][FP32_W-1:0] scale_word;
+  logic [FP32_W-1:0] scale_value;
+  record_t record;
+  logic record_nan;
+  logic push;
+
+  assign scale_value = is_nan(pack_lanes_r[0][FP32_W-2:0]) ? FP32_CANONICAL_NAN : pack_lanes_r[0];
+
+  always_comb begin
+    for (int group = 0; group < SCALES; group++) begin
+      if (group < int'(pack_group_r)) begin
+        scale_word[group] = scales_r[group];
+      end else if (group == int'(pack_group_r)) begin
+        scale_word[group] = scale_value;
+      end else begin
+        scale_word[group] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pack_valid_r && pack_scale_r) begin
+      scales_r[pack_group_r] <= scale_value;
+    end
+  end
+
+  always_comb begin
+    record.addr = pack_addr_r;
+    record.data = '0;
+    record_nan  = 1'b0;
+    for (int word = 0; word < VPU_PORT_WORDS; word++) begin
+      record.en[word] = word <= int'(pack_words_m1_r);
+    end
+    if (pack_scale_r) begin
+      record.data[UMEM_WORD_W-1:0] = scale_word;
+      record_nan = is_nan(pack_lanes_r[0][FP32_W-2:0]);
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (lane <= int'(pack_cols_m1_r)) begin
+          case (pack_fmt_r)
+            PREC_INT8: record.data[8*lane+:8] = to_int8(pack_lanes_r[lane], quant_r);
+            PREC_BF16: record.data[BF16_W*lane+:BF16_W] = to_bf16(pack_lanes_r[lane]);
+            default: begin
+              record.data[FP32_W*lane+:FP32_W] = is_nan(pack_lanes_r[lane][FP32_W-2:0]) ?
+                  FP32_CANONICAL_NAN : pack_lanes_r[lane];
+            end
+          endcase
+          // A NaN that an INT8 output stores as 0 still counts, except in QUANT
+          // codes, whose group scale carries the NaN
+          if (!quant_r && is_nan(pack_lanes_r[lane][FP32_W-2:0])) record_nan = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign push   = pack_valid_r && pack_push_r;
+  assign o_push = push;
+  assign o_nan  = pack_valid_r && record_nan;
+
+  // Store buffer
+  logic [PTR_W-1:0] write_ptr_r;
+  logic [PTR_W-1:0] read_ptr_r;
+  logic [STORE_COUNT_W-1:0] stored_r;
+  logic read_issue;
+  logic read_pending_r;
+  logic [RECORD_W-1:0] read_data;
+  logic [1:0] queue_count_r;
+  record_t [1:0] queue_r;
+  logic take;
+
+  assign take = o_head_valid && i_head_take;
+  assign read_issue = stored_r != '0
+      && (int'(queue_count_r) + int'(read_pending_r) - int'(take) <= 1);
+
+  fnp_ram_1r1w #(
+      .WORDS(STORE_SLOTS),
+      .WIDTH(RECORD_W)
+  ) u_ram (
+      .i_clk  (i_clk),
+      .i_ren  (read_issue),
+      .i_raddr(read_ptr_r),
+      .o_rdata(read_data),
+      .i_wen  (push),
+      .i_waddr(write_ptr_r),
+      .i_wdata(record)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      write_ptr_r <= '0;
+      read_ptr_r <= '0;
+      stored_r <= '0;
+      read_pending_r <= 1'b0;
+      queue_count_r <= '0;
+    end else begin
+      if (push) write_ptr_r <= write_ptr_r + PTR_W'(1);
+      if (read_issue) read_ptr_r <= read_ptr_r + PTR_W'(1);
+      stored_r <= stored_r + STORE_COUNT_W'(push) - STORE_COUNT_W'(read_issue);
+      read_pending_r <= read_issue;
+      queue_count_r <= queue_count_r + 2'(read_pending_r) - 2'(take);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      queue_r[0] <= queue_r[1];
+    end
+    if (read_pending_r) begin
+      queue_r[queue_count_r-2'(take)] <= read_data;
+    end
+  end
+
+  assign o_head_valid = queue_count_r != '0;
+  assign o_head_addr = queue_r[0].addr;
+  assign o_head_en = queue_r[0].en;
+  assign o_head_data = queue_r[0].data;
+  assign o_count = stored_r + STORE_COUNT_W'(read_pending_r) + STORE_COUNT_W'(queue_count_r);
+  assign o_busy = pack_valid_r || o_count != '0;
+
+`ifndef SYNTHESIS
+  // Checks
+  a_queue_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(queue_count_r) + int'(read_pending_r) <= 2)
+  else $error("fnp_vpu_store: output queue overfull");
+
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> int'(o_count) < STORE_SLOTS)
+  else $error("fnp_vpu_store: record pushed into a full buffer");
+
+  a_head_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      o_head_valid && !i_head_take |=> o_head_valid && $stable(
+      {o_head_addr, o_head_en}
+  ))
+  else $error("fnp_vpu_store: head record changed before it was taken");
+`endif
+
+endmodule
