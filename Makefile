@@ -136,20 +136,28 @@ coverage:
 	$(PYTHON) scripts/coverage_summary $(BUILD)/coverage/coverage.info $(ROOT)/rtl $(COVERAGE_MIN)
 
 # Proofs: dv/<unit>/formal/NAME.sby, registered with FORMAL += NAME. A proof
-# listed in dv/known_proof_failures.txt as formal_NAME is reported without failing.
+# listed in dv/known_proof_failures.txt as formal_NAME is reported without
+# failing. The proofs run in parallel, JOBS at a time, and a proof that is not
+# decided within FORMAL_TIMEOUT seconds fails. A proof file with tasks passes
+# only when every task passes.
 formal:
 	@$(call require_tools,$(SBY))
 	@[ -n "$(FORMAL)" ] || { echo "formal: no proof is registered"; exit 1; }
-	@mkdir -p $(BUILD)/formal $(BUILD)/formal_results; rm -f $(BUILD)/formal_results/*.result; \
-	for name in $(FORMAL); do \
-	  file=$$(ls dv/*/formal/$$name.sby 2>/dev/null | head -1); \
-	  if [ -n "$$file" ] && (cd $$(dirname $$file) && \
-	       timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(BUILD)/formal/$$name $$name.sby > $(BUILD)/formal/$$name.log 2>&1) \
-	     && grep -q "^PASS" $(BUILD)/formal/$$name/status; then result=PASS; else result=FAIL; fi; \
-	  echo $$result > $(BUILD)/formal_results/formal_$$name.result; \
-	  echo "$$result $$name (log build/formal/$$name.log)"; \
-	done
+	@mkdir -p $(BUILD)/formal $(BUILD)/formal_results; rm -f $(BUILD)/formal_results/*.result
+	-@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix formal-,$(FORMAL))
 	@$(PYTHON) dv/summarize.py $(BUILD)/formal_results dv/known_proof_failures.txt $(addprefix formal_,$(FORMAL))
+
+.PHONY: $(addprefix formal-,$(FORMAL))
+$(addprefix formal-,$(FORMAL)): formal-%:
+	@mkdir -p $(BUILD)/formal $(BUILD)/formal_results; rm -f $(BUILD)/formal_results/formal_$*.result; \
+	file=$$(ls dv/*/formal/$*.sby 2>/dev/null | head -1); start=$$(date +%s); \
+	if [ -n "$$file" ] && (cd $$(dirname $$file) && \
+	     timeout $(FORMAL_TIMEOUT) $(SBY) -f --prefix $(BUILD)/formal/$* $*.sby > $(BUILD)/formal/$*.log 2>&1) \
+	   && status=$$(ls $(BUILD)/formal/$*/status $(BUILD)/formal/$*_*/status 2>/dev/null || true) \
+	   && [ -n "$$status" ] && [ -z "$$(grep -L '^PASS' $$status)" ]; then result=PASS; else result=FAIL; fi; \
+	echo $$result > $(BUILD)/formal_results/formal_$*.result; \
+	echo "$$result $* in $$(( $$(date +%s) - start )) s (log $(patsubst $(ROOT)/%,%,$(BUILD))/formal/$*.log)"; \
+	[ $$result = PASS ]
 
 # Mutants: dv/mutants/mutants.tsv, each row run against a copy of the tree
 mutants:
@@ -160,38 +168,52 @@ mutants:
 
 # Synthesis at the slow corner, and layout of the four-engine build
 #
-# The full-size design is synthesized unit by unit, one run for each top in
-# SYNTH_TOPS, because the whole of fnp_top does not fit in the machine's
-# memory. SYNTH_TOPS=fnp_top still runs it, with the modules of SYNTH_KEEP
-# kept so that each is built once. Flop arrays above SYNTH_MEMORY_MAX_BITS
-# stop synthesis, because they belong in macros. Synthesis and layout use at
-# most FLOW_JOBS threads.
+# The full-size top is synthesized and timed in one run. The units in
+# SYNTH_TOP_KEEP stay modules and each is built once with its own ports, so
+# that the engine is built once for its 32 instances and the large unique
+# units are built apart. SYNTH_TOPS can name
+# units instead, each then run alone. A run waits while another synthesis
+# runs, uses at most FLOW_JOBS threads and stops past SYNTH_MEMORY_CAP_GB of
+# virtual memory. Flop arrays above SYNTH_MEMORY_MAX_BITS stop synthesis,
+# because they belong in macros. SYNTH_UNITS names the instances whose worst
+# slack the summary lists. The four-engine layout keeps only SYNTH_KEEP.
 FLOW_JOBS  := 4
-SYNTH_TOPS := fnp_csr fnp_cmd fnp_dma fnp_umem fnp_dnet fnp_ce fnp_mac fnp_rnet fnp_acc
+SYNTH_TOPS := fnp_top
 SYNTH_MEMORY_MAX_BITS := 4096
+SYNTH_MEMORY_CAP_GB := 14
 SYNTH_KEEP := fnp_ce
-SYNTH_ENV = SYNTH_THREADS=$(FLOW_JOBS) SYNTH_MEMORY_MAX_BITS=$(SYNTH_MEMORY_MAX_BITS)
+SYNTH_TOP_KEEP := fnp_csr fnp_cmd fnp_dma fnp_umem* fnp_dnet fnp_ce fnp_rnet fnp_acc fnp_vpu*
+SYNTH_UNITS := u_csr u_cmd u_dma u_umem u_dnet_a u_dnet_b g_engine* u_rnet u_acc u_vpu
+SYNTH_LIST ?= $(ROOT)/$(TOP_F)
+SYNTH_ENV = SYNTH_THREADS=$(FLOW_JOBS) SYNTH_MEMORY_MAX_BITS=$(SYNTH_MEMORY_MAX_BITS) \
+  SYNTH_MEMORY_CAP_GB=$(SYNTH_MEMORY_CAP_GB)
 synth: check-filelists
 	@$(call require_tools,$(SYNTH))
 	@[ -n "$(TOP_SOURCE)$(TOP_LIST)" ] || { echo "synth: rtl/top/fnp_top.sv does not exist yet"; exit 1; }
 	@status=0; for top in $(SYNTH_TOPS); do \
-	  keep=; [ $$top != fnp_top ] || keep="$(SYNTH_KEEP)"; \
-	  SYNTH_KEEP="$$keep" $(SYNTH_ENV) bash $(SYNTH_SCRIPT) $(ROOT) $(BUILD)/synth/$$top $$top $(ROOT)/$(TOP_F) \
-	    || status=1; \
+	  keep=; units=; [ $$top != fnp_top ] || { keep="$(SYNTH_TOP_KEEP)"; units="$(SYNTH_UNITS)"; }; \
+	  SYNTH_KEEP="$$keep" SYNTH_KEEP_APART=1 SYNTH_UNITS="$$units" $(SYNTH_ENV) bash $(SYNTH_SCRIPT) $(ROOT) $(BUILD)/synth/$$top $$top \
+	    $(SYNTH_LIST) || status=1; \
 	done; exit $$status
 
+# PNR_LIST can name a copy of the file list, to lay out a tree that stood
+# still. The run passes only with every report present and clean at both
+# corners (scripts/check_layout_reports).
 PNR_ENGINES := 4
+PNR_LIST    ?= $(ROOT)/$(TOP_F)
+PNR_CORNERS := WC BC
 pnr: check-filelists
 	@$(call require_tools,$(SYNTH) $(ROUTER))
 	@[ -n "$(TOP_SOURCE)$(TOP_LIST)" ] || { echo "pnr: rtl/top/fnp_top.sv does not exist yet"; exit 1; }
 	@[ -d "$(FLOW_HOME)" ] || { echo "pnr: FLOW_HOME does not name the layout flow"; exit 1; }
 	@SYNTH_KEEP="$(SYNTH_KEEP)" $(SYNTH_ENV) bash $(SYNTH_SCRIPT) $(ROOT) $(BUILD)/synth/engines$(PNR_ENGINES) fnp_top \
-	  $(ROOT)/$(TOP_F) -G NUM_ENGINES=$(PNR_ENGINES)
+	  $(PNR_LIST) -G NUM_ENGINES=$(PNR_ENGINES)
 	@mkdir -p $(BUILD)/pnr
 	$(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
 	  OPENROAD_EXE=$(ROUTER_EXE) FNP_ROOT=$(ROOT) \
 	  SYNTH_NETLIST_FILES=$(BUILD)/synth/engines$(PNR_ENGINES)/fnp_top.v \
 	  NUM_CORES=$(FLOW_JOBS) WORK_HOME=$(BUILD)/pnr
+	@$(PYTHON) scripts/check_layout_reports $(BUILD)/pnr $(PNR_CORNERS)
 
 clean:
 	rm -rf $(BUILD)

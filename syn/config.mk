@@ -30,5 +30,10 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55
 export MACRO_PLACE_HALO = 10 10
 
+# A via on a register-file pin clears the macro's M4 rail ends only when its
+# centre lies just outside the macro, so every macro is nudged onto the M3,
+# M4 and M5 tracks after placement.
+export POST_MACRO_PLACE_TCL = $(FNP_ROOT)/syn/macro_pin_access.tcl
+
 # Slack and DRC of the routed design at both corners
 export POST_FINAL_REPORT_TCL = $(FNP_ROOT)/syn/corner_report.tcl

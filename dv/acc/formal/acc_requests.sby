@@ -1,8 +1,10 @@
 # Accumulation requests at 16 lanes and 4 rows, bounded at 18 cycles. A
 # drain reaches the writeback port 8 cycles after its update and can land
 # two cycles later, so the bound covers drains that wait in the buffer,
-# retire and leave the unit quiet. The memories are mapped to flops so that
-# the data bits, which no property reads, are dropped.
+# retire and leave the unit quiet. The memories are mapped to flops and the
+# design is cut to the cone of the assertions and assumptions bit by bit, so
+# that the FP32 data path, which no property reads, is gone before the solver
+# starts.
 [options]
 mode bmc
 depth 18
@@ -15,6 +17,11 @@ read_slang -D SYNTHESIS -D FNP_RAM_GENERIC --top acc_requests fnp_pkg.sv fnp_fif
 prep -top acc_requests
 flatten
 memory_map
+opt -fast
+splitcells
+splitnets
+select -set cone t:$check %ci*
+delete t:* @cone %d
 opt -fast
 opt_clean -purge
 

@@ -19,7 +19,7 @@ module acc_requests (
   localparam int TAGS = 1 << SB_TAG_W;
   localparam int COUNT_W = 8;
 
-  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic signed [COUNT_W-1:0] count_t;
 
   logic rst_n = 1'b0;
   always_ff @(posedge i_clk) rst_n <= 1'b1;
@@ -60,14 +60,12 @@ module acc_requests (
       .o_quiet     (quiet)
   );
 
-  // Request and response counts
-  count_t drains_in;
-  count_t writebacks_in;
-  count_t credits_back;
-  count_t accepted;
-  count_t done;
-  count_t lasts_in[TAGS];
-  count_t landed_out[TAGS];
+  // Requests not yet answered. Each count is what came in less what came
+  // out, which is the difference of the two counts and easier on the solver.
+  count_t credits_owed;
+  count_t writebacks_owed;
+  count_t dones_owed;
+  count_t landed_owed[TAGS];
   logic abort_seen;
   logic abort_r;
   logic quiet_r;
@@ -89,34 +87,29 @@ module acc_requests (
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
-      drains_in <= '0;
-      writebacks_in <= '0;
-      credits_back <= '0;
-      accepted <= '0;
-      done <= '0;
+      credits_owed <= '0;
+      writebacks_owed <= '0;
+      dones_owed <= '0;
       abort_seen <= 1'b0;
       abort_r <= 1'b0;
       quiet_r <= 1'b1;
       recent_valid <= '0;
       for (int tag = 0; tag < TAGS; tag++) begin
-        lasts_in[tag]   <= '0;
-        landed_out[tag] <= '0;
+        landed_owed[tag] <= '0;
       end
     end else begin
-      drains_in <= drains_in + count_t'(drain_in);
-      writebacks_in <= writebacks_in + count_t'(drain_in && any_present);
-      credits_back <= credits_back + count_t'(wb_credit);
-      accepted <= accepted + count_t'(wb_valid && i_wb_ready);
-      done <= done + count_t'(i_wb_done);
+      credits_owed <= credits_owed + count_t'(drain_in) - count_t'(wb_credit);
+      writebacks_owed <= writebacks_owed + count_t'(drain_in && any_present) -
+          count_t'(wb_valid && i_wb_ready);
+      dones_owed <= dones_owed + count_t'(wb_valid && i_wb_ready) - count_t'(i_wb_done);
       abort_seen <= abort_seen || i_abort;
       abort_r <= i_abort;
       quiet_r <= quiet;
       recent_valid <= {recent_valid[0], i_valid};
-      if (last_in) begin
-        lasts_in[i_update.tag] <= lasts_in[i_update.tag] + 1'b1;
-      end
-      if (landed) begin
-        landed_out[landed_tag] <= landed_out[landed_tag] + 1'b1;
+      for (int tag = 0; tag < TAGS; tag++) begin
+        landed_owed[tag] <= landed_owed[tag] +
+            count_t'(last_in && i_update.tag == sb_tag_t'(tag)) -
+            count_t'(landed && landed_tag == sb_tag_t'(tag));
       end
     end
     recent_row[0] <= i_update.row;
@@ -132,9 +125,9 @@ module acc_requests (
       assume (i_update.out_lanes != '0);
       assume (!(i_valid && recent_valid[0] && recent_row[0] == i_update.row));
       assume (!(i_valid && recent_valid[1] && recent_row[1] == i_update.row));
-      assume (!drain_in || int'(drains_in) - int'(credits_back) < WB_ENTRIES);
-      assume (!(i_valid && i_update.last && lasts_in[i_update.tag] != landed_out[i_update.tag]));
-      assume (!i_wb_done || done != accepted);
+      assume (!drain_in || int'(credits_owed) < WB_ENTRIES);
+      assume (!(i_valid && i_update.last && landed_owed[i_update.tag] != '0));
+      assume (!i_wb_done || dones_owed != '0);
       assume (!(abort_r && !quiet_r) || i_abort);
     end else begin
       assume (!i_valid && !i_wb_done && !i_abort);
@@ -148,17 +141,17 @@ module acc_requests (
     extra_landed   = 1'b0;
     missing_landed = 1'b0;
     for (int tag = 0; tag < TAGS; tag++) begin
-      extra_landed   = extra_landed || (int'(landed_out[tag]) > int'(lasts_in[tag]));
-      missing_landed = missing_landed || (landed_out[tag] != lasts_in[tag]);
+      extra_landed   = extra_landed || (landed_owed[tag] < 0);
+      missing_landed = missing_landed || (landed_owed[tag] != '0);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (rst_n) begin
-      a_no_extra_credit : assert (int'(credits_back) <= int'(drains_in));
-      a_no_extra_writeback : assert (int'(accepted) <= int'(writebacks_in));
-      a_credit_at_quiet : assert (!quiet || credits_back == drains_in);
-      a_writeback_at_quiet : assert (!quiet || abort_seen || accepted == writebacks_in);
+      a_no_extra_credit : assert (credits_owed >= 0);
+      a_no_extra_writeback : assert (writebacks_owed >= 0);
+      a_credit_at_quiet : assert (!quiet || credits_owed == '0);
+      a_writeback_at_quiet : assert (!quiet || abort_seen || writebacks_owed == '0);
       a_no_extra_landed : assert (!extra_landed);
       a_landed_at_quiet : assert (!quiet || abort_seen || !missing_landed);
     end

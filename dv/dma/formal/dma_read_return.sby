@@ -1,18 +1,27 @@
 # Read return of the read side: every accepted AR delivered once, whole and
-# in AR order to its requester. Unbounded by k-induction with the
-# strengthening assertions of the harness, which read the landing buffer as
-# a memory, so it is not mapped to flops here.
+# in AR order to its requester, unbounded by 1-induction (depth 2 is the base
+# step and one induction step). The structure task proves the strengthening
+# invariants of the ID table, the slot ring and the beat stream. The return
+# task takes them as assumptions and proves the watched beat and the beat
+# stream properties. The landing buffer is built one bit wide by the harness
+# and every memory is mapped to flops.
+[tasks]
+structure
+return
+
 [options]
 mode prove
 depth 2
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FNP_RAM_GENERIC --top fnp_dma_read_formal fnp_pkg.sv fnp_dma_pkg.sv fnp_rr_arb.sv fnp_fifo.sv fnp_ram_1r1w.sv fnp_dma_read.sv fnp_dma_read_formal.sv
+structure: read_slang -D SYNTHESIS -D FNP_RAM_GENERIC -G STRUCTURE=1 --top fnp_dma_read_formal fnp_pkg.sv fnp_dma_pkg.sv fnp_rr_arb.sv fnp_fifo.sv fnp_ram_1r1w.sv fnp_dma_read.sv fnp_dma_read_formal.sv
+return: read_slang -D SYNTHESIS -D FNP_RAM_GENERIC --top fnp_dma_read_formal fnp_pkg.sv fnp_dma_pkg.sv fnp_rr_arb.sv fnp_fifo.sv fnp_ram_1r1w.sv fnp_dma_read.sv fnp_dma_read_formal.sv
 prep -top fnp_dma_read_formal
 flatten
+memory_map
 opt -fast
 opt_clean -purge
 

@@ -1,19 +1,23 @@
 // Proof harness of fnp_dma_read against a free AXI read subordinate
 //
 // The subordinate answers only outstanding IDs, ends each burst with RLAST on
-// its last beat and interleaves IDs at will. Every data beat it returns is
-// tagged with the AR order number of its burst, its beat number, the burst
-// length and the requester, so the beat stream can be checked one beat at a
-// time against the next expected burst and beat.
+// its last beat and interleaves IDs at will. One beat is watched: any AR order
+// number and beat number, chosen freely and fixed for the trace. Its data bit
+// is 1 and every other beat's is 0, so the beat stream can be checked one
+// position at a time: the watched beat must come out at its own position and
+// nowhere else, with its burst's last flag and destination.
 //
 // With ABORTS the abort and reset inputs are free and only the ID, AR and
 // RREADY checks run, because the engine discards read data during an abort.
-// Without it the engine is reset once at the start.
+// Without it the engine is reset once at the start, and STRUCTURE chooses
+// between proving the strengthening invariants and assuming them to prove
+// the return properties.
 module fnp_dma_read_formal
   import fnp_pkg::*;
   import fnp_dma_pkg::*;
 #(
-    parameter bit ABORTS = 1'b0
+    parameter bit ABORTS = 1'b0,
+    parameter bit STRUCTURE = 1'b0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -28,13 +32,17 @@ module fnp_dma_read_formal
     input logic       [AXI_LEN_W-1:0] i_burst_len,
 
     // Subordinate choices
-    input logic                   i_arready,
-    input logic [   AXI_ID_W-1:0] i_rid,
-    input logic [            1:0] i_rresp,
-    input logic                   i_rlast,
-    input logic                   i_rvalid,
+    input logic                i_arready,
+    input logic [AXI_ID_W-1:0] i_rid,
+    input logic [         1:0] i_rresp,
+    input logic                i_rlast,
+    input logic                i_rvalid,
 
-    input logic i_beat_ready
+    input logic i_beat_ready,
+
+    // Watched beat, held for the whole trace
+    input logic [       SLOT_W:0] i_watch_order,
+    input logic [SLOT_BEAT_W-1:0] i_watch_beat
 );
 
   localparam int unsigned IDS = AXI_MAX_READS;
@@ -43,14 +51,6 @@ module fnp_dma_read_formal
   typedef logic [AXI_ID_W-1:0] id_t;
   typedef logic [SLOT_BEAT_W-1:0] beat_index_t;
   typedef logic [ORDER_W-1:0] order_t;
-
-  // Data tag of a returned beat
-  typedef struct packed {
-    logic fetch;
-    beat_index_t length;
-    order_t order;
-    beat_index_t beat;
-  } tag_t;
 
   // Abort as the engine top drives it
   logic abort;
@@ -125,6 +125,10 @@ module fnp_dma_read_formal
       .o_beat_last  (beat_last),
       .o_idle       (idle)
   );
+
+  // The landing buffer keeps every data bit alike, and only bit 0 carries
+  // the watched flag, so the proof builds it one bit wide.
+  defparam u_read.u_landing.WIDTH = 1;
 
   // Start in reset
   logic started_r = 1'b0;
@@ -246,17 +250,35 @@ module fnp_dma_read_formal
     end
   end
 
-  assign ar_new = arvalid && !ar_stall_r;
+  assign ar_new   = arvalid && !ar_stall_r;
   assign ar_fetch = ar_new ? !burst_taken_r : ar_fetch_r;
 
-  // Tags of the outstanding bursts, and the next beat expected in AR order
+  // Watched beat
+  order_t watch_order_r;
+  beat_index_t watch_beat_r;
+  beat_index_t watch_length_r;
+  logic watch_fetch_r;
+
+  // Held by an assumption rather than by a register that reloads itself,
+  // which synthesis would take for an undriven net.
+  always_ff @(posedge i_clk) begin
+    watch_order_r <= i_watch_order;
+    watch_beat_r  <= i_watch_beat;
+  end
+
+  always_comb begin
+    if (started_r) begin
+      assume (i_watch_order == watch_order_r && i_watch_beat == watch_beat_r);
+    end
+  end
+
+  // AR order number of each outstanding burst, and the next beat expected
   order_t ar_order_r;
   order_t id_order_r[IDS];
-  logic id_fetch_r[IDS];
   order_t expect_order_r;
   beat_index_t expect_beat_r;
-  tag_t r_tag;
-  tag_t beat_tag;
+  logic r_watched;
+  logic beat_watched;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -269,7 +291,7 @@ module fnp_dma_read_formal
       end
       if (beat_take && beat_last) begin
         expect_order_r <= expect_order_r + 1'b1;
-        expect_beat_r <= '0;
+        expect_beat_r  <= '0;
       end else if (beat_take) begin
         expect_beat_r <= expect_beat_r + 1'b1;
       end
@@ -279,26 +301,26 @@ module fnp_dma_read_formal
   always_ff @(posedge i_clk) begin
     if (ar_take) begin
       id_order_r[arid] <= ar_order_r;
-      id_fetch_r[arid] <= ar_fetch;
+    end
+    if (ar_take && ar_order_r == watch_order_r) begin
+      watch_length_r <= SLOT_BEAT_W'(arlen);
+      watch_fetch_r  <= ar_fetch;
     end
   end
 
-  assign r_tag.fetch = id_fetch_r[i_rid];
-  assign r_tag.length = length_r[i_rid];
-  assign r_tag.order = id_order_r[i_rid];
-  assign r_tag.beat = returned_r[i_rid];
-  assign rdata = AXI_DATA_W'(r_tag);
-  assign beat_tag = beat_data[$bits(tag_t)-1:0];
+  assign r_watched = id_order_r[i_rid] == watch_order_r && returned_r[i_rid] == watch_beat_r;
+  assign rdata = AXI_DATA_W'(r_watched);
+  assign beat_watched = beat_data[0];
 
   // A beat that was not accepted is repeated as it was
   logic beat_stall_r;
-  tag_t beat_tag_r;
+  logic beat_watched_r;
   logic beat_fetch_r;
   logic beat_last_r;
 
   always_ff @(posedge i_clk) begin
     beat_stall_r <= flush_rst_n && beat_valid && !i_beat_ready;
-    beat_tag_r <= beat_tag;
+    beat_watched_r <= beat_watched;
     beat_fetch_r <= beat_fetch;
     beat_last_r <= beat_last;
   end
@@ -309,15 +331,16 @@ module fnp_dma_read_formal
   logic [AXI_LEN_W-1:0] arlen_r;
 
   always_ff @(posedge i_clk) begin
-    arid_r <= arid;
+    arid_r   <= arid;
     araddr_r <= araddr;
-    arlen_r <= arlen;
+    arlen_r  <= arlen;
   end
 
   // Induction strengthening of the return proof. It names registers of the
   // read side, so it changes with them. Slot s holds the burst of AR order
-  // head_order + (s - slot_head), and the beats between the drain and the
-  // output follow each other in AR order.
+  // head_order + (s - slot_head). The beats between the drain and the output
+  // follow each other in AR order, so their positions follow from their last
+  // flags, and only the watched beat carries the flag.
   localparam int unsigned META_W = 4;
   localparam int unsigned FIFO_DEPTH = 4;
 
@@ -326,92 +349,90 @@ module fnp_dma_read_formal
     beat_index_t beat;
   } position_t;
 
-  function automatic position_t next_position(tag_t tag);
+  function automatic position_t next_position(position_t position, logic last);
     position_t next;
-    next.order = (tag.beat == tag.length) ? tag.order + 1'b1 : tag.order;
-    next.beat = (tag.beat == tag.length) ? '0 : tag.beat + 1'b1;
+    next.order = last ? position.order + 1'b1 : position.order;
+    next.beat  = last ? '0 : position.beat + 1'b1;
     return next;
   endfunction
 
   order_t head_order;
+  logic [SLOT_W:0] slots_used;
+  logic [SLOT_W:0] slots_issued;
+  logic [SLOT_W:0] watch_distance;
+  logic watch_issued;
+  logic [SLOT_W-1:0] watch_slot;
   logic stream_consistent;
   logic ring_consistent;
   logic id_consistent;
-  tag_t fifo_tag[FIFO_DEPTH];
+  logic stream_watched;
+  logic ring_watched;
+  logic id_watched;
+  logic fifo_watched[FIFO_DEPTH];
   logic [META_W-1:0] fifo_meta[FIFO_DEPTH];
-  tag_t pending_tag;
-  logic [SLOT_W:0] slots_used;
 
   assign slots_used = u_read.slots_used_r;
   assign head_order = ar_order_r + order_t'(u_read.ar_valid_r) - order_t'(slots_used);
-  assign pending_tag = u_read.u_landing.g_flops.rdata_r[$bits(tag_t)-1:0];
+
+  // Slots of bursts whose AR was taken, and where the watched one lies
+  assign slots_issued = slots_used - (SLOT_W + 1)'(u_read.ar_valid_r);
+  assign watch_distance = (SLOT_W + 1)'(watch_order_r - head_order);
+  assign watch_issued = watch_distance < slots_issued;
+  assign watch_slot = u_read.slot_head_r + SLOT_W'(watch_distance);
 
   for (genvar entry = 0; entry < FIFO_DEPTH; entry++) begin : g_fifo_entry
     logic [1:0] pointer;
     assign pointer = u_read.u_beat_fifo.read_ptr_r + 2'(entry);
-    assign fifo_tag[entry] = u_read.u_beat_fifo.slot_r[pointer][META_W+:$bits(tag_t)];
+    assign fifo_watched[entry] = u_read.u_beat_fifo.slot_r[pointer][META_W];
     assign fifo_meta[entry] = u_read.u_beat_fifo.slot_r[pointer][META_W-1:0];
   end
 
+  // Beat FIFO and the read in flight, then the drain position
   always_comb begin
     int count;
     position_t position;
-    logic [SLOT_W-1:0] slot;
-    logic [SLOT_W-1:0] distance;
-    logic used;
-    logic owned;
-    tag_t stored;
-    tag_t previous;
+    logic watched;
+    logic [META_W-1:0] meta;
 
     stream_consistent = 1'b1;
-    ring_consistent = 1'b1;
-    id_consistent = 1'b1;
-    owned = 1'b0;
-    stored = '0;
-    previous = '0;
+    stream_watched = 1'b1;
     count = int'(u_read.u_beat_fifo.count_r);
-
-    // Beat FIFO and the read in flight, then the drain position
     stream_consistent &= count + int'(u_read.read_pending_r) <= FIFO_DEPTH;
     stream_consistent &= u_read.u_beat_fifo.count_r[1:0] ==
         u_read.u_beat_fifo.write_ptr_r - u_read.u_beat_fifo.read_ptr_r;
     position.order = expect_order_r;
-    position.beat = expect_beat_r;
-    for (int entry = 0; entry < FIFO_DEPTH; entry++) begin
-      if (entry < count) begin
-        stream_consistent &= fifo_tag[entry].order == position.order &&
-            fifo_tag[entry].beat == position.beat &&
-            fifo_tag[entry].beat <= fifo_tag[entry].length;
-        if (entry != 0 && position.beat != '0) begin
-          stream_consistent &= fifo_tag[entry].length == previous.length &&
-              fifo_tag[entry].fetch == previous.fetch;
+    position.beat  = expect_beat_r;
+    for (int entry = 0; entry <= FIFO_DEPTH; entry++) begin
+      if (entry < count || (entry == count && u_read.read_pending_r)) begin
+        if (entry < count) begin
+          watched = fifo_watched[entry];
+          meta = fifo_meta[entry];
+        end else begin
+          watched = u_read.landing_rdata[0];
+          meta = META_W'(u_read.beat_meta_r);
         end
-        stream_consistent &= fifo_meta[entry][1] == fifo_tag[entry].fetch &&
-            fifo_meta[entry][0] == (fifo_tag[entry].beat == fifo_tag[entry].length);
-        previous = fifo_tag[entry];
-        position = next_position(fifo_tag[entry]);
+        stream_watched &= watched ==
+            (position.order == watch_order_r && position.beat == watch_beat_r);
+        if (position.order == watch_order_r) begin
+          stream_watched &= meta[1] == watch_fetch_r && meta[0] ==
+              (position.beat == watch_length_r) && position.beat <= watch_length_r;
+        end
+        position = next_position(position, meta[0]);
       end
     end
-    if (u_read.read_pending_r) begin
-      stream_consistent &= pending_tag.order == position.order &&
-          pending_tag.beat == position.beat && pending_tag.beat <= pending_tag.length;
-      if (count != 0 && position.beat != '0) begin
-        stream_consistent &= pending_tag.length == previous.length &&
-            pending_tag.fetch == previous.fetch;
-      end
-      stream_consistent &= u_read.beat_meta_r.fetch == pending_tag.fetch &&
-          u_read.beat_meta_r.last == (pending_tag.beat == pending_tag.length);
-      previous = pending_tag;
-      position = next_position(pending_tag);
-    end
-    stream_consistent &= position.order == head_order &&
-        position.beat == u_read.drain_beat_r;
-    if (position.beat != '0 && (count != 0 || u_read.read_pending_r)) begin
-      stream_consistent &= previous.length == u_read.slot_len_r[u_read.slot_head_r] &&
-          previous.fetch == u_read.slot_fetch_r[u_read.slot_head_r];
-    end
+    stream_consistent &= position.order == head_order && position.beat == u_read.drain_beat_r;
+  end
 
-    // Slot ring
+  // Slot ring and the landing buffer
+  always_comb begin
+    logic [SLOT_W-1:0] slot;
+    logic [SLOT_W-1:0] distance;
+    logic used;
+    logic owned;
+    logic stored;
+
+    ring_consistent = 1'b1;
+    ring_watched = 1'b1;
     ring_consistent &= slots_used <= (SLOT_W + 1)'(LANDING_SLOTS);
     ring_consistent &= u_read.slot_tail_r == u_read.slot_head_r + SLOT_W'(slots_used);
     if (slots_used == '0) begin
@@ -420,6 +441,13 @@ module fnp_dma_read_formal
       ring_consistent &= (SLOT_BEAT_W + 1)'(u_read.drain_beat_r) <=
           u_read.landed_r[u_read.slot_head_r];
       ring_consistent &= u_read.drain_beat_r <= u_read.slot_len_r[u_read.slot_head_r];
+    end
+    if (watch_issued) begin
+      ring_watched &= u_read.slot_len_r[watch_slot] == watch_length_r &&
+          u_read.slot_fetch_r[watch_slot] == watch_fetch_r;
+    end
+    if (watch_issued && watch_slot == u_read.slot_head_r) begin
+      ring_watched &= u_read.drain_beat_r <= watch_length_r;
     end
 
     for (int index = 0; index < LANDING_SLOTS; index++) begin
@@ -440,17 +468,23 @@ module fnp_dma_read_formal
               (SLOT_BEAT_W + 1)'(u_read.slot_len_r[slot]) + 1'b1;
         end
         for (int beat = 0; beat < AXI_READ_BURST_MAX; beat++) begin
-          stored = u_read.u_landing.g_flops.storage_r[{slot, SLOT_BEAT_W'(beat)}][$bits(tag_t)-1:0];
+          stored = u_read.u_landing.g_flops.storage_r[{slot, SLOT_BEAT_W'(beat)}][0];
           if ((SLOT_BEAT_W + 1)'(beat) < u_read.landed_r[slot]) begin
-            ring_consistent &= stored.order == head_order + order_t'(distance) &&
-                stored.beat == SLOT_BEAT_W'(beat) && stored.length == u_read.slot_len_r[slot] &&
-                stored.fetch == u_read.slot_fetch_r[slot];
+            ring_watched &= stored == (watch_issued && slot == watch_slot &&
+                                          SLOT_BEAT_W'(beat) == watch_beat_r);
           end
         end
       end
     end
+  end
 
-    // Busy IDs own distinct used slots
+  // Busy IDs own distinct used slots, and the bursts in flight on the bus
+  always_comb begin
+    logic [SLOT_W-1:0] slot;
+    logic [SLOT_W-1:0] distance;
+
+    id_consistent = 1'b1;
+    id_watched = 1'b1;
     for (int id = 0; id < IDS; id++) begin
       slot = u_read.id_slot_r[id];
       distance = slot - u_read.slot_head_r;
@@ -458,7 +492,6 @@ module fnp_dma_read_formal
         id_consistent &= u_read.id_busy_r[id];
         id_consistent &= id_order_r[id] == head_order + order_t'(distance);
         id_consistent &= length_r[id] == u_read.slot_len_r[slot];
-        id_consistent &= id_fetch_r[id] == u_read.slot_fetch_r[slot];
         id_consistent &= returned_r[id] <= length_r[id];
         id_consistent &= (SLOT_BEAT_W + 1)'(returned_r[id]) ==
             (SLOT_BEAT_W + 1)'(u_read.id_beat_r[id]) +
@@ -499,9 +532,8 @@ module fnp_dma_read_formal
       slot = u_read.id_slot_r[u_read.r_id_r];
       distance = slot - u_read.slot_head_r;
       id_consistent &= u_read.id_busy_r[u_read.r_id_r];
-      id_consistent &= u_read.r_data_r[$bits(tag_t)-1:0] == {u_read.slot_fetch_r[slot],
-          u_read.slot_len_r[slot], head_order + order_t'(distance),
-          u_read.id_beat_r[u_read.r_id_r]};
+      id_watched &= u_read.r_data_r[0] == (head_order + order_t'(distance) == watch_order_r &&
+                                              u_read.id_beat_r[u_read.r_id_r] == watch_beat_r);
       id_consistent &= u_read.r_last_r ==
           (u_read.id_beat_r[u_read.r_id_r] == u_read.slot_len_r[slot]);
       id_consistent &= u_read.r_last_r || outstanding_r[u_read.r_id_r];
@@ -561,7 +593,10 @@ module fnp_dma_read_formal
       assert (u_read.rready_r == out_of_reset_r);
     end
 
-    if (checking && !ABORTS) begin
+    // The structure of the ID table, the slot ring and the beat stream is
+    // proved on its own, and the return proof takes it as given.
+    if (checking && !ABORTS && STRUCTURE) begin
+      assert (!abort_r);
       assert (!r_stall_r);
       assert (u_read.rready_r == out_of_reset_r);
       assert (out_of_reset_r || outstanding_r == '0);
@@ -569,19 +604,34 @@ module fnp_dma_read_formal
       assert (ring_consistent);
       assert (id_consistent);
     end
+    if (checking && !ABORTS && !STRUCTURE) begin
+      assume (!abort_r);
+      assume (!r_stall_r);
+      assume (u_read.rready_r == out_of_reset_r);
+      assume (out_of_reset_r || outstanding_r == '0);
+      assume (stream_consistent);
+      assume (ring_consistent);
+      assume (id_consistent);
+      assert (stream_watched);
+      assert (ring_watched);
+      assert (id_watched);
+    end
 
-    if (checking && !ABORTS) begin
+    if (checking && !ABORTS && !STRUCTURE) begin
       // Beat stream
       if (beat_stall_r) begin
-        assert (beat_valid && beat_tag == beat_tag_r && beat_fetch == beat_fetch_r &&
+        assert (beat_valid && beat_watched == beat_watched_r && beat_fetch == beat_fetch_r &&
                 beat_last == beat_last_r);
       end
 
-      // Next beat in AR order, to its requester
+      // The watched beat at its own position and nowhere else, and its
+      // burst's last flag and destination
       if (beat_take) begin
-        assert (beat_tag.order == expect_order_r && beat_tag.beat == expect_beat_r);
-        assert (beat_fetch == beat_tag.fetch);
-        assert (beat_last == (beat_tag.beat == beat_tag.length));
+        assert (beat_watched == (expect_order_r == watch_order_r && expect_beat_r == watch_beat_r));
+      end
+      if (beat_take && expect_order_r == watch_order_r) begin
+        assert (beat_fetch == watch_fetch_r);
+        assert (beat_last == (expect_beat_r == watch_length_r));
       end
 
       // Every burst delivered once idle
@@ -592,6 +642,6 @@ module fnp_dma_read_formal
   end
 
   logic unused_ok;
-  assign unused_ok = ^{beat_resp, beat_data[AXI_DATA_W-1:$bits(tag_t)]};
+  assign unused_ok = ^{beat_resp, beat_data[AXI_DATA_W-1:1]};
 
 endmodule

@@ -1,10 +1,11 @@
-# Reduction lanes at 16 lanes, bounded at 20 cycles. The network is a
+# Reduction lanes at 16 lanes, bounded at 18 cycles. The network is a
 # feed-forward pipeline of rnet_latency(16) = 16 cycles whose data registers
-# are all reloaded on the way to an output, so every output from the
-# seventeenth cycle on is a case of this bound.
+# are all reloaded on the way to an output. A reduction taken in cycle 1, the
+# first out of reset, comes out in cycle 17, the last of the bound, and every
+# later output is a case of it.
 [options]
 mode bmc
-depth 20
+depth 18
 
 [engines]
 smtbmc bitwuzla
