@@ -384,7 +384,7 @@ def illegal_variants(s, lay):
     src_load, _, _ = copy_job(s, lay, 32)
     return [
         ("opcode 9", fm.cmd(9)),
-        ("VECTOR", fm.cmd(fm.OP_VECTOR)),
+        ("VECTOR of 0 rows", fm.cmd(fm.OP_VECTOR)),
         ("A format FP32", with_field(contract, 0, 21, 19, fm.FMT_FP32)),
         ("drain format INT8", with_field(contract, 0, 30, 28, fm.FMT_INT8)),
         ("mode 3", with_field(contract, 0, 13, 12, 3)),

@@ -5,6 +5,7 @@ import os
 import numpy as np
 
 import fnp_model as fm
+import fnp_vector
 from fnp_model import REG
 
 
@@ -27,6 +28,7 @@ class Session:
         self.pending = []
         self.guard = 32
         self.figures = {}
+        self.either = []
 
     # DRAM contents placed before the run
 
@@ -74,6 +76,12 @@ class Session:
     def print_counter(self, name, label):
         """Both halves of a 64-bit counter, LO first, as one METRIC line."""
         self.line("PRINT64 %03X %s" % (REG[name + "_LO"], label))
+
+    def either_word(self, address, first, second):
+        """A DRAM granule of 16 bytes that must hold one of two values, such as a word
+        that a command cut short by an abort may or may not have written."""
+        assert address % 16 == 0
+        self.either.append((address, bytes(first), bytes(second)))
 
     def figure(self, label, value):
         """A figure of the model that the performance check compares with the METRIC lines."""
@@ -159,6 +167,10 @@ class Session:
 
     def forget_writes(self, words):
         op = words[0] & 0xF
+        if op == fm.OP_VECTOR:
+            vec = fnp_vector.Vector(words, self.model.resolve)
+            self.model.umem.unknown[vec.written_words() % fm.UMEM_WORDS] = True
+            return
         decoded = fm.Contract(words) if op == fm.OP_CONTRACT else fm.Dma(words)
         for space, base, length in decoded.writes:
             if space == fm.SPACE_DRAM:
@@ -222,6 +234,13 @@ class Session:
                     if not unknown[i]:
                         mask |= 1 << i
                 out.write("%X %s %08X\n" % (beat * 32, beat_hex(data), mask))
+        if self.either:
+            self.meta["either"] = len(self.either)
+            with open(os.path.join(folder, "dram_either.txt"), "w") as out:
+                out.write("# %s: 16-byte granules that hold one of two values\n" % self.name)
+                for address, first, second in self.either:
+                    out.write("%X %s %s\n" % (address, beat_hex(np.frombuffer(first, np.uint8)),
+                                              beat_hex(np.frombuffer(second, np.uint8))))
         with open(os.path.join(folder, "apb.txt"), "w") as out:
             out.write("# %s\n" % self.name)
             out.write("\n".join(self.lines) + "\n")
@@ -255,6 +274,8 @@ def estimate_cycles(commands):
             d = fm.Dma(words)
             rows = d.counts[0] * d.counts[1] * d.counts[2]
             total += 600 + rows * (4 + (d.row_bytes + 31) // 32 * 2)
+        elif op == fm.OP_VECTOR:
+            total += 400 + 2 * fnp_vector.Vector(words, lambda fmt: fmt & 3).accesses()
         elif op == fm.OP_CONTRACT:
             depth = fm.field(words[3], 27, 25)
             steps = 1

@@ -30,7 +30,6 @@ ERR_ILLEGAL_OPCODE = 1
 ERR_ILLEGAL_FORMAT = 2
 ERR_ILLEGAL_FIELD = 3
 ERR_REGION_OVERLAP = 4
-ERR_UNSUPPORTED = 5
 ERR_SLVERR = 8
 ERR_DECERR = 9
 ERR_FETCH_SLVERR = 10
@@ -432,6 +431,16 @@ class Dma:
         self.writes = [decode_region(w[14], w[15])]
 
 
+def decode_ordered(words, resolve):
+    """A scoreboard command with its reads and writes as regions."""
+    op = field(words[0], 3, 0)
+    if op == OP_CONTRACT:
+        return Contract(words)
+    if op == OP_VECTOR:
+        return fnp_vector.Vector(words, resolve)
+    return Dma(words)
+
+
 def decode_region(low, high):
     space = field(high, 31, 30)
     length = field(high, 29, 8)
@@ -514,6 +523,7 @@ class Model:
         self.injections = []
         self.dram_suspect = []
         self.contract_log = []
+        self.vector_log = []
         self.reset()
 
     # Control state
@@ -563,9 +573,9 @@ class Model:
         data, _ = self.dram.read(self.ring_address(following), 64)
         nxt = [int.from_bytes(data[4 * i:4 * i + 4].tobytes(), "little") for i in range(16)]
         op = field(nxt[0], 3, 0)
-        if op not in (OP_CONTRACT, OP_DMA_LOAD, OP_DMA_STORE):
+        if op not in SCOREBOARD_OPS:
             raise CaseError("command after the failing DMA command must be a dependent one")
-        decoded = Contract(nxt) if op == OP_CONTRACT else Dma(nxt)
+        decoded = decode_ordered(nxt, self.resolve)
         if not regions_conflict(Dma(words), decoded):
             raise CaseError("command after the failing DMA command could issue early")
 
@@ -605,6 +615,8 @@ class Model:
             self.run_contract(index, Contract(w))
         elif opcode in (OP_DMA_LOAD, OP_DMA_STORE):
             self.run_dma(index, Dma(w))
+        elif opcode == OP_VECTOR:
+            self.run_vector(index, fnp_vector.Vector(w, self.resolve))
         elif opcode == OP_BARRIER:
             self.reg["BARRIER_INDEX"] = index
             self.reg["BARRIER_COUNT"] = (self.reg["BARRIER_COUNT"] + 1) & 0xFFFFFFFF
@@ -621,7 +633,7 @@ class Model:
         if opcode > OP_BARRIER:
             return ERR_ILLEGAL_OPCODE
         if opcode == OP_VECTOR:
-            return ERR_UNSUPPORTED
+            return fnp_vector.Vector(w, self.resolve).illegal()
         if opcode == OP_CONFIG:
             prec = field(w[1], 7, 0)
             # Assumed code: a reserved precision value is a format fault
@@ -740,6 +752,22 @@ class Model:
         first = address & ~0xFFF
         last = (address + length - 1) | 0xFFF
         return self.injected(first, last - first + 1, direction)
+
+    # Vector unit
+
+    def run_vector(self, index, vec):
+        stored_nan = fnp_vector.execute(self, vec)
+        if stored_nan:
+            self.note_nan(index)
+        self.vector_log.append({"index": index, "op": vec.op, "accesses": vec.accesses(),
+                                "nan": stored_nan})
+
+    def note_nan(self, index):
+        self.nan_seen = True
+        if not self.nan_index_set:
+            self.reg["NAN_INDEX"] = index
+            self.nan_index_set = True
+        self.reg["IRQ_STATUS"] |= IRQ_NAN
 
     # Contraction
 
@@ -940,11 +968,7 @@ class Model:
             drained = np.where(present, self.acc[row, lanes], np.float32(0.0)).astype(np.float32)
             if np.isnan(drained[present]).any():
                 log["nan"] = True
-                self.nan_seen = True
-                if not self.nan_index_set:
-                    self.reg["NAN_INDEX"] = index
-                    self.nan_index_set = True
-                self.reg["IRQ_STATUS"] |= IRQ_NAN
+                self.note_nan(index)
             for w in range((out + per_word - 1) // per_word):
                 lo, hi = w * per_word, min(out, (w + 1) * per_word)
                 if not present[lo:hi].any():
@@ -981,3 +1005,7 @@ def reduce_lanes(vector, present, group_log2):
         v = np.where(lo_p & hi_p, both, np.where(lo_p, lo, hi)).astype(np.float32)
         p = lo_p | hi_p
     return v.reshape(-1), p.reshape(-1)
+
+
+# Imported last, because the vector unit's module reads this one's constants
+import fnp_vector  # noqa: E402

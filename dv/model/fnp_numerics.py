@@ -108,3 +108,38 @@ def sf_to_bf16_bits(x_bits):
     if (bits & 0x7F80) == 0x7F80 and (bits & 0x7F):
         return 0x7FC0
     return bits
+
+
+# Vector unit arithmetic. Every rounding goes through SoftFloat, element by element,
+# on FP32 bit patterns, and every NaN result becomes 0x7FC00000.
+
+
+def sf_apply(function, *operands):
+    """function over FP32 bit arrays (broadcast), as canonical FP32 bits."""
+    arrays = np.broadcast_arrays(*[np.asarray(x, dtype=np.uint32) for x in operands])
+    shape = arrays[0].shape
+    flat = [a.reshape(-1).tolist() for a in arrays]
+    out = [_canon_bits(_bits(function(*[_sf(v) for v in values]))) for values in zip(*flat)]
+    return np.array(out, dtype=np.uint32).reshape(shape)
+
+
+def canonical_bits(bits):
+    bits = np.asarray(bits, dtype=np.uint32).copy()
+    bits[np.isnan(bits.view(np.float32))] = F32_NAN
+    return bits
+
+
+def f32_to_int8(bits, lowest=-128):
+    """Nearest integer, ties to even, saturated to lowest..127, NaN as 0."""
+    values = np.asarray(bits, dtype=np.uint32).view(np.float32).astype(np.float64)
+    nan = np.isnan(values)
+    clipped = np.clip(np.where(nan, 0.0, values), -1e6, 1e6)
+    return np.where(nan, 0, np.clip(np.rint(clipped), lowest, 127)).astype(np.int8)
+
+
+def sf_to_int8(bits, lowest=-128):
+    """The same conversion through SoftFloat, for the self-test."""
+    if (bits & 0x7F800000) == 0x7F800000 and (bits & 0x007FFFFF):
+        return 0
+    value = sf.f32_round_to_int(_sf(bits), sf.RoundingMode.NEAR_EVEN, False).to_float()
+    return int(min(127, max(lowest, value)))

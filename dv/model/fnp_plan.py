@@ -451,7 +451,8 @@ def tt_layer(session, lay, ranks, passes=False):
     ranks is (r0, r1, r2, r3). Intermediates are stored densely, so r1 and r2 must be
     multiples of 8 and 8 * r3 a multiple of 8. Returns the load commands, the work, the
     stores and a check of the final results. With passes, the work is a list of the
-    forward and the backward commands.
+    forward and the backward commands. The layer's own MACs of the two passes go to
+    session.layer_macs.
     """
     r0, r1, r2, r3 = ranks
     d1, d2, d3 = TT_MODES
@@ -504,15 +505,19 @@ def tt_layer(session, lay, ranks, passes=False):
     # formed. Through T2, the 6144-row steps had only the 8 r3 lanes of G3 to fill.
     work = []
     acc_rows = AccRows()
+    layer_macs = []
 
-    def step(*args):
-        return plan_os_chunked(*args, acc_rows=acc_rows)
+    def step(a_mat, a_layout, b_mat, b_layout, c_mat):
+        am, bm = matmul_inputs(a_mat, a_layout, b_mat, b_layout)
+        layer_macs.append(am.shape[0] * am.shape[1] * bm.shape[1])
+        return plan_os_chunked(a_mat, a_layout, b_mat, b_layout, c_mat, acc_rows=acc_rows)
 
     # Forward
     work += step(g2_tall, "mk", g3m, "kn", w)
     work += step(xm, "mk", g1m, "kn", t1)
     work += step(t1_tall, "mk", w_wide, "kn", reshaped(y, t * d1, d2 * d3 * r3))
     forward_length = len(work)
+    forward_steps = len(layer_macs)
     # Backward through Z = T1'^T dY', which gives dG2 and dG3. A step that reads a result
     # is placed one step after the step that writes it.
     dt1_wide = reshaped(dt1, t, d1 * r1)
@@ -522,6 +527,8 @@ def tt_layer(session, lay, ranks, passes=False):
     work += step(g2_tall, "km", z_tall, "kn", dg3)
     work += step(xm, "km", dt1_wide, "kn", dg1)
     work += step(z_tall, "mk", g3m, "nk", reshaped(dg2, r1 * d2, r2))
+    # The layer's own multiply-accumulates, M x K x N summed over the steps of each pass
+    session.layer_macs = (sum(layer_macs[:forward_steps]), sum(layer_macs[forward_steps:]))
     if passes:
         work = [work[:forward_length], work[forward_length:]]
     results = {"Y": y, "dX": dx, "dG1": dg1, "dG2": dg2, "dG3": dg3}

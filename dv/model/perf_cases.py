@@ -4,6 +4,8 @@ import numpy as np
 
 import fnp_model as fm
 import fnp_plan as fp
+import fnp_vector as fv
+import vector_cases as vc
 from cases import OS, big_job, build_contraction, case, copy_job, finish, start
 from fnp_case import Session
 
@@ -237,6 +239,8 @@ def perf_ttlayer(seed):
     measure(s, "forward", forward)
     s.mark("perf_ttlayer backward")
     measure(s, "backward", backward)
+    s.figure("forward_layer_macs", s.layer_macs[0])
+    s.figure("backward_layer_macs", s.layer_macs[1])
     s.run(stores)
     s.tt_errors = check(s.model)
     s.errors = list(s.tt_errors.values())
@@ -289,3 +293,82 @@ def perf_abort(seed):
     load, store, _ = copy_job(s, lay, 500, rows=2)
     s.run([load, store])
     return finish(s)
+
+
+# Vector unit throughput
+
+
+def vector_window(s, label, words):
+    """CYCLES from a counter clear to a barrier behind one command.
+
+    The command and the barrier share one fetch burst, because the pair starts at an
+    even slot. The same window around a NOP gives the fixed part (clear, fetch, barrier
+    and interrupt), and the difference of the two is the command's time from decode to
+    retirement.
+    """
+    if s.head % 2:
+        s.run([])
+    s.push([words, fm.barrier(irq=True)])
+    s.write("CTRL", CTRL_ENABLE | CTRL_COUNTER_CLEAR)
+    budget = s.kick()
+    s.wait_irq(budget)
+    s.print_counter("CYCLES", label + "_cycles")
+    s.read("IRQ_STATUS", fm.IRQ_BARRIER, fm.IRQ_BARRIER)
+    s.write("IRQ_STATUS", fm.IRQ_BARRIER)
+    s.model.reg["IRQ_STATUS"] &= ~fm.IRQ_BARRIER
+    s.read("BARRIER_INDEX")
+    s.read("ERR_CODE")
+
+
+def vector_perf_case(name, seed, build):
+    s = resident_session(name, seed)
+    lay = fp.Layout(s, 0x0100_0000)
+    arena = vc.Arena(s, 0x1000, 0xE000)
+    setup, words = build(s, arena)
+    start(s)
+    s.mark(name + " operands")
+    s.run([arena.load(lay)] + setup)
+    s.mark(name + " baseline")
+    vector_window(s, "baseline", fm.nop())
+    s.mark(name + " vector")
+    vector_window(s, "vector", words)
+    s.figure("vector_accesses", s.model.vector_log[-1]["accesses"])
+    s.run([arena.store(lay)])
+    return vc.finish_nan(s)
+
+
+@case
+def perf_vector_adamw(seed):
+    """One in-place AdamW step on FP32 tensors of 48 x 512, 5,376 port accesses."""
+    rows, cols = 48, 512
+
+    def build(s, arena):
+        rng = s.rng
+        w = arena.tensor(rows, cols, vc.FP32, values=vc.random_values(rng, vc.FP32, (rows, cols),
+                                                                       1.0, 0.0))
+        g = arena.tensor(rows, cols, vc.FP32, values=vc.random_values(rng, vc.FP32, (rows, cols),
+                                                                       0.1, 0.0))
+        m = arena.tensor(rows, cols, vc.FP32, values=vc.random_values(rng, vc.FP32, (rows, cols),
+                                                                       0.01, 0.0))
+        v = arena.tensor(rows, cols, vc.FP32,
+                         values=vc.positive(vc.random_values(rng, vc.FP32, (rows, cols), 0.01,
+                                                             0.0), vc.FP32))
+        scalars = fm.param(fv.adamw_scalars(1e-3, 0.01, 0.9, 0.999, 1e-8, 10) + [0] * 8)
+        return [scalars], vc.vec(fv.ADAMW, rows, cols, x=w, y=g, u=m, v=v, z=w, z2=m, z3=v)
+
+    return vector_perf_case("perf_vector_adamw", seed, build)
+
+
+@case
+def perf_vector_quant(seed):
+    """QUANT of a BF16 tensor of 64 x 1024, 4,608 port accesses."""
+    rows, cols = 64, 1024
+
+    def build(s, arena):
+        x = arena.tensor(rows, cols, vc.BF16, values=vc.random_values(s.rng, vc.BF16, (rows, cols),
+                                                                       2.0, 0.001))
+        codes = arena.tensor(rows, cols, vc.INT8)
+        scales = arena.tensor(rows, cols, vc.FP32, elements=cols // 32)
+        return [], vc.vec(fv.QUANT, rows, cols, x=x, z=codes, z2=scales)
+
+    return vector_perf_case("perf_vector_quant", seed, build)

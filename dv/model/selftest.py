@@ -5,9 +5,13 @@ import sys
 
 import numpy as np
 
+import ml_dtypes
+
 import cases
 import fnp_model as fm
 import fnp_numerics as fn
+import fnp_vector as fv
+import vector_cases  # noqa: F401, registers the vector_ cases
 
 
 def special_f32(rng, count):
@@ -122,13 +126,298 @@ def slow_mul_add(a, b, c):
     return out.view(np.float32)
 
 
+def check_int8(rng, count):
+    x = special_f32(rng, count)
+    x[: count // 4] = (rng.integers(-300, 300, count // 4) / 2.0).astype(np.float32).view(np.uint32)
+    for lowest in (-128, -127):
+        got = fn.f32_to_int8(x, lowest)
+        for i in range(count):
+            want = fn.sf_to_int8(int(x[i]), lowest)
+            assert int(got[i]) == want, "INT8 %08x: %d, SoftFloat %d" % (x[i], got[i], want)
+
+
+# Vector unit against float64 NumPy. Add, subtract, multiply, divide and square root
+# computed in float64 and rounded once to FP32 are correctly rounded, because float64
+# carries more than 2 * 24 + 2 bits, so those results must match bit for bit. Fused
+# results and the optimizers are held to a normwise error.
+
+VECTOR_BASE = 0x0100
+
+
+def vector_model(tensors, params=None):
+    """A model whose unified memory holds the given (base, format, rows x cols bits)."""
+    model = fm.Model()
+    for base, fmt, bits in tensors:
+        dtype = vector_cases.ELEMENT_DTYPE[fmt]
+        rows, cols = bits.shape
+        row_words = fv.ceil_div(cols * fv.ELEMENT_BYTES[fmt], 16)
+        for r in range(rows):
+            data = np.zeros(row_words * 16, np.uint8)
+            raw = np.ascontiguousarray(bits[r].astype(dtype)).view(np.uint8)
+            data[:len(raw)] = raw
+            for w in range(row_words):
+                model.umem.write_word(base + r * row_words + w, data[16 * w:16 * w + 16])
+    if params is not None:
+        model.execute(0, fm.param(params))
+    return model
+
+
+def float64_of(fmt, bits):
+    if fmt == fm.FMT_FP32:
+        return bits.astype(np.uint32).view(np.float32).astype(np.float64)
+    if fmt == fm.FMT_BF16:
+        return fn.bf16_bits_to_f32(bits).astype(np.float64)
+    return bits.astype(np.float64)
+
+
+def round_to(fmt, values):
+    """float64 results rounded once to the output format, NaN canonical."""
+    single = values.astype(np.float32)
+    if fmt == fm.FMT_FP32:
+        return fn.canonical(single).view(np.uint32)
+    if fmt == fm.FMT_BF16:
+        out = single.astype(ml_dtypes.bfloat16).view(np.uint16).copy()
+        out[np.isnan(single)] = 0x7FC0
+        return out
+    clipped = np.clip(np.nan_to_num(single.astype(np.float64), nan=0.0), -128, 127)
+    return np.rint(clipped).astype(np.int8)
+
+
+def run_vector(op, rows, cols, formats, inputs, params=None, p=0):
+    """Inputs packed from VECTOR_BASE, outputs after them. Returns output bits by name."""
+    tensors, operands, address = [], {}, VECTOR_BASE
+    for name, bits in inputs.items():
+        fmt = formats[name]
+        tensors.append((address, fmt, bits))
+        row_words = fv.ceil_div(bits.shape[1] * fv.ELEMENT_BYTES[fmt], 16)
+        operands[name] = (address, row_words, fmt)
+        address += rows * row_words + 4
+    outputs = {}
+    for name in fv.OPS[op][2]:
+        elements = fv.ceil_div(cols, 32) if fv.is_scale(op, name) else cols
+        row_words = fv.ceil_div(elements * fv.ELEMENT_BYTES[formats[name]], 16)
+        operands[name] = (address, row_words, formats[name])
+        outputs[name] = vector_cases.Tensor(address, row_words, rows, elements, formats[name])
+        address += rows * row_words + 4
+    model = vector_model(tensors, params)
+    words = fv.vector(op, rows, cols, p, **operands)
+    assert model.illegal(fm.OP_VECTOR, words) == 0
+    model.execute(1, words)
+    return {name: t.read(model) for name, t in outputs.items()}
+
+
+def finite_bits(rng, fmt, shape, scale=1.0):
+    return vector_cases.random_values(rng, fmt, shape, scale, special=0.0)
+
+
+def check_vector_rounded(rng):
+    rows, cols = 3, 45
+    exact = {
+        fv.ADD: lambda x, y: x + y, fv.SUB: lambda x, y: x - y, fv.MUL: lambda x, y: x * y,
+        fv.DIV: lambda x, y: x / y, fv.MIN: np.minimum, fv.MAX: np.maximum,
+    }
+    for in_fmt in (fm.FMT_BF16, fm.FMT_FP32, fm.FMT_INT8):
+        for out_fmt in (fm.FMT_BF16, fm.FMT_FP32, fm.FMT_INT8):
+            formats = dict(x=in_fmt, y=in_fmt, z=out_fmt)
+            scale = 30.0 if out_fmt == fm.FMT_INT8 else 1.0
+            x = finite_bits(rng, in_fmt, (rows, cols), scale)
+            y = finite_bits(rng, in_fmt, (rows, cols), scale)
+            xf, yf = float64_of(in_fmt, x), float64_of(in_fmt, y)
+            for op, function in exact.items():
+                # Through FP32 first, as the unit computes in FP32
+                want = round_to(out_fmt, round_to(fm.FMT_FP32, function(xf, yf)).view(np.float32)
+                                .astype(np.float64))
+                got = run_vector(op, rows, cols, formats, dict(x=x, y=y))["z"]
+                assert np.array_equal(got, want), "%s %d to %d" % (fv.OPS[op][0], in_fmt, out_fmt)
+            magnitude = np.abs(xf)
+            want = round_to(out_fmt, round_to(fm.FMT_FP32, np.sqrt(magnitude)).view(np.float32)
+                            .astype(np.float64))
+            got = run_vector(fv.SQRT, rows, cols, dict(x=fm.FMT_FP32, z=out_fmt),
+                             dict(x=round_to(fm.FMT_FP32, magnitude)))["z"]
+            assert np.array_equal(got, want), "SQRT to %d" % out_fmt
+            factor = np.float32(rng.standard_normal())
+            params = [int(np.array([factor]).view(np.uint32)[0])] * 15
+            want = round_to(out_fmt, round_to(fm.FMT_FP32, float(factor) * xf).view(np.float32)
+                            .astype(np.float64))
+            got = run_vector(fv.SCALE, rows, cols, dict(x=in_fmt, z=out_fmt), dict(x=x),
+                             params, p=4)["z"]
+            assert np.array_equal(got, want), "SCALE %d to %d" % (in_fmt, out_fmt)
+
+
+def normwise(got, want):
+    return np.linalg.norm(got - want) / max(np.linalg.norm(want), 1e-300)
+
+
+def check_vector_fused(rng):
+    rows, cols = 4, 70
+    formats = dict(x=fm.FMT_FP32, y=fm.FMT_FP32, u=fm.FMT_FP32, z=fm.FMT_FP32)
+    x, y, u = (finite_bits(rng, fm.FMT_FP32, (rows, cols)) for _ in range(3))
+    xf, yf, uf = (float64_of(fm.FMT_FP32, b) for b in (x, y, u))
+    got = float64_of(fm.FMT_FP32, run_vector(fv.FMA, rows, cols, formats, dict(x=x, y=y, u=u))["z"])
+    error = normwise(got, xf * yf + uf)
+    assert error <= 2.0 ** -23, "FMA normwise error %.3g" % error
+    factor = np.float32(-1.75)
+    params = [int(np.array([factor]).view(np.uint32)[0])] * 15
+    got = float64_of(fm.FMT_FP32, run_vector(fv.AXPY, rows, cols, formats, dict(x=x, y=y),
+                                             params)["z"])
+    error = normwise(got, float(factor) * xf + yf)
+    assert error <= 2.0 ** -23, "AXPY normwise error %.3g" % error
+    return error
+
+
+def check_vector_quant(rng):
+    """QUANT and DEQUANT against the group rules, worked out with float64."""
+    rows, cols = 6, 100
+    x = finite_bits(rng, fm.FMT_FP32, (rows, cols))
+    values = x.view(np.float32)
+    values[1, 0:32] = 0.0
+    values[1, 5] = -0.0
+    values[2, 32:64] *= np.float32(2.0 ** -125)
+    values[2, 96:100] = np.float32(2.0 ** -149)
+    values[3, 64:96] = np.nan
+    values[4, 0] = np.inf
+    values[5, 0:32] = np.arange(32) - 16.5
+    values[5, 0] = 127.0
+    out = run_vector(fv.QUANT, rows, cols, dict(x=fm.FMT_FP32, z=fm.FMT_INT8, z2=fm.FMT_FP32),
+                     dict(x=x))
+    codes, scales = out["z"].astype(np.float64), float64_of(fm.FMT_FP32, out["z2"])
+    xf = values.astype(np.float64)
+    for r in range(rows):
+        for g in range(4):
+            part = xf[r, 32 * g:32 * g + 32]
+            part_codes = codes[r, 32 * g:32 * g + 32]
+            scale = scales[r, g]
+            if np.isnan(part).any():
+                assert np.isnan(scale) and not part_codes.any(), "NaN group"
+            elif not np.abs(part).max():
+                assert scale == 0 and not part_codes.any(), "zero group"
+            elif np.isinf(part).any():
+                assert np.isinf(scale) and not part_codes.any(), "infinite group"
+            else:
+                amax = np.abs(part).max()
+                assert scale == float(np.float32(amax / 127)), "scale of row %d group %d" % (r, g)
+                assert np.abs(part_codes).max() == 127, "largest code of row %d group %d" % (r, g)
+                assert np.all(np.abs(part_codes - part * 127 / amax) <= 0.5 + 1e-5), \
+                    "codes of row %d group %d" % (r, g)
+    # Ties of the code rounding go to even
+    assert list(codes[5, 1:5]) == [-16, -14, -14, -12] and codes[5, 0] == 127
+    back = run_vector(fv.DEQUANT, rows, cols, dict(x=fm.FMT_INT8, y=fm.FMT_FP32, z=fm.FMT_FP32),
+                      dict(x=out["z"], y=out["z2"]))["z"]
+    finite = np.isfinite(scales)
+    worst = 0.0
+    for r in range(rows):
+        for g in range(4):
+            if finite[r, g] and scales[r, g] > 0:
+                part = xf[r, 32 * g:32 * g + 32]
+                got = float64_of(fm.FMT_FP32, back[r, 32 * g:32 * g + 32])
+                worst = max(worst, np.abs(got - part).max() / scales[r, g])
+    assert worst <= 0.5 + 1e-5, "DEQUANT round trip off by %.3g scales" % worst
+
+
+def check_vector_optimizers(rng):
+    """Three SGD and three AdamW steps against float64 updates of the same inputs."""
+    rows, cols = 4, 64
+    rate, decay, momentum = 0.05, 0.01, 0.9
+    beta1, beta2, epsilon = 0.9, 0.999, 1e-8
+    errors = []
+    for fmt in (fm.FMT_FP32, fm.FMT_BF16):
+        formats = {n: fmt for n in fv.OPERANDS}
+        w = finite_bits(rng, fmt, (rows, cols))
+        m = np.zeros((rows, cols), dtype=w.dtype)
+        w64, m64 = float64_of(fmt, w), np.zeros((rows, cols))
+        for step in range(3):
+            g = finite_bits(rng, fmt, (rows, cols), 0.1)
+            g64 = float64_of(fmt, g)
+            params = fv.sgd_scalars(rate, decay, momentum) + [0] * 12
+            out = run_vector(fv.SGD, rows, cols, formats, dict(x=w, y=g, u=m), params)
+            w, m = out["z"], out["z2"]
+            m64 = momentum * m64 + decay * w64 + g64
+            w64 = w64 - rate * m64
+        errors.append(("SGD", fmt, normwise(float64_of(fmt, w), w64)))
+
+        w = finite_bits(rng, fmt, (rows, cols))
+        m = np.zeros((rows, cols), dtype=w.dtype)
+        v = np.zeros((rows, cols), dtype=w.dtype)
+        w64, m64, v64 = float64_of(fmt, w), np.zeros((rows, cols)), np.zeros((rows, cols))
+        for step in range(1, 4):
+            g = finite_bits(rng, fmt, (rows, cols), 0.1)
+            g64 = float64_of(fmt, g)
+            params = fv.adamw_scalars(1e-3, decay, beta1, beta2, epsilon, step) + [0] * 8
+            out = run_vector(fv.ADAMW, rows, cols, formats, dict(x=w, y=g, u=m, v=v), params)
+            w, m, v = out["z"], out["z2"], out["z3"]
+            m64 = beta1 * m64 + (1 - beta1) * g64
+            v64 = beta2 * v64 + (1 - beta2) * g64 * g64
+            m_hat = m64 / (1 - beta1 ** step)
+            v_hat = v64 / (1 - beta2 ** step)
+            w64 = (1 - 1e-3 * decay) * w64 - 1e-3 * m_hat / (np.sqrt(v_hat) + epsilon)
+        errors.append(("AdamW", fmt, normwise(float64_of(fmt, w), w64)))
+    for name, fmt, error in errors:
+        # BF16 weights round every step, FP32 ones keep the float64 path to a few ulps
+        bound = 2.0 ** -7 if fmt == fm.FMT_BF16 else 2.0 ** -20
+        assert error <= bound, "%s format %d normwise error %.3g" % (name, fmt, error)
+        print("  %s %s: normwise error %.3g" % (name, "BF16" if fmt == fm.FMT_BF16 else "FP32",
+                                                 error))
+
+
+def check_vector_decode():
+    """Illegal codes in the specified order, and the in-place exception."""
+    model = fm.Model()
+    t = dict(x=(0x100, 4, fm.FMT_FP32), y=(0x200, 4, fm.FMT_FP32), z=(0x300, 4, fm.FMT_FP32))
+    cases_and_codes = [
+        (fv.vector(15, 0, 0), fm.ERR_ILLEGAL_FIELD),
+        (fv.vector(fv.ADD, 0, 16, x=(0x100, 4, 3), y=t["y"], z=t["z"]), fm.ERR_ILLEGAL_FORMAT),
+        (fv.vector(fv.ADD, 0, 16, **t), fm.ERR_ILLEGAL_FIELD),
+        (fv.vector(fv.SCALE, 2, 16, 15, x=t["x"], z=t["z"]), fm.ERR_ILLEGAL_FIELD),
+        (fv.vector(fv.SCALE, 2, 16, 14, x=t["x"], z=t["z"]), 0),
+        (fv.vector(fv.ADD, 2, 16, x=t["x"], y=t["y"], z=(0x300, 3, fm.FMT_FP32)),
+         fm.ERR_ILLEGAL_FIELD),
+        (fv.vector(fv.ADD, 1, 16, x=t["x"], y=t["y"], z=(0x300, 0, fm.FMT_FP32)), 0),
+        (fv.vector(fv.ADD, 2, 16, x=(0xFFF9, 4, fm.FMT_FP32), y=t["y"], z=t["z"]),
+         fm.ERR_ILLEGAL_FIELD),
+        (fv.vector(fv.ADD, 2, 16, x=(0xFFF9, 4, fm.FMT_FP32), y=(0x100, 4, 3), z=t["z"]),
+         fm.ERR_ILLEGAL_FORMAT),
+        (fv.vector(fv.ADD, 2, 16, x=t["x"], y=t["y"], z=t["x"]), 0),
+        (fv.vector(fv.ADD, 2, 16, x=t["x"], y=t["y"], z=(0x101, 4, fm.FMT_FP32)),
+         fm.ERR_REGION_OVERLAP),
+        (fv.vector(fv.ADD, 2, 16, x=t["x"], y=t["y"], z=(0x100, 5, fm.FMT_FP32)),
+         fm.ERR_REGION_OVERLAP),
+        (fv.vector(fv.COPY, 2, 16, x=t["x"], z=(0x100, 2, fm.FMT_BF16)), fm.ERR_REGION_OVERLAP),
+        (fv.vector(fv.SGD, 2, 16, x=t["x"], y=t["y"], u=(0x400, 4, 1), z=t["z"],
+                   z2=(0x304, 4, fm.FMT_FP32)), fm.ERR_REGION_OVERLAP),
+        (fv.vector(fv.SGD, 2, 16, x=t["x"], y=t["y"], u=(0x400, 4, fm.FMT_INT8), z=t["z"],
+                   z2=(0x304, 4, fm.FMT_FP32)), fm.ERR_ILLEGAL_FORMAT),
+        (fv.vector(fv.QUANT, 2, 16, x=t["x"], z=(0x300, 1, fm.FMT_INT8),
+                   z2=(0x310, 1, fm.FMT_FP32)), 0),
+        (fv.vector(fv.QUANT, 2, 16, x=t["x"], z=(0x300, 1, fm.FMT_INT8),
+                   z2=(0x310, 1, fm.FMT_BF16)), fm.ERR_ILLEGAL_FORMAT),
+        (fv.vector(fv.DEQUANT, 2, 16, x=(0x300, 1, fm.FMT_INT8), y=(0x310, 0, fm.FMT_FP32),
+                   z=(0x400, 4, fm.FMT_FP32)), 0),
+    ]
+    for number, (words, code) in enumerate(cases_and_codes):
+        got = model.illegal(fm.OP_VECTOR, words)
+        assert got == code, "decode case %d: code %d, expected %d" % (number, got, code)
+    vec = fv.Vector(fv.vector(fv.ADAMW, 48, 512, **{n: (0, 128, fm.FMT_FP32)
+                                                      for n in fv.OPERANDS}), model.resolve)
+    assert vec.accesses() == 48 * 16 * 7
+    vec = fv.Vector(fv.vector(fv.QUANT, 64, 1024, x=(0, 128, fm.FMT_BF16),
+                              z=(0, 64, fm.FMT_INT8), z2=(0, 8, fm.FMT_FP32)), model.resolve)
+    assert vec.accesses() == 64 * 32 * 2 + 64 * 8
+
+
 def main():
     rng = np.random.default_rng(1)
     steps = [
         ("FP32 add against SoftFloat", lambda: check_add(rng, 20000)),
         ("BF16 multiply-add against SoftFloat", lambda: check_mul_add(rng, 20000)),
         ("BF16 drain against SoftFloat", lambda: check_drain(rng, 20000)),
+        ("INT8 conversion against SoftFloat", lambda: check_int8(rng, 20000)),
         ("DMA rows and zero tails", check_dma),
+        ("VECTOR decode and port-bound counts", check_vector_decode),
+        ("vector operations against float64, correctly rounded ones bit for bit",
+         lambda: check_vector_rounded(rng)),
+        ("fused vector operations against float64", lambda: check_vector_fused(rng)),
+        ("QUANT and DEQUANT against the group rules", lambda: check_vector_quant(rng)),
+        ("SGD and AdamW steps against float64", lambda: check_vector_optimizers(rng)),
         ("contractions against float64 within K * 2^-24", check_contractions),
         ("vectorized multiply-add against SoftFloat in a contraction", check_slow_path),
         ("every fast case builds", check_cases),

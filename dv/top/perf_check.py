@@ -14,6 +14,12 @@ CONFLICT_MAX = 0.03
 DMA_STALL_MAX = 0.05
 ABORT_CYCLES_MAX = 2000
 
+# Vector unit bound of the specification: a command of at least this many accesses,
+# alone in the block, retires within FACTOR times its port-bound count plus FILL cycles
+VECTOR_MIN_ACCESSES = 4096
+VECTOR_FACTOR = 1.05
+VECTOR_FILL = 200
+
 METRIC_LINE = re.compile(r"^METRIC (\S+) (\d+)\s*$")
 
 
@@ -159,13 +165,49 @@ def check_abort(judge):
 
 
 def check_ttlayer(judge):
+    """Utilization in the layer's own MACs, M x K x N summed over its steps.
+
+    Products of padded lanes and products that a route repeats on several engines are
+    not work of the layer, so they are left out. The count of every product of two
+    present operands is shown beside it.
+    """
     for label in ("forward", "backward"):
         judge.window(label, judge_utilization=False)
-    cycles = judge.value("forward_cycles") + judge.value("backward_cycles")
-    macs = judge.value("forward_macs") + judge.value("backward_macs")
-    utilization = macs / (MACS_PER_CYCLE * cycles)
-    judge.at_least("forward and backward utilization", utilization, UTILIZATION_MIN,
-                   "%.4f (%d MACs, %d cycles)" % (utilization, macs, cycles))
+    total_cycles = total_macs = 0
+    for label in ("forward", "backward"):
+        cycles = judge.value(label + "_cycles")
+        macs = judge.value(label + "_layer_macs")
+        total_cycles += cycles
+        total_macs += macs
+        utilization = macs / (MACS_PER_CYCLE * cycles)
+        judge.info(label + " layer utilization",
+                   "%.4f (%d layer MACs, %d cycles)" % (utilization, macs, cycles))
+    utilization = total_macs / (MACS_PER_CYCLE * total_cycles)
+    judge.at_least("forward and backward layer utilization", utilization, UTILIZATION_MIN,
+                   "%.4f (%d layer MACs, %d cycles)" % (utilization, total_macs, total_cycles))
+
+
+def check_vector(judge):
+    """The VECTOR's window less the same window around a NOP.
+
+    Both windows hold the counter clear, one fetch burst of the command and its barrier,
+    and the barrier's interrupt, so the difference is the VECTOR's time from decode to
+    retirement. That includes its few cycles from decode to issue, so the figure is an
+    upper bound of the time from issue to retirement.
+    """
+    accesses = judge.value("vector_accesses")
+    if accesses < VECTOR_MIN_ACCESSES:
+        raise CheckError("the VECTOR has %d port accesses, fewer than %d"
+                         % (accesses, VECTOR_MIN_ACCESSES))
+    window = judge.value("vector_cycles")
+    baseline = judge.value("baseline_cycles")
+    cycles = window - baseline
+    bound = round(VECTOR_FACTOR * accesses + VECTOR_FILL, 1)
+    judge.info("VECTOR window, cycles", str(window))
+    judge.info("NOP window, cycles", str(baseline))
+    judge.info("port-bound count", str(accesses))
+    judge.at_most("VECTOR issue to retirement, cycles", cycles, bound,
+                  "%d (%.4f of the port-bound count)" % (cycles, cycles / accesses))
 
 
 CHECKS = {
@@ -176,6 +218,8 @@ CHECKS = {
     "perf_stream": check_stream,
     "perf_abort": check_abort,
     "perf_ttlayer": check_ttlayer,
+    "perf_vector_adamw": check_vector,
+    "perf_vector_quant": check_vector,
 }
 
 

@@ -85,6 +85,7 @@ module tb_fnp_top;
   int unsigned seed = 1;
   longint unsigned watchdog = DEFAULT_WATCHDOG;
   string expect_fail = "";
+  int unsigned either_count = 0;
 
   always #(CLOCK_PERIOD / 2) clk = ~clk;
 
@@ -269,6 +270,7 @@ module tb_fnp_top;
         "ooo": ooo_mode = int'(value);
         "seed": seed = int'(value);
         "watchdog": watchdog = value;
+        "either": either_count = int'(value);
         default:
         fnp_tb_pkg::tb_error($sformatf("meta.txt:%0d: unknown key '%s'", line_number, key));
       endcase
@@ -337,6 +339,69 @@ module tb_fnp_top;
     $fclose(file);
   endtask
 
+  // Granules that a command cut short may or may not have written
+  localparam int unsigned GRANULE_BYTES = 16;
+  longint unsigned either_address[$];
+  logic [8*GRANULE_BYTES-1:0] either_first[$];
+  logic [8*GRANULE_BYTES-1:0] either_second[$];
+
+  task automatic read_dram_either();
+    int file;
+    int line_number;
+    string line;
+    logic [63:0] address;
+    logic [8*GRANULE_BYTES-1:0] first;
+    logic [8*GRANULE_BYTES-1:0] second;
+    if (either_count == 0) return;
+    file = open_image("dram_either.txt");
+    if (file == 0) return;
+    line_number = 0;
+    while (!$feof(
+        file
+    )) begin
+      line = "";
+      if ($fgets(line, file) == 0) break;
+      line_number++;
+      line = fnp_tb_pkg::strip_line(line);
+      if (fnp_tb_pkg::is_blank_or_comment(line)) continue;
+      if ($sscanf(line, "%h %h %h", address, first, second) != 3 || address[3:0] != '0) begin
+        fnp_tb_pkg::tb_error($sformatf("dram_either.txt:%0d: bad line '%s'", line_number, line));
+        continue;
+      end
+      either_address.push_back(address);
+      either_first.push_back(first);
+      either_second.push_back(second);
+    end
+    $fclose(file);
+    if (either_address.size() != either_count) begin
+      fnp_tb_pkg::tb_error($sformatf("dram_either.txt holds %0d granules, meta.txt %0d",
+                                     either_address.size(), either_count));
+    end
+  endtask
+
+  function automatic int unsigned compare_either();
+    int unsigned differing;
+    logic [8*GRANULE_BYTES-1:0] seen;
+    differing = 0;
+    foreach (either_address[i]) begin
+      for (int b = 0; b < GRANULE_BYTES; b++) begin
+        seen[8*b+:8] = u_axi_mem.peek_byte(either_address[i] + longint'(b));
+      end
+      if (seen !== either_first[i] && seen !== either_second[i]) begin
+        if (differing < MAX_REPORTED_BYTES) begin
+          $display("DRAM granule %010h: expected %032h or %032h, seen %032h", either_address[i],
+                   either_first[i], either_second[i], seen);
+        end
+        differing++;
+      end
+    end
+    if (either_count != 0) begin
+      $display("Compared %0d two-valued DRAM granules, %0d differ", either_address.size(),
+               differing);
+    end
+    return differing;
+  endfunction
+
   function automatic int unsigned compare_dram();
     int unsigned checked;
     int unsigned differing;
@@ -378,6 +443,7 @@ module tb_fnp_top;
     read_meta();
     read_dram_init();
     read_dram_expect();
+    read_dram_either();
     if (expect_fail != "") $display("Known failure of this case: %s", expect_fail);
     $display("Memory latency %0d, backpressure %0d%%, reordering %0d, seed %0d, watchdog %0d",
              latency, backpressure, ooo_mode, seed, watchdog);
@@ -402,7 +468,7 @@ module tb_fnp_top;
     $display("Ran %0d cycles, %0d reads and %0d writes outstanding at the end", cycles,
              reads_outstanding, writes_outstanding);
     $display("METRIC run_cycles %0d", cycles);
-    differing = compare_dram();
+    differing = compare_dram() + compare_either();
 
     // Final DRAM image in the dram_init format, for debugging
     if ($value$plusargs("dump=%s", dump_path)) u_axi_mem.dump(dump_path);

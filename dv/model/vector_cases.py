@@ -1,0 +1,945 @@
+"""Top-level scenarios of the vector unit."""
+
+import numpy as np
+
+import fnp_model as fm
+import fnp_numerics as fn
+import fnp_plan as fp
+import fnp_vector as fv
+from cases import OS, case, copy_job, finish, prefill, start, wait_stop
+from fnp_case import Session
+
+BF16, FP32, INT8 = fm.FMT_BF16, fm.FMT_FP32, fm.FMT_INT8
+ELEMENT_DTYPE = {BF16: "<u2", FP32: "<u4", INT8: "i1"}
+
+# FP32 patterns that every operation meets now and then: zeros, infinities, NaNs
+# with payloads, subnormals, the extremes and halves that INT8 rounds to even
+SPECIAL_F32 = np.array([
+    0x00000000, 0x80000000, 0x7F800000, 0xFF800000, 0x7FC00000, 0xFFC00001, 0x7F800001,
+    0x00000001, 0x807FFFFF, 0x7F7FFFFF, 0xFF7FFFFF, 0x00800000, 0x3F800000, 0xBF800000,
+    0x40200000, 0xC0600000, 0x42FF0000, 0xC3008000, 0x3F000000, 0xBF000000, 0x3FC00000,
+], dtype=np.uint32)
+SPECIAL_BF16 = np.array([
+    0x0000, 0x8000, 0x7F80, 0xFF80, 0x7FC0, 0xFFC1, 0x7F81, 0x0001, 0x807F, 0x7F7F, 0xFF7F,
+    0x0080, 0x3F80, 0xBF80, 0x4020, 0xC060, 0x42FF, 0xC301, 0x3F00, 0xBF00, 0x3FC0,
+], dtype=np.uint16)
+
+
+def random_values(rng, fmt, shape, scale=1.0, special=0.1):
+    """Raw element bits of one format, normal values with some special patterns mixed in."""
+    if fmt == INT8:
+        return rng.integers(-128, 128, shape).astype(np.int8)
+    normal = rng.standard_normal(shape) * scale
+    if fmt == FP32:
+        bits = normal.astype(np.float32).view(np.uint32)
+        table = SPECIAL_F32
+    else:
+        bits = fn.bf16_from_float(normal)
+        table = SPECIAL_BF16
+    mask = rng.random(shape) < special
+    return np.where(mask, rng.choice(table, shape), bits).astype(bits.dtype)
+
+
+def f32_array(values):
+    return np.asarray(values, dtype=np.float32).view(np.uint32)
+
+
+def bf16_array(values):
+    return fn.bf16_from_float(values)
+
+
+class Tensor:
+    """An operand's place in the unified memory."""
+
+    def __init__(self, base, pitch, rows, elements, fmt, code=None):
+        self.base = base
+        self.pitch = pitch
+        self.rows = rows
+        self.elements = elements
+        self.fmt = fmt
+        self.code = fmt if code is None else code
+        self.row_words = fv.ceil_div(elements * fv.ELEMENT_BYTES[fmt], 16)
+
+    def operand(self):
+        return (self.base, self.pitch, self.code)
+
+    def last(self):
+        return self.base + (self.rows - 1) * self.pitch + self.row_words - 1
+
+    def with_code(self, code):
+        return Tensor(self.base, self.pitch, self.rows, self.elements, self.fmt, code)
+
+    def read(self, model):
+        """Element bits as stored, rows x elements, from the model's unified memory."""
+        out = []
+        for r in range(self.rows):
+            data, unknown = model.umem.words(np.arange(self.base + r * self.pitch,
+                                                       self.base + r * self.pitch + self.row_words))
+            width = self.elements * fv.ELEMENT_BYTES[self.fmt]
+            if unknown.reshape(-1)[:width].any():
+                raise fm.CaseError("tensor at %04x row %d undefined" % (self.base, r))
+            out.append(data.reshape(-1)[:width].view(ELEMENT_DTYPE[self.fmt]))
+        return np.array(out)
+
+    def as_float(self, model):
+        bits = self.read(model)
+        if self.fmt == FP32:
+            return bits.astype(np.uint32).view(np.float32).astype(np.float64)
+        if self.fmt == BF16:
+            return fn.bf16_bits_to_f32(bits).astype(np.float64)
+        return bits.astype(np.float64)
+
+
+class Arena:
+    """A stretch of the unified memory with random background, loaded and stored whole.
+
+    Tensors are placed in it with guard words between them, and the store of the whole
+    stretch shows every word a command writes outside its rows.
+    """
+
+    def __init__(self, session, base, words):
+        self.session = session
+        self.base = base
+        self.words = words
+        self.next = base
+        self.image = session.random_bytes(words * 16).reshape(words, 16)
+
+    def tensor(self, rows, cols, fmt, values=None, pitch=None, extra=0, guard=2,
+               elements=None, at_end=False):
+        elements = cols if elements is None else elements
+        row_words = fv.ceil_div(elements * fv.ELEMENT_BYTES[fmt], 16)
+        pitch = row_words + extra if pitch is None else pitch
+        span = (rows - 1) * pitch + row_words
+        base = self.next + guard
+        self.next = base + max(span, row_words) + guard
+        if at_end:
+            base = self.base + self.words - span
+            if base < self.next - guard:
+                raise fm.CaseError("arena at %04x is full" % self.base)
+            self.next = self.base + self.words
+        if self.next > self.base + self.words:
+            raise fm.CaseError("arena at %04x is full" % self.base)
+        tensor = Tensor(base, pitch, rows, elements, fmt)
+        if values is not None:
+            self.fill(tensor, values)
+        return tensor
+
+    def like(self, other, fmt=None, extra=0, values=None):
+        return self.tensor(other.rows, other.elements, other.fmt if fmt is None else fmt,
+                           values=values, extra=extra)
+
+    def fill(self, tensor, values):
+        values = np.asarray(values)
+        for r in range(tensor.rows):
+            data = np.ascontiguousarray(values[r].astype(ELEMENT_DTYPE[tensor.fmt])).view(np.uint8)
+            start_word = tensor.base + r * tensor.pitch - self.base
+            flat = self.image[start_word:start_word + tensor.row_words].reshape(-1)
+            flat[:len(data)] = data
+            self.image[start_word:start_word + tensor.row_words] = flat.reshape(-1, 16)
+
+    @property
+    def used(self):
+        return self.next - self.base
+
+    def load(self, lay):
+        """Load of the words placed so far. Tensors come first."""
+        dram = lay.take_dram(self.used * 16)
+        self.session.place(dram, self.image[:self.used].reshape(-1))
+        return fm.dma_load(dram, self.base, self.used * 16)
+
+    def store(self, lay):
+        dram = lay.take_dram(self.used * 16 + 128) + 64
+        prefill(self.session, dram, self.used * 16)
+        self.dram = dram
+        return fm.dma_store(dram, self.base, self.used * 16)
+
+
+def vec(op, rows, cols, p=0, **tensors):
+    return fv.vector(op, rows, cols, p, **{n: t.operand() for n, t in tensors.items()})
+
+
+def finish_nan(s):
+    """Close a case whose commands may have stored a NaN."""
+    s.read("NAN_INDEX")
+    return finish(s, fm.STATUS_IDLE | (fm.STATUS_NAN_SEEN if s.model.nan_seen else 0))
+
+
+# Every operation
+
+
+SHAPES = ((3, 1), (2, 31), (2, 33), (3, 100), (1, 64), (4, 7), (2, 65))
+ELEMENTWISE_FORMATS = (
+    ("bf16", lambda i: BF16, BF16),
+    ("fp32", lambda i: FP32, FP32),
+    ("int8", lambda i: INT8, INT8),
+    ("mixed to fp32", lambda i: (BF16, INT8, FP32)[i % 3], FP32),
+    ("mixed to bf16", lambda i: (FP32, INT8, BF16)[i % 3], BF16),
+    ("mixed to int8", lambda i: (FP32, BF16, INT8)[i % 3], INT8),
+)
+OPTIMIZER_FORMATS = (
+    ("bf16", {n: BF16 for n in fv.OPERANDS}),
+    ("fp32", {n: FP32 for n in fv.OPERANDS}),
+    ("mixed", dict(x=BF16, y=FP32, u=FP32, v=BF16, z=BF16, z2=FP32, z3=BF16)),
+)
+
+
+def input_scale(op, out_fmt):
+    """Spread of the inputs, wide for INT8 outputs so that codes are not all small."""
+    return 40.0 if out_fmt == INT8 and op not in (fv.MUL, fv.FMA) else 3.0
+
+
+class OpsBuilder:
+    def __init__(self, s, arena):
+        self.s = s
+        self.arena = arena
+        self.commands = []
+        self.count = 0
+
+    def shape(self):
+        rows, cols = SHAPES[self.count % len(SHAPES)]
+        extra = (0, 1, 3, 2)[self.count % 4]
+        self.count += 1
+        return rows, cols, extra
+
+    def params(self, values):
+        self.commands.append(fm.param(values))
+
+    def elementwise(self, op, formats, out_fmt, in_place):
+        rng = self.s.rng
+        rows, cols, extra = self.shape()
+        names = fv.OPS[op][1]
+        scale = input_scale(op, out_fmt)
+        tensors = {}
+        for i, name in enumerate(names):
+            fmt = formats(i)
+            tensors[name] = self.arena.tensor(rows, cols, fmt, extra=extra,
+                                              values=random_values(rng, fmt, (rows, cols), scale))
+        if in_place and tensors["x"].fmt == out_fmt:
+            tensors["z"] = tensors["x"]
+        else:
+            tensors["z"] = self.arena.tensor(rows, cols, out_fmt, extra=(extra + 1) % 4)
+        p = 0
+        if fv.OPS[op][3]:
+            p = (0, 7, 14)[self.count % 3]
+            scalars = f32_array(rng.standard_normal(15) * 2)
+            self.params([int(v) for v in scalars])
+        self.commands.append(vec(op, rows, cols, p, **tensors))
+
+    def quant(self, x_fmt):
+        rng = self.s.rng
+        rows, cols, extra = self.shape()
+        x = self.arena.tensor(rows, cols, x_fmt, extra=extra,
+                              values=random_values(rng, x_fmt, (rows, cols), 3.0, 0.02))
+        z = self.arena.tensor(rows, cols, INT8, extra=1)
+        scales = self.arena.tensor(rows, cols, FP32, elements=fv.ceil_div(cols, 32), extra=extra)
+        self.commands.append(vec(fv.QUANT, rows, cols, x=x, z=z, z2=scales))
+        return x, z, scales
+
+    def dequant(self, out_fmt):
+        rng = self.s.rng
+        rows, cols, extra = self.shape()
+        groups = fv.ceil_div(cols, 32)
+        codes = self.arena.tensor(rows, cols, INT8, extra=extra,
+                                  values=random_values(rng, INT8, (rows, cols)))
+        scales = self.arena.tensor(rows, cols, FP32, elements=groups, extra=1,
+                                   values=random_values(rng, FP32, (rows, groups), 0.01, 0.1))
+        z = self.arena.tensor(rows, cols, out_fmt, extra=extra)
+        self.commands.append(vec(fv.DEQUANT, rows, cols, x=codes, y=scales, z=z))
+
+    def optimizer(self, op, formats, in_place):
+        rng = self.s.rng
+        rows, cols, extra = self.shape()
+        names = fv.OPS[op][1]
+        tensors = {}
+        for name in names:
+            scale = 0.1 if name == "y" else 1.0
+            values = random_values(rng, formats[name], (rows, cols), scale, 0.03)
+            if name == "v":
+                values = positive(values, formats[name])
+            tensors[name] = self.arena.tensor(rows, cols, formats[name], extra=extra, values=values)
+        pairs = (("z", "x"), ("z2", "u"), ("z3", "v"))
+        for out, source in pairs[:len(fv.OPS[op][2])]:
+            if in_place and formats[out] == formats[source]:
+                tensors[out] = tensors[source]
+            else:
+                tensors[out] = self.arena.tensor(rows, cols, formats[out], extra=extra)
+        if op == fv.SGD:
+            p = 12 if self.count % 2 else 0
+            scalars = fv.sgd_scalars(0.05, 0.01, 0.9)
+        else:
+            p = 8 if self.count % 2 else 0
+            scalars = fv.adamw_scalars(1e-3, 0.01, 0.9, 0.999, 1e-8, 1 + self.count % 5)
+        words = [int(v) for v in f32_array(rng.standard_normal(15))]
+        words[p:p + len(scalars)] = scalars
+        self.params(words)
+        self.commands.append(vec(op, rows, cols, p, **tensors))
+
+
+def positive(values, fmt):
+    """Second moments are never negative."""
+    sign = np.uint32(0x80000000) if fmt == FP32 else np.uint16(0x8000)
+    return values & ~sign
+
+
+@case
+def vector_ops(seed):
+    """Every operation in BF16, FP32 and INT8 where allowed, mixed formats, odd columns,
+    wide pitches, in-place outputs and guard words around every output."""
+    s = Session("vector_ops", seed)
+    lay = fp.Layout(s, 0x0100_0000)
+    rng = s.rng
+    arena = Arena(s, 0x1000, 0x3000)
+    build = OpsBuilder(s, arena)
+
+    for op in range(fv.QUANT):
+        for number, (_, formats, out_fmt) in enumerate(ELEMENTWISE_FORMATS):
+            build.elementwise(op, formats, out_fmt, in_place=(number + op) % 3 == 1)
+    for x_fmt in (BF16, FP32):
+        build.quant(x_fmt)
+    for out_fmt in (BF16, FP32):
+        build.dequant(out_fmt)
+    for op in (fv.SGD, fv.ADAMW):
+        for number, (_, formats) in enumerate(OPTIMIZER_FORMATS):
+            build.optimizer(op, formats, in_place=number != 2)
+    commands = build.commands
+
+    # MIN and MAX on signed zeros and NaN, DIV and SQRT on the IEEE corner cases
+    x = arena.tensor(1, 8, FP32, values=f32_array([[0, -0.0, 0, -0.0, np.nan, 1, -np.inf, 3]]))
+    y = arena.tensor(1, 8, FP32, values=f32_array([[-0.0, 0, 0, -0.0, 1, np.nan, 5, 3]]))
+    for op in (fv.MIN, fv.MAX):
+        commands.append(vec(op, 1, 8, x=x, y=y, z=arena.like(x)))
+    num = arena.tensor(1, 8, FP32, values=f32_array([[0, 1, -1, np.inf, -np.inf, -0.0, 7, 1e-45]]))
+    den = arena.tensor(1, 8, FP32, values=f32_array([[0, 0, -0.0, np.inf, 2, 3, -0.0, 1e30]]))
+    commands.append(vec(fv.DIV, 1, 8, x=num, y=den, z=arena.like(num)))
+    roots = arena.tensor(1, 8, FP32, values=f32_array([[-0.0, 0, -1, np.inf, -np.inf, 2, 1e-45,
+                                                        np.nan]]))
+    commands.append(vec(fv.SQRT, 1, 8, x=roots, z=arena.like(roots, fmt=BF16)))
+
+    # A broadcast row (input pitch 0), one output row at pitch 0, and unused operand
+    # fields holding garbage, a reserved format included
+    row = arena.tensor(1, 40, BF16, values=random_values(rng, BF16, (1, 40)))
+    wide = arena.tensor(5, 40, FP32, extra=1, values=random_values(rng, FP32, (5, 40)))
+    broadcast = Tensor(row.base, 0, 5, 40, BF16)
+    commands.append(vec(fv.ADD, 5, 40, x=broadcast, y=wide, z=arena.tensor(5, 40, BF16, extra=2)))
+    single = arena.tensor(1, 20, FP32, values=random_values(rng, FP32, (1, 20)))
+    single_out = arena.tensor(1, 20, INT8)
+    commands.append(vec(fv.COPY, 1, 20, x=single, z=Tensor(single_out.base, 0, 1, 20, INT8)))
+    garbage = fv.vector(fv.COPY, 1, 20, x=single.operand(), z=arena.like(single).operand())
+    for position in range(1, 7):
+        if fv.OPERANDS[position] != "z":
+            garbage[2 + position] = int(rng.integers(0, 1 << 32))
+            garbage[9] |= fm.put(3, 3 * position + 2, 3 * position)
+    garbage[9] |= 0xFFE00000
+    commands.append(garbage)
+
+    # Formats through the precision classes: weights FP32, activations BF16, gradients INT8
+    prec = BF16 | FP32 << 2 | INT8 << 4 | FP32 << 6
+    a = arena.tensor(3, 50, FP32, values=random_values(rng, FP32, (3, 50), 40.0))
+    b = arena.tensor(3, 50, BF16, values=random_values(rng, BF16, (3, 50), 40.0))
+    c = arena.tensor(3, 50, INT8)
+    commands += [fm.config(prec),
+                 vec(fv.ADD, 3, 50, x=a.with_code(fm.FMT_WGT), y=b.with_code(fm.FMT_ACT),
+                     z=c.with_code(fm.FMT_GRAD)),
+                 fm.config(0)]
+
+    # A chain through one tensor, the second step in place, and wide rows
+    first = arena.tensor(2, 300, FP32, values=random_values(rng, FP32, (2, 300), 1.0, 0.0))
+    second = arena.tensor(2, 300, FP32, values=random_values(rng, FP32, (2, 300), 1.0, 0.0))
+    product = arena.tensor(2, 300, FP32, extra=5)
+    commands.append(vec(fv.MUL, 2, 300, x=first, y=second, z=product))
+    commands.append(vec(fv.SQRT, 2, 300, x=product, z=product))
+    codes = arena.tensor(1, 1000, INT8, values=random_values(rng, INT8, (1, 1000)))
+    commands.append(vec(fv.COPY, 1, 1000, x=codes, z=arena.like(codes, fmt=BF16)))
+
+    # An operand whose last word is the top of the unified memory
+    top = Arena(s, 0xFF80, 0x80)
+    high = top.tensor(3, 64, BF16, values=random_values(rng, BF16, (3, 64)), guard=1)
+    last = top.tensor(3, 64, FP32, extra=1, at_end=True)
+    assert last.last() == 0xFFFF
+    commands.append(vec(fv.SCALE, 3, 64, 3, x=high, z=last))
+
+    loads = [arena.load(lay), top.load(lay)]
+    stores = [arena.store(lay), top.store(lay)]
+    start(s)
+    s.mark("vector operations")
+    s.run(loads + commands + stores)
+    return finish_nan(s)
+
+
+# Quantization
+
+
+def quant_rows(rng, fmt, cols):
+    """Rows of FP32 values whose groups meet every rule of QUANT."""
+    rows = []
+
+    def row(values):
+        rows.append(np.asarray(values, dtype=np.float32))
+
+    base = lambda: (rng.standard_normal(cols) * 3).astype(np.float32)
+    values = base()
+    values[0:32] = 0.0
+    values[3::7] = -0.0
+    row(values)
+    values = base()
+    values[32:64] *= np.float32(2.0 ** -126)
+    values[64:96] = 0.0
+    values[64] = np.float32(2.0 ** -133)
+    row(values)
+    values = base()
+    values[40] = np.nan
+    values[96:] = np.float32(2.0 ** -121) * np.sign(values[96:])
+    row(values)
+    values = base()
+    values[1] = np.inf
+    values[70] = -np.inf
+    values[65] = np.nan
+    row(values)
+    # Largest magnitude 127 gives scale 1, and halves round to even codes
+    values = (np.arange(cols) % 32 - 15.5).astype(np.float32)
+    values[0::32] = -127.0
+    row(values)
+    # The largest magnitude exactly 2^-120, which is not prescaled, and a subnormal group
+    values = base() * np.float32(2.0 ** -122)
+    values[5] = np.float32(2.0 ** -120)
+    values[32:64] = (rng.integers(-8, 9, 32) * 2.0 ** -149).astype(np.float32)
+    row(values)
+    values = base() * np.float32(1e30)
+    row(values)
+    bits = np.array(rows).view(np.uint32)
+    if fmt == BF16:
+        # Truncation keeps the zeros, infinities, NaNs and powers of two of the rows
+        return (bits >> 16).astype(np.uint16)
+    return bits
+
+
+@case
+def vector_quant(seed):
+    """QUANT of all-zero, tiny, NaN, infinite and partial groups, and DEQUANT back."""
+    s = Session("vector_quant", seed)
+    lay = fp.Layout(s, 0x0100_0000)
+    rng = s.rng
+    arena = Arena(s, 0x2000, 0x4000)
+    commands = []
+    for fmt, cols, extra in ((BF16, 100, 1), (FP32, 129, 0), (FP32, 33, 3), (BF16, 32, 2),
+                             (FP32, 1, 1), (BF16, 64, 0)):
+        values = quant_rows(rng, FP32, max(cols, 100))[:, :cols]
+        if fmt == BF16:
+            values = (values.view(np.uint32) >> 16).astype(np.uint16)
+        rows = values.shape[0]
+        groups = fv.ceil_div(cols, 32)
+        x = arena.tensor(rows, cols, fmt, values=values, extra=extra)
+        codes = arena.tensor(rows, cols, INT8, extra=(extra + 1) % 3)
+        scales = arena.tensor(rows, cols, FP32, elements=groups, extra=extra)
+        commands.append(vec(fv.QUANT, rows, cols, x=x, z=codes, z2=scales))
+        for out_fmt in (BF16, FP32):
+            back = arena.tensor(rows, cols, out_fmt, extra=1)
+            commands.append(vec(fv.DEQUANT, rows, cols, x=codes, y=scales, z=back))
+
+    # DEQUANT of every code, including -128, against scales of every kind
+    codes = arena.tensor(4, 256, INT8, values=np.tile(np.arange(-128, 128, dtype=np.int8), (4, 1)))
+    scale_values = random_values(rng, FP32, (4, 8), 0.05, 0.3)
+    scales = arena.tensor(4, 256, FP32, elements=8, extra=2, values=scale_values)
+    commands.append(vec(fv.DEQUANT, 4, 256, x=codes, y=scales, z=arena.like(codes, fmt=BF16)))
+    commands.append(vec(fv.DEQUANT, 4, 256, x=codes, y=scales, z=arena.like(codes, fmt=FP32)))
+
+    # A wide QUANT whose scale rows take several words, read back through one scale row
+    wide = arena.tensor(3, 1000, FP32, values=random_values(rng, FP32, (3, 1000), 2.0, 0.01))
+    wide_codes = arena.tensor(3, 1000, INT8, extra=1)
+    wide_scales = arena.tensor(3, 1000, FP32, elements=32, extra=1)
+    commands.append(vec(fv.QUANT, 3, 1000, x=wide, z=wide_codes, z2=wide_scales))
+    one_scale = Tensor(wide_scales.base, 0, 3, 32, FP32)
+    commands.append(vec(fv.DEQUANT, 3, 1000, x=wide_codes, y=one_scale,
+                        z=arena.like(wide, fmt=FP32)))
+
+    loads = [arena.load(lay)]
+    stores = [arena.store(lay)]
+    start(s)
+    s.mark("vector quantization")
+    s.run(loads + commands + stores)
+    return finish_nan(s)
+
+
+# Optimizer steps
+
+
+OPTIMIZER_SETUPS = (
+    ("SGD FP32", fv.SGD, dict(x=FP32, y=FP32, u=FP32)),
+    ("SGD BF16 weights, FP32 momentum", fv.SGD, dict(x=BF16, y=BF16, u=FP32)),
+    ("SGD BF16", fv.SGD, dict(x=BF16, y=BF16, u=BF16)),
+    ("AdamW FP32", fv.ADAMW, dict(x=FP32, y=FP32, u=FP32, v=FP32)),
+    ("AdamW BF16 weights, FP32 moments", fv.ADAMW, dict(x=BF16, y=BF16, u=FP32, v=FP32)),
+    ("AdamW BF16", fv.ADAMW, dict(x=BF16, y=FP32, u=BF16, v=BF16)),
+)
+STEPS = 3
+RATE, DECAY, MOMENTUM = 0.02, 0.01, 0.9
+BETA1, BETA2, EPSILON = 0.9, 0.999, 1e-8
+
+
+def adamw_float64(w, grads):
+    m = np.zeros_like(w)
+    v = np.zeros_like(w)
+    for step, g in enumerate(grads, start=1):
+        m = BETA1 * m + (1 - BETA1) * g
+        v = BETA2 * v + (1 - BETA2) * g * g
+        m_hat = m / (1 - BETA1 ** step)
+        v_hat = v / (1 - BETA2 ** step)
+        w = (1 - RATE * DECAY) * w - RATE * m_hat / (np.sqrt(v_hat) + EPSILON)
+    return w
+
+
+def sgd_float64(w, grads):
+    m = np.zeros_like(w)
+    for g in grads:
+        m = MOMENTUM * m + DECAY * w + g
+        w = w - RATE * m
+    return w
+
+
+@case
+def vector_optim(seed):
+    """SGD and AdamW over three steps, in place, on FP32 and BF16 operands."""
+    s = Session("vector_optim", seed)
+    lay = fp.Layout(s, 0x0100_0000)
+    rng = s.rng
+    arena = Arena(s, 0x3000, 0x2000)
+    commands, checks = [], []
+    for number, (title, op, formats) in enumerate(OPTIMIZER_SETUPS):
+        rows, cols = (8, 100) if number % 2 else (5, 33)
+        extra = number % 3
+        w = arena.tensor(rows, cols, formats["x"], extra=extra,
+                         values=random_values(rng, formats["x"], (rows, cols), 1.0, 0.0))
+        moments = [arena.tensor(rows, cols, formats[name], extra=1,
+                                values=np.zeros((rows, cols), dtype=np.uint8))
+                   for name in ("u", "v") if name in formats]
+        grads = [arena.tensor(rows, cols, formats["y"], extra=2,
+                              values=random_values(rng, formats["y"], (rows, cols), 0.1, 0.0))
+                 for _ in range(STEPS)]
+        # Scalars at the top of the table for one setup of each kind
+        p = 15 - fv.OPS[op][3] if number in (1, 4) else 0
+        for step in range(1, STEPS + 1):
+            if op == fv.SGD:
+                scalars = fv.sgd_scalars(RATE, DECAY, MOMENTUM)
+                tensors = dict(x=w, y=grads[step - 1], u=moments[0], z=w, z2=moments[0])
+            else:
+                scalars = fv.adamw_scalars(RATE, DECAY, BETA1, BETA2, EPSILON, step)
+                tensors = dict(x=w, y=grads[step - 1], u=moments[0], v=moments[1], z=w,
+                               z2=moments[0], z3=moments[1])
+            words = [0] * 15
+            words[p:p + len(scalars)] = scalars
+            commands += [fm.param(words), vec(op, rows, cols, p, **tensors)]
+        checks.append((title, op, w, grads))
+
+    # One AdamW step into separate outputs, its scalars kept from the last PARAM
+    w = checks[3][2]
+    out = [arena.like(w, extra=2) for _ in range(3)]
+    m0 = arena.like(w, values=random_values(rng, FP32, (w.rows, w.elements), 0.01, 0.0))
+    v0 = arena.like(w, values=positive(random_values(rng, FP32, (w.rows, w.elements), 0.01,
+                                                     0.0), FP32))
+    commands.append(fm.param(fv.adamw_scalars(RATE, DECAY, BETA1, BETA2, EPSILON, 7) + [0] * 8))
+    commands.append(vec(fv.ADAMW, w.rows, w.elements, x=w, y=checks[3][3][0], u=m0, v=v0,
+                        z=out[0], z2=out[1], z3=out[2]))
+
+    start(s)
+    s.mark("optimizer steps")
+    s.run([arena.load(lay)] + commands + [arena.store(lay)])
+
+    # Weights after the steps against float64 updates from the same starting values
+    s.errors = []
+    for title, op, w, grads in checks:
+        weights = float64_of_image(arena, w)
+        g64 = [float64_of_image(arena, g) for g in grads]
+        want = sgd_float64(weights, g64) if op == fv.SGD else adamw_float64(weights, g64)
+        got = w.as_float(s.model)
+        error = np.linalg.norm(got - want) / np.linalg.norm(want)
+        bound = 2.0 ** -7 if w.fmt == BF16 else 2.0 ** -18
+        if not error <= bound:
+            raise fm.CaseError("%s off the float64 update by %.3g" % (title, error))
+        s.errors.append(error)
+    return finish_nan(s)
+
+
+def float64_of_image(arena, tensor):
+    """Values of a tensor as the arena image holds them before the run."""
+    out = []
+    size = fv.ELEMENT_BYTES[tensor.fmt]
+    for r in range(tensor.rows):
+        start_word = tensor.base + r * tensor.pitch - arena.base
+        raw = arena.image[start_word:start_word + tensor.row_words].reshape(-1)
+        out.append(raw[:tensor.elements * size].view(ELEMENT_DTYPE[tensor.fmt]))
+    bits = np.array(out)
+    if tensor.fmt == FP32:
+        return bits.astype(np.uint32).view(np.float32).astype(np.float64)
+    return fn.bf16_bits_to_f32(bits).astype(np.float64)
+
+
+# Ordering against the other commands
+
+
+def umem_tensor_of(matrix, rows, cols, fmt):
+    """A matrix of the contraction layout seen as a vector operand."""
+    return Tensor(matrix.base, matrix.pitch, rows, cols, fmt)
+
+
+def extent_store(lay, s, tensor):
+    """DMA_STORE of a tensor's whole extent, gaps included."""
+    length = (tensor.last() - tensor.base + 1) * 16
+    dram = lay.take_dram(length + 128) + 64
+    prefill(s, dram, length)
+    return fm.dma_store(dram, tensor.base, length)
+
+
+@case
+def vector_order(seed):
+    """A contraction, an in-place SGD of its weights from a drained gradient, the same
+    contraction again, and DMA commands right behind an AdamW, with no barrier between."""
+    s = Session("vector_order", seed)
+    lay = fp.Layout(s, 0x0100_0000)
+    rng = s.rng
+    M, K, N, J = 12, 24, 20, 16
+
+    a, load_a = lay.matrix(fp.random_bf16(rng, (M, K)), alloc_rows=32)
+    w, load_w = lay.matrix(fp.random_bf16(rng, (K, N)), alloc_rows=48)
+    c, load_c = lay.output(16, N, True)
+    plan = fp.plan_os(a, "mk", w, "kn", c, row0=0, fp32=True)
+    p_mat, load_p = lay.matrix(fp.random_bf16(rng, (K, J)), alloc_rows=48)
+    q_mat, load_q = lay.matrix(fp.random_bf16(rng, (J, N)), alloc_rows=32)
+    g_mat, load_g = lay.output(32, N, True)
+    grad_plan = fp.plan_os(p_mat, "mk", q_mat, "kn", g_mat, row0=64, fp32=True)
+
+    arena = Arena(s, 0x8000, 0x2000)
+    momentum = arena.tensor(K, N, FP32, extra=1, values=np.zeros((K, N), np.uint32))
+    weights = umem_tensor_of(w, K, N, BF16)
+    gradient = umem_tensor_of(g_mat, K, N, FP32)
+    sgd = vec(fv.SGD, K, N, x=weights, y=gradient, u=momentum, z=weights, z2=momentum)
+
+    # AdamW, a store of its first moment and a reload of its gradient straight behind it
+    rows, cols = 6, 72
+    w2 = arena.tensor(rows, cols, FP32, values=random_values(rng, FP32, (rows, cols), 1.0, 0.0))
+    g2 = arena.tensor(rows, cols, BF16, extra=2,
+                      values=random_values(rng, BF16, (rows, cols), 0.1, 0.0))
+    m2 = arena.tensor(rows, cols, FP32, extra=1, values=np.zeros((rows, cols), np.uint32))
+    v2 = arena.tensor(rows, cols, BF16, extra=3, values=np.zeros((rows, cols), np.uint16))
+    new_grad = random_values(rng, BF16, (rows, cols), 0.1, 0.0)
+    grad_source = lay.take_dram(new_grad.size * 2)
+    s.place_bf16(grad_source, new_grad.reshape(-1))
+    reload = fm.dma_load(grad_source, g2.base, cols * 2, counts=(rows, 1, 1),
+                         umem_strides=(g2.pitch, 0, 0), dram_strides=(cols * 2, 0, 0))
+    adamw = [vec(fv.ADAMW, rows, cols, x=w2, y=g2, u=m2, v=v2, z=w2, z2=m2, z3=v2)]
+
+    loads = load_a + load_w + load_c + load_p + load_q + load_g + [arena.load(lay)]
+    work = (grad_plan.commands + plan.commands + [lay.store(c)]
+            + [fm.param(fv.sgd_scalars(0.05, 0.01, 0.9) + [0] * 12), sgd]
+            + plan.commands + [lay.store(c)])
+    work += [fm.param(fv.adamw_scalars(0.01, 0.01, 0.9, 0.999, 1e-8, 1) + [0] * 8)] + adamw
+    work += [extent_store(lay, s, m2), reload]
+    work += [fm.param(fv.adamw_scalars(0.01, 0.01, 0.9, 0.999, 1e-8, 2) + [0] * 8)] + adamw
+    work += [extent_store(lay, s, m2), extent_store(lay, s, v2), arena.store(lay)]
+
+    start(s)
+    s.mark("vector ordering")
+    s.run(loads + work)
+
+    # The second contraction must see the updated weights
+    grad_plan.expected = p_mat.as_float() @ q_mat.as_float()
+    plan.expected = a.as_float() @ weights.as_float(s.model)
+    s.errors = [grad_plan.check(s.model), plan.check(s.model)]
+    return finish_nan(s)
+
+
+# Illegal commands
+
+
+def illegal_vectors(s):
+    """(title, commands before, illegal VECTOR) in the order of the checks."""
+    f32 = lambda base, pitch: (base, pitch, FP32)
+    x, y, z = f32(0x7000, 4), f32(0x7100, 4), f32(0x7200, 4)
+    three = dict(x=x, y=y, z=z)
+    sgd = dict(x=x, y=y, u=f32(0x7300, 4), z=z, z2=f32(0x7400, 4))
+    grad_int8 = fm.config(INT8 << 4)
+    return [
+        ("operation 15", [], fv.vector(15, 2, 16, **three)),
+        ("operation 15 with reserved formats", [],
+         fv.vector(15, 0, 16, x=(0x7000, 4, 3), y=(0x7100, 4, 3))),
+        ("reserved X format", [], fv.vector(fv.ADD, 2, 16, x=(0x7000, 4, 3), y=y, z=z)),
+        ("reserved format and rows 0", [], fv.vector(fv.ADD, 0, 16, x=x, y=(0x7100, 4, 3), z=z)),
+        ("SGD weights in INT8", [], fv.vector(fv.SGD, 2, 16, **dict(sgd, x=(0x7000, 4, INT8)))),
+        ("QUANT codes in BF16", [],
+         fv.vector(fv.QUANT, 2, 16, x=x, z=(0x7200, 1, BF16), z2=(0x7300, 1, FP32))),
+        ("DEQUANT codes in FP32", [],
+         fv.vector(fv.DEQUANT, 2, 16, x=x, y=(0x7300, 1, FP32), z=z)),
+        ("AdamW moment through a gradient class of INT8", [grad_int8],
+         fv.vector(fv.ADAMW, 2, 16, x=x, y=y, u=(0x7300, 4, fm.FMT_GRAD), v=f32(0x7400, 4),
+                   z=z, z2=f32(0x7500, 4), z3=f32(0x7600, 4))),
+        ("rows 0", [], fv.vector(fv.ADD, 0, 16, **three)),
+        ("columns 0", [], fv.vector(fv.ADD, 2, 0, **three)),
+        ("rows 0 with overlapping outputs", [],
+         fv.vector(fv.SGD, 0, 16, **dict(sgd, z2=z))),
+        ("SGD scalars past P[14]", [], fv.vector(fv.SGD, 2, 16, 13, **sgd)),
+        ("AXPY at scalar base 15", [], fv.vector(fv.AXPY, 2, 16, 15, **three)),
+        ("output pitch below its row", [], fv.vector(fv.ADD, 2, 16, x=x, y=y, z=f32(0x7200, 3))),
+        ("input past the top of the memory", [],
+         fv.vector(fv.ADD, 2, 16, x=f32(0xFFF9, 4), y=y, z=z)),
+        ("output past the top of the memory", [],
+         fv.vector(fv.ADD, 3, 16, x=x, y=y, z=f32(0xFFF4, 5))),
+        ("output past the top with overlap", [],
+         fv.vector(fv.ADD, 2, 16, x=x, y=y, z=f32(0x7002, 0xFFFF))),
+        ("output over part of an input", [], fv.vector(fv.ADD, 2, 16, x=x, y=y, z=f32(0x7102, 4))),
+        ("output rows between the rows of an input", [],
+         fv.vector(fv.ADD, 2, 16, x=f32(0x7000, 8), y=y, z=f32(0x7004, 8))),
+        ("in-place output at another pitch", [],
+         fv.vector(fv.ADD, 2, 16, x=x, y=y, z=f32(0x7000, 5))),
+        ("in-place output in another format", [],
+         fv.vector(fv.COPY, 2, 16, x=x, z=(0x7000, 4, BF16))),
+        ("two outputs overlap", [], fv.vector(fv.SGD, 2, 16, **dict(sgd, z2=f32(0x7203, 4)))),
+        ("QUANT scales over its codes", [],
+         fv.vector(fv.QUANT, 2, 16, x=x, z=(0x7200, 1, INT8), z2=(0x7201, 1, FP32))),
+    ]
+
+
+@case
+def vector_illegal(seed):
+    """Every illegal VECTOR code behind a dependent chain, each after a reset."""
+    s = Session("vector_illegal", seed)
+    lay = fp.Layout(s, 0x0100_0000)
+    rng = s.rng
+    first = True
+    for title, before, words in illegal_vectors(s):
+        if not first:
+            s.reset()
+        first = False
+        s.mark("illegal VECTOR: " + title)
+        start(s, fm.IRQ_ERROR, tail=s.head)
+        # A load, a VECTOR on what it loads and a store of the VECTOR's output, all
+        # still issued, then the illegal command and a store that must not run
+        arena = Arena(s, 0x6000, 0x100)
+        source = arena.tensor(3, 40, BF16, values=random_values(rng, BF16, (3, 40)), extra=1)
+        result = arena.tensor(3, 40, FP32, extra=2)
+        chain = [arena.load(lay), vec(fv.COPY, 3, 40, x=source, z=result),
+                 extent_store(lay, s, result)]
+        late = extent_store(lay, s, source)
+        s.push(chain + before + [words, late])
+        s.kick()
+        assert s.model.reg["ERR_CODE"] != 0, title
+        # The late store never runs, so its DRAM keeps the old bytes
+        target = fm.Dma(late)
+        s.model.dram_suspect.append((target.dram, target.row_bytes))
+        wait_stop(s)
+    s.end()
+    return s
+
+
+# NaN reports
+
+
+@case
+def vector_nan(seed):
+    """NAN_INDEX of the first VECTOR that stores a NaN, the interrupt, and issue going on."""
+    s = Session("vector_nan", seed)
+    lay = fp.Layout(s, 0x0100_0000)
+    rng = s.rng
+    arena = Arena(s, 0x4000, 0x800)
+    nan_row = f32_array([[1.0, np.nan, -2.0, np.inf, 0.0, -1.0, 3.0, 4.0]])
+    x = arena.tensor(1, 8, FP32, values=nan_row)
+    y = arena.tensor(1, 8, FP32, values=f32_array([[1, 2, 3, 4, 5, 6, 7, 8]]))
+    quiet = [
+        # NaN into INT8 gives 0, and nothing here stores a NaN
+        vec(fv.COPY, 1, 8, x=x, z=arena.tensor(1, 8, INT8)),
+        vec(fv.MAX, 1, 8, x=y, y=y, z=arena.like(y)),
+        vec(fv.QUANT, 1, 8, x=y, z=arena.tensor(1, 8, INT8),
+            z2=arena.tensor(1, 8, FP32, elements=1)),
+    ]
+    negative = arena.tensor(1, 8, BF16, values=bf16_array([[4, -1, 9, 16, 0, 1, 2, 3]]))
+    first = vec(fv.SQRT, 1, 8, x=negative, z=arena.like(negative))
+    later = [
+        vec(fv.ADD, 1, 8, x=x, y=y, z=arena.like(x)),
+        vec(fv.QUANT, 1, 8, x=x, z=arena.tensor(1, 8, INT8),
+            z2=arena.tensor(1, 8, FP32, elements=1)),
+    ]
+    zeros = arena.tensor(1, 8, FP32, values=np.zeros((1, 8), np.uint32))
+    divide = vec(fv.DIV, 1, 8, x=zeros, y=zeros, z=arena.like(y))
+    quant = vec(fv.QUANT, 1, 8, x=x, z=arena.tensor(1, 8, INT8),
+                z2=arena.tensor(1, 8, FP32, elements=1))
+    load = arena.load(lay)
+    store = arena.store(lay)
+    start(s, fm.IRQ_BARRIER | fm.IRQ_NAN)
+    s.mark("VECTOR commands without NaN")
+    s.run([load] + quiet)
+    s.read("STATUS", 0, fm.STATUS_NAN_SEEN)
+    s.read("IRQ_STATUS", 0, fm.IRQ_NAN)
+
+    s.mark("first NaN from a square root, more behind it")
+    s.push([first] + later)
+    first_index = s.head - 3
+    s.kick()
+    s.wait_irq(20000)
+    assert s.model.reg["NAN_INDEX"] == first_index
+    s.read("IRQ_STATUS", fm.IRQ_NAN, fm.IRQ_NAN)
+    s.read("NAN_INDEX")
+    s.poll("STATUS", fm.STATUS_IDLE, fm.STATUS_IDLE, 20000)
+    s.read("NAN_INDEX")
+    s.read("STATUS", fm.STATUS_NAN_SEEN, fm.STATUS_NAN_SEEN)
+    s.write("IRQ_STATUS", fm.IRQ_NAN)
+    s.model.reg["IRQ_STATUS"] &= ~fm.IRQ_NAN
+    s.read("IRQ_STATUS", 0, fm.IRQ_NAN)
+
+    # Issue goes on after the NaN, and a later NaN sets the bit but not the index
+    s.mark("issue goes on")
+    s.run([divide, store])
+    s.read("NAN_INDEX", first_index)
+    s.read("IRQ_STATUS", fm.IRQ_NAN, fm.IRQ_NAN)
+    s.write("IRQ_STATUS", fm.IRQ_NAN)
+    s.model.reg["IRQ_STATUS"] &= ~fm.IRQ_NAN
+
+    # After a reset, a NaN scale alone is the first NaN
+    s.reset()
+    s.mark("NaN scale after reset")
+    start(s, fm.IRQ_BARRIER | fm.IRQ_NAN, tail=s.head)
+    s.read("NAN_INDEX", 0)
+    s.push([fm.nop(), quant, store])
+    s.push([fm.barrier(irq=True)])
+    s.kick()
+    s.wait_irq(20000)
+    s.poll("BARRIER_COUNT", 0xFFFFFFFF, s.model.reg["BARRIER_COUNT"], 20000)
+    s.read("NAN_INDEX", s.head - 3)
+    s.read("IRQ_STATUS", fm.IRQ_NAN | fm.IRQ_BARRIER, fm.IRQ_NAN | fm.IRQ_BARRIER)
+    s.write("IRQ_STATUS", fm.IRQ_NAN | fm.IRQ_BARRIER)
+    s.model.reg["IRQ_STATUS"] = 0
+    return finish_nan(s)
+
+
+# Abort and reset in the middle of a VECTOR
+
+
+LONG_ROWS, LONG_COLS = 64, 1024
+
+
+def long_vector(s, arena):
+    """An FMA of 8,192 port accesses: broadcast FP32 rows, INT8 rows and a BF16 output."""
+    rng = s.rng
+    row_x = arena.tensor(1, LONG_COLS, FP32, values=random_values(rng, FP32, (1, LONG_COLS)))
+    row_u = arena.tensor(1, LONG_COLS, FP32, values=random_values(rng, FP32, (1, LONG_COLS)))
+    y = arena.tensor(LONG_ROWS, LONG_COLS, INT8,
+                     values=random_values(rng, INT8, (LONG_ROWS, LONG_COLS)))
+    z = arena.tensor(LONG_ROWS, LONG_COLS, BF16)
+    x = Tensor(row_x.base, 0, LONG_ROWS, LONG_COLS, FP32)
+    u = Tensor(row_u.base, 0, LONG_ROWS, LONG_COLS, FP32)
+    return vec(fv.FMA, LONG_ROWS, LONG_COLS, x=x, y=y, u=u, z=z), y
+
+
+def outcomes(s, words):
+    """The words a VECTOR writes, as they are before it and as it leaves them."""
+    scratch = fm.Model()
+    scratch.umem.data = s.model.umem.data.copy()
+    scratch.umem.unknown = s.model.umem.unknown.copy()
+    scratch.params = list(s.model.params)
+    decoded = fv.Vector(words, s.model.resolve)
+    addresses = decoded.written_words()
+    before = s.model.umem.data[addresses].copy()
+    fv.execute(scratch, decoded)
+    return addresses, before, scratch.umem.data[addresses].copy()
+
+
+def either_in_store(s, arena, cut):
+    """Each word that the cut-short VECTOR writes holds its old or its new value in the
+    store of the arena."""
+    addresses, before, after = cut
+    for address, old, new in zip(addresses, before, after):
+        s.either_word(arena.dram + (int(address) - arena.base) * 16, old, new)
+
+
+@case
+def vector_abort(seed):
+    """Abort in the middle of a long VECTOR with DMA traffic: nothing lands after it."""
+    s = Session("vector_abort", seed)
+    lay = fp.Layout(s, 0x0100_0000)
+    rng = s.rng
+    arena = Arena(s, 0x6000, 0x7000)
+    long_words, long_input = long_vector(s, arena)
+    small = arena.tensor(4, 40, FP32, values=random_values(rng, FP32, (4, 40)))
+    queued = vec(fv.SQRT, 4, 40, x=small, z=arena.like(small, extra=1))
+    after_x = arena.tensor(3, 50, BF16, values=random_values(rng, BF16, (3, 50)))
+    after_y = arena.tensor(3, 50, FP32, values=random_values(rng, FP32, (3, 50)))
+    after = vec(fv.SUB, 3, 50, x=after_x, y=after_y, z=arena.like(after_x, extra=2))
+    overwrite_source = lay.take_dram(LONG_ROWS * LONG_COLS)
+    s.place(overwrite_source, s.random_bytes(LONG_ROWS * LONG_COLS))
+    overwrite = fm.dma_load(overwrite_source, long_input.base, LONG_ROWS * LONG_COLS)
+
+    start(s, fm.IRQ_BARRIER | fm.IRQ_ABORT_DONE)
+    s.mark("operands")
+    s.run([arena.load(lay)])
+
+    # The queued VECTOR waits for the long one in the vector queue, and the load into
+    # the long one's input waits for it to retire, so neither may write anything
+    early_load, early_store, _ = copy_job(s, lay, 8192, rows=4)
+    cut = outcomes(s, long_words)
+    batch = [early_load, early_store, long_words, queued, overwrite]
+    s.mark("abort in a long VECTOR")
+    s.kick_unfinished(batch)
+    for words in (early_load, early_store, long_words):
+        s.forget_writes(words)
+    s.idle(1200)
+    s.write("CTRL", 3)
+    s.poll("STATUS", fm.STATUS_ABORT_DONE, fm.STATUS_ABORT_DONE, 2000)
+    s.read("STATUS", fm.STATUS_ABORT_DONE, fm.STATUS_ABORT_DONE | fm.STATUS_ABORTING)
+    s.read("IRQ_STATUS", fm.IRQ_ABORT_DONE, fm.IRQ_ABORT_DONE)
+    s.write("CTRL", 0)
+    s.read("STATUS", fm.STATUS_IDLE, 0xF)
+    s.write("IRQ_STATUS", fm.IRQ_ABORT_DONE)
+    s.model.reg["IRQ_STATUS"] = 0
+
+    s.mark("run after abort")
+    s.ring_setup(tail=s.head)
+    s.enable()
+    store = arena.store(lay)
+    s.run([after, store])
+    either_in_store(s, arena, cut)
+    return finish_nan(s)
+
+
+@case
+def vector_reset(seed):
+    """Reset in the middle of a long VECTOR, then a VECTOR fetched in the first cycle
+    that software can enable after it."""
+    s = Session("vector_reset", seed)
+    lay = fp.Layout(s, 0x0100_0000)
+    rng = s.rng
+    arena = Arena(s, 0x6000, 0x7000)
+    long_words, _ = long_vector(s, arena)
+    a = arena.tensor(5, 70, FP32, values=random_values(rng, FP32, (5, 70)))
+    b = arena.tensor(5, 70, BF16, values=random_values(rng, BF16, (5, 70)))
+    first = vec(fv.ADD, 5, 70, x=a, y=b, z=arena.like(a, extra=1))
+    again = vec(fv.MUL, 5, 70, x=a, y=b, z=arena.like(b, extra=2))
+
+    start(s)
+    s.mark("operands")
+    s.run([arena.load(lay)])
+
+    cut = outcomes(s, long_words)
+    s.mark("reset in a long VECTOR")
+    s.kick_unfinished([long_words])
+    s.forget_writes(long_words)
+    s.idle(1200)
+    s.reset(3)
+
+    # The ring is back at base 0 with one slot, so the VECTOR sits at address 0
+    s.write("RING_HEAD", 1)
+    s.write("CTRL", 1)
+    s.place(0, fm.command_bytes(first))
+    s.model.reg["RING_HEAD"] = 1
+    s.model.reg["CTRL"] = 1
+    s.model.run_ring()
+    s.poll("RING_TAIL", 0xFFFFFFFF, 1, 3000)
+    s.poll("STATUS", fm.STATUS_IDLE, fm.STATUS_IDLE, 20000)
+    s.read("ERR_CODE")
+    s.write("CTRL", 0)
+    s.write("IRQ_ENABLE", fm.IRQ_BARRIER)
+    s.model.reg["IRQ_ENABLE"] = fm.IRQ_BARRIER
+
+    s.mark("run after reset")
+    s.ring_setup(tail=s.head)
+    s.enable()
+    store = arena.store(lay)
+    s.run([again, store])
+    either_in_store(s, arena, cut)
+    return finish_nan(s)
