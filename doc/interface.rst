@@ -716,6 +716,14 @@ command, plus cycles in which the issue stage waits for an operand whose fetch
 lost a bank to a DMA port. A cycle that fits both of the last two counts only
 as a DMA stall.
 
+Utilization. The MAC utilization of a measured window is the work's own
+multiply-accumulates divided by 512 times the window's ``CYCLES``. For one
+contraction the work is M x K x N, and for the reference layer it is M x K x
+N summed over its steps. Products of padded lanes are not counted, and
+neither are products that a multicast route repeats on more than one engine.
+``MAC_BUSY`` counts issue cycles and is not a utilization. The figure of 85%
+applies to the forward and backward passes of the reference layer together.
+
 Vector unit
 -----------
 
@@ -945,6 +953,9 @@ Port                Dir   Type                         Description
 ``i_vp_done``       in    1                            Pulse, every word of the oldest write landed.
 =================== ===== ============================ ===========================================
 
+The vector port takes one request a cycle when its words meet no other
+requester. A vector write word waits only for an earlier vector read of the
+same bank row, so a read of an in-place operand always returns the old data.
 After ``i_abort`` rises the vector unit presents no new request. Under
 abort the unified memory still serves every request it has accepted: reads
 return their data and every write pulses done, but no write reaches a bank.

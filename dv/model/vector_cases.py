@@ -743,8 +743,8 @@ def vector_nan(seed):
     x = arena.tensor(1, 8, FP32, values=nan_row)
     y = arena.tensor(1, 8, FP32, values=f32_array([[1, 2, 3, 4, 5, 6, 7, 8]]))
     quiet = [
-        # NaN into INT8 gives 0, and nothing here stores a NaN
-        vec(fv.COPY, 1, 8, x=x, z=arena.tensor(1, 8, INT8)),
+        # Nothing here has a NaN result
+        vec(fv.COPY, 1, 8, x=y, z=arena.tensor(1, 8, INT8)),
         vec(fv.MAX, 1, 8, x=y, y=y, z=arena.like(y)),
         vec(fv.QUANT, 1, 8, x=y, z=arena.tensor(1, 8, INT8),
             z2=arena.tensor(1, 8, FP32, elements=1)),
@@ -757,7 +757,8 @@ def vector_nan(seed):
             z2=arena.tensor(1, 8, FP32, elements=1)),
     ]
     zeros = arena.tensor(1, 8, FP32, values=np.zeros((1, 8), np.uint32))
-    divide = vec(fv.DIV, 1, 8, x=zeros, y=zeros, z=arena.like(y))
+    # 0 / 0 stored to INT8 is code 0 and still counts as a NaN result
+    divide = vec(fv.DIV, 1, 8, x=zeros, y=zeros, z=arena.tensor(1, 8, INT8))
     quant = vec(fv.QUANT, 1, 8, x=x, z=arena.tensor(1, 8, INT8),
                 z2=arena.tensor(1, 8, FP32, elements=1))
     load = arena.load(lay)
@@ -785,7 +786,8 @@ def vector_nan(seed):
 
     # Issue goes on after the NaN, and a later NaN sets the bit but not the index
     s.mark("issue goes on")
-    s.run([divide, store])
+    # The NaN interrupt of the divide comes before the barrier, so poll for it
+    s.run([divide, store], irq=False)
     s.read("NAN_INDEX", first_index)
     s.read("IRQ_STATUS", fm.IRQ_NAN, fm.IRQ_NAN)
     s.write("IRQ_STATUS", fm.IRQ_NAN)

@@ -189,7 +189,13 @@ module tb_fnp_vpu;
     cmd <= command;
     cmd_valid <= 1'b1;
     @(posedge clk);
-    while (!cmd_ready) @(posedge clk);
+    start = cycle;
+    while (!cmd_ready) begin
+      @(posedge clk);
+      if (cycle - start > COMMAND_LIMIT) begin
+        $fatal(1, "command %0d not accepted within %0d cycles", command.index, COMMAND_LIMIT);
+      end
+    end
     cmd_valid <= 1'b0;
     start = cycle;
     finished = 1'b0;
@@ -227,9 +233,8 @@ module tb_fnp_vpu;
         wait_cycles(2);
         finished = 1'b1;
       end else if (cycle - start > COMMAND_LIMIT) begin
-        $error("command %0d did not finish", command.index);
-        errors++;
-        finished = 1'b1;
+        // A hung unit would hang every later command too, so stop here
+        $fatal(1, "command %0d did not finish within %0d cycles", command.index, COMMAND_LIMIT);
       end
     end
 
