@@ -2,7 +2,9 @@ Design review
 =============
 
 The architecture plan was reviewed against the requirements before design
-work, and read a second time later. Each row below is a fault that was shown
+work, and read a second time later. The reworked unified memory and the
+vector unit were reviewed the same way before their RTL was taken in
+(rows 18 to 26). Each row below is a fault that was shown
 with a concrete case, the fix now in the specification, and the test or run
 that covers it. A target that a covering test misses is listed in the known
 issues of the README.
@@ -20,7 +22,7 @@ issues of the README.
      - A contraction leaves a core in hold entries, an in-place update rewrites it, and the next contraction naming the same blocks skips the fetch and uses stale data.
      - high
      - Hold entries are emptied when a ``CONTRACT`` starts and on abort. A command whose write regions overlap its read regions is illegal.
-     - ``top_ordering`` (contraction, reload of its operand, the same contraction again)
+     - ``top_ordering`` (contraction, reload of its operand, the same contraction again), ``top_vector_order`` (contraction, in-place SGD of its operand, the same contraction again)
    * - 2
      - Drain of a 24-wide BF16 output with a 3-word pitch writes the padding word over the next row, and a reduced vector drained as a full block zeroes the words after it.
      - high
@@ -90,7 +92,7 @@ issues of the README.
      - INT8 quantization of an all-zero group gives 127 / 0 = Inf and NaN codes, and an ``amax`` below about 3.7e-37 saturates every code.
      - medium
      - ``amax = 0`` gives zero codes and scale, and otherwise the group is scaled by an exact power of two before the reciprocal.
-     - Not built yet: the vector unit is not part of this release. The rule is in the specification.
+     - ``top_vector_quant`` (all-zero, tiny, NaN and infinite groups), ``vpu_sim``
    * - 16
      - Software cannot tell the second lap's barrier at slot 63 from the first, because the barrier register held the ring slot.
      - high
@@ -99,5 +101,50 @@ issues of the README.
    * - 17
      - AdamW reads four tensors and writes three, but a command declares two read and two write regions, and an in-place update was illegal.
      - medium
-     - ``VECTOR`` regions are derived from its operands, up to     N four read and three write, and an elementwise output may use exactly the addresses of one input.
-     - ot built yet: the vector unit is not part of this release. The scoreboard entries hold four read and three write regions.
+     - ``VECTOR`` regions are derived from its operands, up to four read and three write, and an elementwise output may use exactly the addresses of one input.
+     - ``cmd_vector_sim`` (regions of every operation), ``top_vector_optim`` (AdamW in place in one command)
+   * - 18
+     - An FP32 COPY of 64 x 1,024 elements alternates 8-word reads and writes on the vector port. A write waited for an empty dispatch register and for every queued vector read in its banks, and four tags with a six-cycle read latency allowed four accesses in six cycles, so a beat took 3 to 4 cycles against its 2 accesses.
+     - high
+     - The vector and DMA read ports have 8 tags, a write is presented while the dispatch register finishes, and a write word waits only for a queued vector read of the same bank row.
+     - ``umem_sim`` (alternating reads and writes at 1.0 access a cycle, in-place read before write), ``top_perf_vector_adamw``, ``top_perf_vector_quant``
+   * - 19
+     - A DMA read that loses its bank to three other requesters returns its data after cycle 8, while the interface table said the data came ``UMEM_READ_LATENCY`` cycles after the request.
+     - medium
+     - The specification gives the DMA read interface in-order data with a valid, which the DMA engine already uses.
+     - ``top_dma_roundtrip``, ``top_perf_stream`` (DMA reads under fetch and writeback traffic)
+   * - 20
+     - Abort arrives with three vector reads accepted. If the memory dropped them, the vector unit would wait for their data forever and ABORT_DONE would never be set.
+     - medium
+     - The specification requires the memory to serve every accepted read and to pulse done for every accepted write under abort, with the write's data dropped at the bank. The vector unit presents nothing new after abort.
+     - ``vpu_sim`` (abort in mid-command), ``top_vector_abort``
+   * - 21
+     - Fetch A reuses overlapping words of the previous block. After an abort the restart block 0x104 was compared with the last accepted block 0x100 and took shifted words from an output register that held other data.
+     - medium
+     - Reuse is cleared on reset and abort, is off while abort is high, and is taken only from a previous block whose shared words were all enabled.
+     - ``umem_sim`` (abort between reusing fetches, then a restart that would reuse)
+   * - 22
+     - DIV of 0 by 0 stored to an INT8 output writes code 0 and never reports the NaN result.
+     - medium
+     - A NaN result counts wherever it is stored, INT8 included, except in ``QUANT`` codes, whose group scale carries the NaN. The report is made at retirement.
+     - ``vpu_sim``, ``top_vector_nan``
+   * - 23
+     - Under the age rule a fetch head waits behind the other fetch port's older words, and with both fetch ports tied, writeback and both DMA ports present, a vector word is granted in the sixth cycle, so the five-cycle grant assertion fires falsely.
+     - low
+     - The bound is six cycles per requester, and a fetch head held back by the age rule is exempt, because the oldest-request bound covers it.
+     - ``umem_sim``, ``umem4_sim``
+   * - 24
+     - An in-place SGD on columns 0 to 127 of a 256-column buffer with its gradient in columns 128 to 255 is refused with code 4, because the operands' extents overlap although no word is shared.
+     - low
+     - None. The specification judges overlap on extents, which keeps the decode check to two compares an operand pair, and host software places such operands in separate tensors.
+     - ``top_vector_illegal``, ``cmd_vector_1_sim``
+   * - 25
+     - The plan's estimate of well under 500,000 cells for the unified memory did not hold when the multiplexers were counted (about 520,000 two-input equivalents).
+     - low
+     - The unit is measured instead of estimated. It is listed in the README with its cell count.
+     - ``make synth``
+   * - 26
+     - The architecture named the vector unit's quiet output ``o_quiet`` where the interface table named it ``o_idle``.
+     - low
+     - One name, ``o_idle``, in both documents and the RTL.
+     - ``make lint`` (top level)
