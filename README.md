@@ -113,7 +113,7 @@ figures.
 | Vector FMA against SoftFloat | 461,201 cases a run, simulator and Verilator | every case | `make test-vpu_fma_sim`, `test-vpu_fma_vlt` |
 | Vector divide and square root against SoftFloat | 513,239 and 513,318 cases (two seeds), every special class | every case | `make test-divsqrt_sim`, `test-divsqrt_vlt` |
 | MAC utilization, one dense OS contraction (128 x 128 x 256, operands resident) | 91.0% | at least 85% | `make test-top_perf_dense` |
-| MAC utilization, reference layer forward and backward, in the layer's own 6.59 million MACs | 20.3% (forward 34.8%, backward 16.8%) | at least 85% | `make test-top_perf_ttlayer` |
+| MAC utilization, reference layer forward and backward, in the layer's own 6.59 million MACs | 20.7% (forward 36.2%, backward 17.1%) | at least 85% | `make test-top_perf_ttlayer` |
 | Cycles of a transposed (K-last) against a plain (M-last) fetch, 64 x 128 x 128 | 2,587 against 2,585 | the same | `make test-top_perf_transpose` |
 | Bank-conflict cycles over all cycles, every step fetching new A and B blocks, 12 strides plain and transposed | plain strides 1 to 16 0%, worst plain 7.4% (stride 33), worst transposed 12.0% (stride 16) | under 3% at every stride | `make test-top_perf_stride` |
 | The same over all 64 strides | 30 of 64 plain and 9 of 64 transposed strides under 3%, worst 10.6% plain (stride 42) and 16.6% transposed (stride 48), measured before the last vector-port change of the unified memory | under 3% at every stride | `make perf-sweep` |
@@ -132,8 +132,8 @@ figures.
 Tests that fail for a known reason are listed with their cause in
 `dv/known_failures.txt`. They are:
 
-- `top_perf_ttlayer`: the reference layer reaches 20.3% in its own MACs
-  against 85% (67.6% if every product of two present operands is counted,
+- `top_perf_ttlayer`: the reference layer reaches 20.7% in its own MACs
+  against 85% (about 68% if every product of two present operands is counted,
   including the products that multicast routes repeat). Each 16-row tile
   leaves about 65 idle cycles, every step runs output-stationary, and the
   routing patterns cannot give engines different row blocks while they share
