@@ -133,8 +133,8 @@ Tests that fail for a known reason are listed with their cause in
 `dv/known_failures.txt`. They are:
 
 - `top_perf_ttlayer`: the reference layer reaches 20.7% in its own MACs
-  against 85% (about 68% if every product of two present operands is counted,
-  including the products that multicast routes repeat). Each 16-row tile
+  against 85%, and more only if the products that multicast routes repeat are
+  counted. Each 16-row tile
   leaves about 65 idle cycles, every step runs output-stationary, and the
   routing patterns cannot give engines different row blocks while they share
   a narrow or K-last B operand, so the target needs work in the sequencer,
