@@ -192,7 +192,12 @@ Other open points:
   case.
 - The counters are read in the performance tests, but exact counts for known
   conflict and DMA patterns are not checked.
-- CI_TIME_PLACEHOLDER
+- CI (`.ci/run`) took 1,680 seconds in a fresh clone on eight cores: 158
+  tests passed, 5 failed for their listed reasons, and the mutant table
+  gave 25 kills and 4 survivors, two proved equivalent and two waived. That
+  is well over the 10-minute aim, mostly the full-size top-level tests in
+  the simulator, and a machine with two cores will take several times
+  longer.
 - Known weaknesses: store bandwidth drops to 16 B a cycle for rows of 512 B
   because write bursts never span rows. Scoreboard entries are freed in
   order. One vector command runs at a time, so each pays 45 to 72 cycles of
