@@ -131,14 +131,9 @@ module fnp_tb_apb_driver
     end
     line_number = 0;
     stop = 0;
-    while (!stop && !$feof(
-        file
+    while (!stop && fnp_tb_pkg::next_line(
+        file, line_number, line
     )) begin
-      line = "";
-      if ($fgets(line, file) == 0) break;
-      line_number++;
-      line = fnp_tb_pkg::strip_line(line);
-      if (fnp_tb_pkg::is_blank_or_comment(line)) continue;
       void'($sscanf(line, "%s", keyword));
       if (!(keyword inside {"W", "WE", "R", "RE", "POLL", "PRINT", "PRINT64"})) apb_release();
 

@@ -28,4 +28,18 @@ package fnp_tb_pkg;
     return (first == line.len()) || (line[first] == "#");
   endfunction
 
+  // Next line of an image that is neither blank nor a comment, stripped, or 0 at the end
+  function automatic bit next_line(input int file, inout int line_number, output string line);
+    while (!$feof(
+        file
+    )) begin
+      line = "";
+      if ($fgets(line, file) == 0) return 1'b0;
+      line_number++;
+      line = strip_line(line);
+      if (!is_blank_or_comment(line)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
 endpackage

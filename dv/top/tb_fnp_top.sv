@@ -241,14 +241,9 @@ module tb_fnp_top;
     file = open_image("meta.txt");
     if (file == 0) return;
     line_number = 0;
-    while (!$feof(
-        file
+    while (fnp_tb_pkg::next_line(
+        file, line_number, line
     )) begin
-      line = "";
-      if ($fgets(line, file) == 0) break;
-      line_number++;
-      line = fnp_tb_pkg::strip_line(line);
-      if (fnp_tb_pkg::is_blank_or_comment(line)) continue;
       void'($sscanf(line, "%s", key));
 
       // The reason of a known failure is free text, everything else is one number
@@ -289,14 +284,9 @@ module tb_fnp_top;
     if (file == 0) return;
     line_number = 0;
     beats = 0;
-    while (!$feof(
-        file
+    while (fnp_tb_pkg::next_line(
+        file, line_number, line
     )) begin
-      line = "";
-      if ($fgets(line, file) == 0) break;
-      line_number++;
-      line = fnp_tb_pkg::strip_line(line);
-      if (fnp_tb_pkg::is_blank_or_comment(line)) continue;
       if ($sscanf(line, "%h %h", address, data) != 2 || address[BEAT_SHIFT-1:0] != '0) begin
         fnp_tb_pkg::tb_error($sformatf("dram_init.txt:%0d: bad line '%s'", line_number, line));
         continue;
@@ -318,14 +308,9 @@ module tb_fnp_top;
     file = open_image("dram_expect.txt");
     if (file == 0) return;
     line_number = 0;
-    while (!$feof(
-        file
+    while (fnp_tb_pkg::next_line(
+        file, line_number, line
     )) begin
-      line = "";
-      if ($fgets(line, file) == 0) break;
-      line_number++;
-      line = fnp_tb_pkg::strip_line(line);
-      if (fnp_tb_pkg::is_blank_or_comment(line)) continue;
       if ($sscanf(
               line, "%h %h %h", address, data, mask
           ) != 3 || address[BEAT_SHIFT-1:0] != '0) begin
@@ -356,14 +341,9 @@ module tb_fnp_top;
     file = open_image("dram_either.txt");
     if (file == 0) return;
     line_number = 0;
-    while (!$feof(
-        file
+    while (fnp_tb_pkg::next_line(
+        file, line_number, line
     )) begin
-      line = "";
-      if ($fgets(line, file) == 0) break;
-      line_number++;
-      line = fnp_tb_pkg::strip_line(line);
-      if (fnp_tb_pkg::is_blank_or_comment(line)) continue;
       if ($sscanf(line, "%h %h %h", address, first, second) != 3 || address[3:0] != '0) begin
         fnp_tb_pkg::tb_error($sformatf("dram_either.txt:%0d: bad line '%s'", line_number, line));
         continue;
@@ -374,8 +354,9 @@ module tb_fnp_top;
     end
     $fclose(file);
     if (either_address.size() != either_count) begin
-      fnp_tb_pkg::tb_error($sformatf("dram_either.txt holds %0d granules, meta.txt %0d",
-                                     either_address.size(), either_count));
+      fnp_tb_pkg::tb_error(
+          $sformatf(
+          "dram_either.txt holds %0d granules, meta.txt %0d", either_address.size(), either_count));
     end
   endtask
 
