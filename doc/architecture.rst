@@ -324,6 +324,456 @@ pipeline forwards the newest value of a row until that value has been
 written. Drained rows are converted and packed into a writeback buffer whose
 free entries are returned to the issue stage as credits.
 
+Engine tiling (next revision)
+-----------------------------
+
+The RTL does not implement this section yet. It is the plan for the next
+revision of the sequencer, the networks, the engines and the accumulation
+memory, and its planned figures come from the planning model
+(``python3 dv/model/fnp_tiling.py``), not from a measurement. The few
+measured figures are of today's RTL and name the make target that produced
+them. What the RTL reaches today is the figure of
+``make test-top_perf_ttlayer``.
+
+The reference layer loses most of its cycles for three reasons. Every step
+fills the 32 engines with the same 4 x 4 outer product shape, so a narrow
+or K-last operand leaves engines idle or makes the multicast routes repeat
+products. A 16-row tile leaves about 65 idle cycles before the next one,
+because its 16 drained rows need 16 writeback credits and there are
+``WB_ENTRIES`` (8), so the tile's third slot waits about one writeback round
+trip (60 cycles from issue to a landed row) for the first credits. And the
+reduction network can only add whole engines, at the low engine bits.
+The plan lets host software cut the engine array into a grid per command,
+keeps the issue stage busy across tiles and commands, and lets the reduction
+group sit anywhere in the lane index.
+
+Engine grid
+~~~~~~~~~~~
+
+The five bits of the engine index are split into three fields: ``er``
+(``Er`` engines), ``ec`` (``Ec`` engines) and ``ek`` (``Ek`` engines), each a
+power of two with ``Er * Ec * Ek = 32``. The command does not name the
+fields. They follow from the route patterns of the two operands, which is
+why no engine needs to know its place in the grid. Engine ``(er, ec, ek)``
+takes A lanes of group ``(er, ek)`` and B lanes of group ``(ec, ek)``:
+
+==== =============================== =============================== ==================
+Mode A lane ``i`` (PE row ``i``)     B lane ``j`` (PE column ``j``)  Outputs a step
+==== =============================== =============================== ==================
+OS   ``A[4 er + i, ek]``             ``B[ek, 4 ec + j]``             ``4 Er x 4 Ec``,
+                                                                     ``Ek`` k
+WS   ``A[er, 4 ek + i]`` streamed    preload of PE row ``p``:        ``Er`` rows of
+                                     ``B[4 ek + p, 4 ec + j]``       ``4 Ec``
+IS   preload of PE column ``p``:     ``B[4 ek + j, ec]`` streamed    ``Ec`` columns of
+     ``A[4 er + i, 4 ek + p]``                                       ``4 Er``
+==== =============================== =============================== ==================
+
+Indices are relative to the step's block offsets. With ``Ek = 1`` this is
+the plain ``Er x Ec`` grid: every engine computes different products, and
+a narrow operand (8 output columns, or a K-last B with at most 16 rows in a
+block) is matched by a small ``Ec`` and a large ``Er``, so no route repeats
+a product. With ``Ek > 1`` the ``Ek`` engines of one ``(er, ec)`` take
+different k, and the reduction network sums them. OS then covers the steps
+whose two operands are both K-last (B1, B3, B6), where a plain grid gets
+only 16 distinct rows from each block and cannot use more than 16 engines.
+
+The order of ``er`` and ``ec`` in the engine index is fixed by the mode,
+and ``ek`` may sit anywhere. In OS and WS the lane of an engine's output is
+the PE column ``j``, so ``ec`` sits below ``er``. The reduced lanes are then
+``(j, ec, er)``, and a drained row is ``Er`` segments of ``4 Ec``
+consecutive output values, one output row each. In IS the lane of an
+engine's output is the PE row ``i``, so ``er`` sits below ``ec``, the
+reduced lanes are ``(i, er, ec)``, and a drained row is ``Ec`` segments of
+``4 Er`` values. For example, IS with ``Er = Ec = 2`` drains segments of 8
+lanes, the first holding rows 0 to 7 of column 0. The OS order would have
+put rows 0 to 3 of two columns into that segment.
+
+Route patterns
+~~~~~~~~~~~~~~
+
+Two patterns join identity, broadcast and the two multicasts. Like those,
+their route bits come from the pattern, two sizes and the offset, and the
+transpose layer in front is unchanged. ``L`` is the group size log2 of
+today, ``S`` is a new skip size log2, and ``L + S`` is at most log2
+``LANES`` (7 at full size, 4 in the 16-lane proofs and the four-engine
+build):
+
+* band, ``q(o) = (o & ~M) | (offset & M)`` with ``M = (2^S - 1) << L``,
+  which gives every lane the same offset bits in a band of ``S`` bits above
+  the low ``L`` bits and keeps the bits above the band,
+* grid, ``q(o) = (offset & H) | ((o >> (L + S)) << L) | (o & (2^L - 1))``
+  with ``H`` the top ``S`` lane bits, which drops the ``S`` bits above the
+  low ``L`` bits of the output lane and moves the bits above them down.
+
+Grid is what gives one operand to a row of engines while the other one
+varies. For example with ``Ec = 8`` the A lane of engine ``e = 8 er + ec``
+is ``o = 32 er + 4 ec + i``, and grid with ``L = 2``, ``S = 3`` turns it into
+``4 er + i``, so every engine of row ``er`` receives the same four A values.
+
+A butterfly stage of stride ``2^k`` decides, on the lane ``x`` it outputs,
+whether ``x`` takes its partner ``x ^ 2^k``. Along the path of output lane
+``o``, the bits of ``x`` from ``k`` up are still those of ``o`` and the bits
+below ``k`` are already those of the source, because the stages run from the
+highest stride down. A route is therefore conflict-free when every source
+bit ``k`` is a constant or a copy of an output bit at position ``k`` or
+higher. Band copies every bit to its own position, as the existing patterns
+do, so its stage bit is ``M[k] && offset[k] != x[k]``. Grid copies output
+bit ``k + S`` to source bit ``k`` for ``L <= k < log2 LANES - S``, so its
+stage bit is ``x[k] != x[k + S]``. That is a constant of the lane position
+and the value of ``S``, so it costs a small multiplexer of constants per
+lane and stage, and the 2:1 data multiplexers stay as they are. From
+``log2 LANES - S`` up the stage bit is ``offset[k] != x[k]``, and below
+``L`` it is 0. The route proof (``dnet_route``, unbounded at 16 lanes) adds
+both patterns with every ``L`` and ``S``, and the route reference of the
+model gets the two formulas.
+
+Slots and K split
+~~~~~~~~~~~~~~~~~
+
+In OS the four slots take four output blocks of ``4 Er x 4 Ec``, one after
+the other in every group of four steps, as today. Host software picks
+whether they lie along M or along N (the loop level of the slot increments
+the A or the B block address).
+
+When the number of output blocks is not a multiple of four, the remaining
+blocks go to a command of their own whose slots split K. A block split into
+``P`` parts (four when one or three blocks remain, two when two remain)
+gives part ``q`` the k-steps ``q``, ``q + P``, ``q + 2P`` and so on. The
+part level is then the innermost level, with a trip count of ``P``,
+ACC_REDUCE set, a row increment of 0 and a k increment of one k-step, and
+the k level above it advances ``P`` k-steps. The first part overwrites the
+accumulation rows, the others add to them in slot order, and the last one
+drains. For example M = 12, K = 5, N = 8 on a 4 x 8 x 1 grid is a single
+block of five k-steps. Slot 0 takes k-steps 0 and 4 and slots 1 to 3 take
+one each, whereas runs of two k-steps a slot would leave slot 3 with only
+absent k.
+
+Every part must hold a present k, and K is split only when a command has
+at least ``P`` k-steps. An update without a present lane changes nothing,
+and a drain takes its present lanes from the update that triggers it, so an
+empty first part would leave old data in the rows and an empty last part
+would never drain them. The decoder cannot tell which k are present, so this
+is a rule for host software, and the planning model checks it on every plan
+(``python3 dv/model/fnp_tiling.py --check``). We did not take a drain's
+present lanes from the row instead, because that needs a present bit for
+every element of the accumulation memory and changes today's drain rule.
+
+Drain segments
+~~~~~~~~~~~~~~
+
+A drained row (an OS row, or a WS or IS chain update) may hold several
+output rows. The new CONTRACT field drain segments log2 (``G``) cuts the
+reduced vector of ``LANES >> g`` lanes into ``2^G`` segments of
+``LANES >> (g + G)`` lanes. Segment ``s`` of a row is written from drain
+address ``+ s * PE_DIM * pitch`` in OS (segment ``er`` holds output row
+``4 er + i``) and ``+ s * pitch`` in WS and IS, where pitch is the drain row
+pitch that today applies to OS only. The output lanes value and its tail
+count the lanes of one segment, so an update writes lanes
+``s * (LANES >> (g + G)) + x`` for every segment ``s`` and every ``x`` below
+the output lanes. The accumulation memory turns a drained row into one
+writeback request whose words carry their own addresses, so a row costs one
+credit whatever its segment count, and the unified memory's write port,
+which already picks a bank per word, takes the address from the word instead
+of adding the word index to one base.
+
+With ``G`` above 0 a command must also keep two rules, or it is illegal:
+
+* A segment is whole words (a multiple of 8 BF16 or 4 FP32 lanes).
+* The segments of a row do not overlap. The segment spacing
+  (``PE_DIM * pitch`` in OS, pitch in WS and IS) is at least the number of
+  words that the output lanes fill, and ``2^G - 1`` spacings plus those
+  words fit in the 2^16 words of the address space, so that no segment wraps
+  onto another. OS with ``G = 2`` and a pitch of 0, for example, would put
+  the four segments of a row on the same words of one request.
+
+Drains of different updates can still meet on a word, and the later step
+wins, as today.
+
+Reduction in lanes
+~~~~~~~~~~~~~~~~~~
+
+A reduction group becomes ``2^g`` lanes, ``g`` from 1 to log2 ``LANES``,
+whose index bits are the field ``[p, p + g)`` of the lane index, so
+``p + g`` is at most log2 ``LANES``. The transpose layer moves that field to
+the top bits and the other bits down in their order, and the fold stages
+then add the upper half onto the lower half with the highest stride first,
+exactly as today. The add order is therefore still fixed by ``g`` alone
+(for ``g = 2`` the sum is ``(x0 + x2) + (x1 + x3)`` over the group members
+``x``). Today's engine groups are the case ``p = 2``, and a command that
+leaves the new fields at 0 keeps its meaning. The stride-2 and stride-1
+stages get their adders (2 and 1) and fold when ``g`` is 6 or 7, which is
+the case when a group includes lane-in-engine bits.
+
+The extra stage becomes a pair fold for commands with PAIR. The two updates
+of a pair come from the two indices of loop level 0. That level must have a
+trip count of 2, neither PE_REDUCE nor ACC_REDUCE, no output-lanes tail,
+and accumulation row, lane offset and drain address increments of 0, so the
+two updates have the same row, lanes, flags and drain address. The stage
+keeps the reduced lanes of the update with index 0 and adds those of the
+update with index 1 to them lane by lane, earlier plus later, with one
+rounding and the present-bit rules of an add. Only the sum goes on, with the
+row, ``acc_first``, ``acc_last`` and drain address of the later update, so
+the accumulation memory sees one update and a drain takes its present lanes
+from the sum. A pair therefore never spans two commands. Updates of other
+commands that reach the stage between the two halves pass it unchanged, and
+abort drops a held half. PAIR needs a reduction (``g >= 1``), so the stage
+needs adders on 64 lanes only, and a command whose PAIR breaks any of these
+conditions is illegal.
+
+PAIR serves WS and IS commands that stream two slots with two halves of K
+for the same output rows in consecutive steps, and it halves their
+accumulation updates. The lane proof (``rnet_lanes``) is extended to every
+``(p, g)`` and to PAIR, and still checks that every partial-sum lane reaches
+exactly one output.
+
+Note that the lanes of one engine always hold different outputs in every
+mode, because an engine gets four A and four B values a step and A lane
+``i`` is shared by PE row ``i``. A column of a WS engine can therefore not
+take a K range of its own, and a narrow N in WS is better taken by IS, or by
+OS or WS with K split over engines (``Ek``). The lane-in-engine groups are
+kept because they make the network uniform and cost only three adders.
+
+Issue without idle cycles
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The issue stage keeps its rules and loses its waits:
+
+* ``WB_ENTRIES`` grows from 8 to 64. A credit is still taken at issue and
+  returned when the row has landed, and the round trip is about 60 cycles,
+  so 64 credits cover the tiles in flight down to tiles of 16 cycles
+  (``16 * ceil(60 / 16) = 64``). The buffer moves from flops into the 1R1W
+  RAM wrapper, 64 entries of 32 words and their addresses. The credits
+  already limit today's RTL. With ``WB_ENTRIES`` set to 32 and nothing else
+  changed, ``make test-top_perf_ttlayer`` measured 49.4% forward (8,688
+  cycles), 19.9% backward (43,066 cycles) and 24.9% combined, against
+  36.2%, 17.1% and 20.7% with 8.
+* The invalidate of a command's hold entries is applied in the cycle of its
+  first step, since the distribution network already empties the entries
+  before a same-cycle install. Today this costs one cycle per command.
+* The loop expander starts the next ``CONTRACT`` as soon as the previous one
+  has been expanded, so its first blocks are fetched while the previous
+  command still computes, and its first step issues in the cycle after the
+  previous command's last step. The scoreboard already lets commands with
+  disjoint regions through. Host software takes accumulation rows in turn
+  (as the reference layer does today), so consecutive commands never share
+  a row region, and the slot, drain-register and ``ACC_UPDATE_GAP`` rules of
+  the issue stage apply across commands as they do inside one, because their
+  history is not reset between commands.
+* In OS a tile's drain leaves one PE row a cycle while the next tile runs.
+  A tile of four slots and ``k`` steps a slot ends 16 rows, so the reduction
+  network is never the limit while ``k >= 4``. With ``k < 4`` a tile takes
+  16 cycles.
+* A mode change no longer waits for the engines to empty. Instead the issue
+  stage keeps the last cycle in which each PE row (WS) and PE column (IS) is
+  used, and a step issues when none of its PEs is still in use in the cycle
+  it needs them. A step of another mode follows WS or IS after
+  ``(PE_DIM - 1) * MAC_LATENCY`` (12) idle cycles, and WS or IS follows OS
+  after ``MAC_LATENCY - 1`` (3) idle cycles. The second gap lets the last
+  OS operation leave the MAC before the first WS or IS operation enters it,
+  so every operation in an engine's MAC pipeline runs in the engine's one
+  mode, which stays a single register as today. Carrying the mode and slot
+  through the four MAC stages would save the 3 cycles, but the reference
+  layer seldom changes mode and never at ranks 32.
+* The reduction network takes one vector a cycle. The issue stage keeps a
+  short map of the engine output cycles already taken by OS drains and
+  chain results, and holds a step whose output would meet one.
+
+Stationary preload
+~~~~~~~~~~~~~~~~~~
+
+Preload commands (kind 1) get their own expander and their own issue port.
+A WS preload writes the stationary registers through the B network while a
+WS compute step reads A through the A network, and IS is the mirror image,
+so a preload can share a cycle with compute steps of its own mode. Host
+software puts sets in turn into two pairs of slots: while slots 0 and 1
+compute, slots 2 and 3 are loaded, four preload steps per slot (one PE row
+or column a step). Two orders keep the two expanders apart.
+
+Network order. On each distribution network the block requests, the
+staging-queue entries, the hold-entry invalidates and the steps follow
+command index order. A preload command waits in its expander until every
+earlier compute command that uses its network has been expanded, and its
+first step issues after their last steps. A compute command waits in the
+same way for every earlier preload on a network it uses. An OS compute uses
+both networks, a WS preload follows an IS compute and an IS preload follows
+a WS compute, so a preload overlaps only compute commands of its own mode.
+Each expander starts a command with the hold-entry tags of its networks
+empty, which is what the network does at that command's first step.
+
+Slot order. A preload step that writes slot ``s`` issues only after every
+earlier compute command that reads slot ``s`` has issued its last step, and
+no compute step in flight still reads the slot. The decoder derives the
+slots that a WS or IS compute command reads from its slot base and slot
+increments, and keeps, per slot, the index of the last decoded compute
+command that reads it. A preload command carries these indices to its
+expander, which compares them with the index of the last compute command
+that has issued all its steps. For example, in the sequence compute on
+slots 0 and 1 (c1), preload of slots 2 and 3 (c2), compute on 2 and 3 (c3)
+and preload of 0 and 1 (c4), c2 runs alongside c1, but c4 waits for the
+last step of c1 even while c1 waits for a late block and has no step in
+flight. The issue stage also keeps, per slot, the last cycle in which a
+compute step reads it, for the steps already issued. A compute command that
+reads a slot follows the preload of that slot in index order and issues
+after its last preload step.
+
+Transposed fetches
+~~~~~~~~~~~~~~~~~~
+
+A transposed block reads 16 rows, and the bank map bounds its worst bank
+load at 4 words against 1 for a plain block. The issue stage lets the first
+step of a command that starts on idle engines go no earlier than
+``UMEM_READ_LATENCY + 3`` cycles after its first block request, whatever
+the shape, so a plain and a transposed command start alike, and a plain
+block loses up to 3 cycles once per idle start.
+
+That evens out the start only. The run-ahead of the expander hides the
+latency of later blocks, not a shortfall of bank bandwidth. When both fetch
+ports take a new block every step, bank conflicts cost transposed fetches
+more than plain ones, even with the step and staging queues 32 deep as this
+plan assumes. In a trial with both queues at 32, ``make
+test-top_perf_stride`` measured 3.9% to 4.2% at transposed strides 2, 17,
+31 and 33 against 0 at plain stride 2, and ``make perf-sweep`` measured
+9.0% at transposed stride 44 (document "Unified-memory bank map", section
+"Stride sweeps in the RTL"). The plan has no bank map or queue argument that
+closes this gap, so the requirement that transposed fetches take the same
+cycles as plain ones is still open under the plan for every contraction
+that needs a new transposed block each step. The steps of the reference
+layer fetch far less than that (see Budgets), and the planning model can
+add a stall term for them.
+
+Command fields
+~~~~~~~~~~~~~~
+
+Every new field is 0 in today's commands, and 0 keeps today's meaning.
+
+======= ======== ==============================================================
+Word    Bits     Field
+======= ======== ==============================================================
+w3      [28]     A pattern bit 2: with w3[13:12], 4 band, 5 grid (6, 7 illegal)
+w3      [29]     B pattern bit 2
+w6      [28:26]  A skip size ``S``, log2
+w6      [31:29]  B skip size ``S``, log2
+w7      [18:16]  reduction lanes ``g``, log2 (0: the engine group of w3[24:22])
+w7      [21:19]  reduction position ``p``, lowest lane bit of the group
+w7      [22]     PAIR, pair fold in the extra reduction stage
+w7      [25:23]  drain segments ``G``, log2
+======= ======== ==============================================================
+
+Below, ``g`` is w7[18:16], or w3[24:22] when w7[18:16] is 0. Besides the
+segment and PAIR rules above, a command is illegal with a band or grid route
+whose ``L + S`` is above log2 ``LANES``, a reduction whose ``p + g`` is
+above log2 ``LANES``, both w3[24:22] and w7[18:16] set, output lanes of 0
+or above ``LANES >> (g + G)``, or a lane offset that puts the last lane it
+writes, ``8 * lane_offset + (2^G - 1) * (LANES >> (g + G)) + out_lanes - 1``,
+beyond ``LANES - 1``. The last two replace today's output-lanes and
+lane-offset checks, which use the group of w3 alone. The drain row pitch
+(w5[31:16]) applies in every mode.
+
+Worked examples at ranks 32
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+F3, ``Y' = T1' W'`` (M 512, K 32, N 96), OS with ``Er = 4``, ``Ec = 8``,
+``Ek = 1``. Engine ``e = 8 er + ec`` computes rows ``4 er + i`` and columns
+``4 ec + j`` of a 16 x 32 block, 512 products a step. A (``T1`` as 512 x
+32, K-last) is a block of 16 rows of 8 k, transposed (lane ``16 k + m``),
+with grid ``L = 2``, ``S = 3``. The offset's top bits pick k, so a block
+serves 8 steps of its slot. B (``W`` as 32 x 96, N-last) is a block of four
+rows of 32 columns with row multicast of 32, the offset picking the row, so
+one block serves four k for every slot. The four slots take four 16-row
+blocks, so a tile is 64 x 32 outputs in 4 x 32 = 128 steps and ends with 16
+drained rows of 4 segments (32 values, 4 words each). The loop levels are
+slot (4), k in the B block (4), B block in the A block (2), A block of k
+(4), 64-row tile (8) and column tile (3). That is 24 tiles and 3,072 steps,
+every one with 512 useful products, and the command waits about 75 cycles
+for F2 and F1 to retire before its first step.
+
+B1, ``dT1' = dY' W'^T`` (M 512, K 96, N 32), OS with ``Er = 4``,
+``Ec = 4``, ``Ek = 2``. Both operands are K-last, so today the B route
+repeats products on 8 engines. Engine ``(er, ec, ek)`` computes rows
+``4 er + i``, columns ``4 ec + j`` at k parity ``ek``, so a step covers 16 x
+16 outputs and 2 k. A (``dY``, 16 rows of 8 k, transposed) uses grid
+``L = 2``, ``S = 2``, and B (``W`` as 32 x 96, 16 rows of 8 k, transposed)
+uses grid ``L = 4``, ``S = 2``. The two k engines sit on lane bit 6, so the
+reduction is ``g = 1``, ``p = 6``, one fold at stride 64. A tile is four
+16-row blocks over 48 steps each (192 steps) and drains 16 rows of 4
+segments of 16 values. Its 16 tiles take 3,072 steps.
+
+B4, ``dG3 = G2'^T Z'`` (M 32, K 384, N 8), OS with ``Er = 2``, ``Ec = 2``,
+``Ek = 8``. Engine ``(er, ec, ek)`` computes rows ``4 er + i`` and columns
+``4 ec + j`` at k ``8 t + ek``, so a step covers an 8 x 8 block over 8 k.
+The four slots take the four 8-row blocks of M, so the whole output is one
+tile of 4 x 48 = 192 steps and K needs no split. A (``G2`` as 384 x 32,
+M-last) is a block of 16 rows of k, one word (8 values of m) each, grid
+``L = 2``, ``S = 1``, so a slot needs a new A block every second k-step. B
+(``Z`` as 384 x 8, N-last) is 16 rows of one word, grid ``L = 3``,
+``S = 1``, and one block serves two k-steps of all four slots. The eight k
+engines sit on lane bits 4 to 6 (``g = 3``, ``p = 4``). The 16 drained rows
+hold 2 segments of one word each. The command takes 192 steps against
+today's repeated products.
+
+Budgets
+~~~~~~~
+
+The planning model counts the blocks that each fetch port reads, from the
+loop order and the hold entries of each plan. Every block costs its 16
+words, because the port's reuse of the previous block is turned off by
+every granted write, and drains write during every tile. Where two routes
+give the same cycles, the model takes the block rows with the fewest fetched
+blocks, and a command that needs more than one block a cycle on a port runs
+at the port's pace. On the 8 x 2 x 2 grid that B4 could also use, for
+example, a 2-row band block for B would read 16 words every step for 2 used
+ones and take all of port B. At ranks 32 the nine steps fetch at most 10
+words a cycle over both ports (B4, 8 for A and 2 for B), at most half a
+block a cycle on one port (A in F1 and B4), and write back at most 8 words a
+cycle (B6, whose tiles of four steps a slot keep the reduction network busy
+every cycle). The document "Reference TT layer" lists the figures of every
+step.
+
+Against the 32 words of the banks that leaves a wide margin, but the model
+still takes the bank-conflict stalls as zero, and that is an assumption,
+not a result. Stalls were measured only at the full rate of two blocks a
+cycle (see Transposed fetches), and the plan's steps ask for at most a
+third of it. With the stall of the full rate scaled to each step's own
+fetch rate (``--conflict-stall``), 4.2% gives 94.1% and 9.0% gives 93.5% at
+ranks 32.
+
+With the 8 writeback credits of today the same plan would reach only 71%
+(``--wb-entries 8``), and with 32 about 90%, which is why the buffer grows
+to 64. The staging queues (``STAGE_DEPTH`` 32), the step queue (32) and the
+four hold entries per operand are enough, because a slot holds its own A
+(slots along M) or B (slots along N) block. The preload expander adds an
+8-step queue. The rough cost at full size is about 290,000 cells, about 8%
+of the design, and 288 Kbit of RAM (64 entries of 4,096 data and 512 address
+bits):
+
+======================== ========================================== =======
+Unit                     Change                                       Cells
+======================== ========================================== =======
+``fnp_cmd_decode``,      new fields, legality checks, route and       6,000
+``fnp_cmd_pkg``          reduction sizes in ``step_setup_t``, slots
+                         read by a compute command
+``fnp_cmd_issue``,       same-cycle invalidate, cross-command        17,000
+``fnp_cmd``,             run-ahead, PE-use and output-cycle maps,
+``fnp_cmd_loop``         per-slot read times and last readers,
+                         preload expander and port, network order,
+                         mode gaps, first-block timing
+``fnp_dnet_route``       band and grid stage bits                    10,000
+``fnp_ce``               preload and compute in one cycle             5,000
+``fnp_rnet``             transpose for ``(p, g)``, adders at        100,000
+                         strides 2 and 1, control
+``fnp_rnet``, pair       64 FP32 adders and the held half in the    130,000
+stage                    extra stage
+``fnp_acc``              segments, per-word writeback addresses,     15,000
+                         64-entry buffer in a RAM (288 Kbit)
+``fnp_umem`` write       address per writeback word                   5,000
+port
+======================== ========================================== =======
+
+The transpose of the reduction network is most of its cost, a 29-way choice
+per lane. If that is too large, ``p`` can be limited to 0, 2 and
+``log2 LANES - g``, which covers every plan that the planning model's check
+goes through.
+
 DMA engine
 ----------
 

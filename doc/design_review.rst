@@ -4,10 +4,13 @@ Design review
 The architecture plan was reviewed against the requirements before design
 work, and read a second time later. The reworked unified memory and the
 vector unit were reviewed the same way before their RTL was taken in
-(rows 18 to 26). Each row below is a fault that was shown
-with a concrete case, the fix now in the specification, and the test or run
-that covers it. A target that a covering test misses is listed in the known
-issues of the README.
+(rows 18 to 26), and so was the engine-tiling plan before its RTL
+(rows 27 to 37). Each row below is a fault that was shown with a concrete
+case, the fix now in the specification (for rows 27 to 37, in the plan of
+the architecture document's section "Engine tiling (next revision)"), and
+the test or run that covers it. Tests of the engine tiling that do not
+exist yet are marked as planned. A target that a covering test misses is
+listed in the known issues of the README.
 
 .. list-table::
    :header-rows: 1
@@ -148,3 +151,58 @@ issues of the README.
      - low
      - One name, ``o_idle``, in both documents and the RTL.
      - ``make lint`` (top level)
+   * - 27
+     - K split over four slots in runs of ``ceil(k-steps / 4)``: M = 12, K = 5, N = 8 on a 4 x 8 x 1 grid is one output block, and slot 3, the ``acc_last`` part, gets k 6 and 7, both absent. Its update has no present lane, so ``W`` is never drained. The planning model planned such steps wherever a split command had 5, 6 or 9 k-steps.
+     - high
+     - Part ``q`` of ``P`` takes k-steps ``q``, ``q + P``, ``q + 2P`` and so on, and K is split only when a command has at least ``P`` k-steps, so every part holds a present k. An empty part is outside the rules for host software, because the decoder cannot see which k are present.
+     - ``python3 dv/model/fnp_tiling.py --check`` (every plan over r0, r1 and r2 of 1 to 32 and r3 of 1 and 2, no part without a k-step), planned ``top_tile_ksplit`` (M = 12, N = 8 and K = 5, 6 and 9 split over four slots, output checked against the model)
+   * - 28
+     - WS: c1 computes on slots 0 and 1 for 64 steps, c2 preloads slots 2 and 3, c3 computes on them, c4 preloads slots 0 and 1. c1 waits 20 cycles for a late A block at step 40 with no step in flight, c4's preload of slot 0 issues, and steps 40 to 63 of c1 use the next set's B.
+     - high
+     - A preload step of slot ``s`` issues only after every earlier compute command that reads ``s`` has issued its last step. The decoder derives the slots each compute command reads and keeps, per slot, the index of the last one.
+     - planned ``cmd_preload_order_sim`` (that sequence with the A block of step 40 held back 20 cycles, the first step of c4 checked after the last step of c1), planned ``top_preload_order`` (the same, results against the model)
+   * - 29
+     - An OS ``CONTRACT`` that holds each B block over four slots, then a WS preload: the preload issues in the cycle of an OS step and both drive the B network, the preload empties B hold entries that the OS expander counts on, and the next OS step pops the preload's block from the staging queue. IS compute with a WS preload and WS compute with an IS preload meet the same way.
+     - high
+     - On each distribution network the block requests, staging entries, hold-entry invalidates and steps follow command index order. A preload overlaps only compute commands of its own mode, which use the other network, and otherwise waits in its expander and at issue for every earlier command on its network.
+     - planned ``top_preload_mixed`` (OS with B held over four slots then a WS preload and compute, IS compute then a WS preload, WS compute then an IS preload, results against the model), planned assertion in ``fnp_cmd_issue`` that no cycle issues two steps on one network, on in every top-level test
+   * - 30
+     - Every step fetching a new A and B block with the step and staging queues 32 deep: transposed strides 2, 17, 31 and 33 stall 3.9% to 4.2% against 0 at plain stride 2, and transposed stride 44 9.0%. The first-block rule evens out only the start of a command.
+     - medium
+     - The plan states that the requirement of equal cycles for transposed and plain fetches stays open for contractions that need a new transposed block each step. The planning model has a stall term scaled by each step's fetch rate, which takes ranks 32 from 94.5% to 93.5% at 9.0%.
+     - ``make test-top_perf_stride`` and ``make perf-sweep`` (measured, misses in the known issues), ``python3 dv/model/fnp_tiling.py --conflict-stall 9``
+   * - 31
+     - F1 at ranks 32 reads a new 16-word A block per slot every two steps and a 16-word band block of B every four steps for 4 used words, 12 words a cycle against the stated 6. B4's 2-row band block of B at a stride of one word is needed every step, port B's whole rate, and B4 fetches 24 words a cycle against the stated 5.
+     - medium
+     - The planning model counts the fetched blocks of each port from the loop order and the hold entries, 16 words each, takes the block rows with the fewest blocks where cycles tie, and holds a command to one block a cycle a port. At ranks 32 the plan fetches at most 10 words a cycle (B4) and half a block a cycle on one port, and no bank stall is stated as an assumption.
+     - ``python3 dv/model/fnp_tiling.py --routes`` (words and blocks a cycle of every step), planned ``top_perf_ttlayer`` on the tiled RTL
+   * - 32
+     - A WS ``CONTRACT`` with PAIR whose loop gives 3 updates: update 3 is held and added to the next command's first update, and nothing defines the partner, the row and flags of the sum, or what abort does with a held half.
+     - medium
+     - A pair is the two indices of loop level 0, which must have a trip count of 2, no PE_REDUCE or ACC_REDUCE, no output-lanes tail and zero row, lane-offset and drain increments. The sum, earlier plus later, takes the later update's row, flags and drain address. Any other use is illegal, other updates pass the held half unchanged, and abort drops it.
+     - planned ``top_contract_pair`` (WS and IS with two K halves in two slots, an OS drain between the halves, results against the model), planned ``top_illegal_codes`` cases for PAIR, ``rnet_lanes`` proof extended to PAIR
+   * - 33
+     - An OS step at cycle t and a WS step at t + 1 are both in PE (0, j)'s four-stage MAC. The OS result must return to the slot accumulator and the WS result go to PE row 1 with an addend of 0, but the engine's mode is one register.
+     - medium
+     - A WS or IS step follows an OS step after ``MAC_LATENCY - 1`` (3) idle cycles, so every operation in an engine's MAC runs in one mode. The planning model counts the gap.
+     - planned ``ce_sim`` case (OS then WS and OS then IS at the smallest gap, against the model), planned ``cmd_steps_mode_sim`` (issue cycles after an OS step checked)
+   * - 34
+     - IS with ``Er = Ec = 2`` and ``ec`` always lowest gives reduced lanes ``(i, ec, er)``, so the first 8-lane segment mixes rows 0 to 3 of column 0 with rows 0 to 3 of column 1.
+     - low
+     - OS and WS place ``ec`` below ``er``, IS places ``er`` below ``ec``, so an IS drained row is ``Ec`` segments of ``4 Er`` values. The model's route search keeps this order.
+     - planned ``top_contract_is`` case with ``Er = Ec = 2`` and two segments, results against the model
+   * - 35
+     - At ranks 4, 32, 32, 1 the planning model planned B3 as 4 x 1 x 8, four segments of 4 BF16 lanes (half a word each), and B1 at ranks 4, 4, 4, 1 likewise, because it only tested N > 4 Ec.
+     - low
+     - The model applies the segment rule whole: a segment is whole words when a row has more than one, and when the drained dimension is wider than one segment.
+     - ``python3 dv/model/fnp_tiling.py --check``
+   * - 36
+     - OS with ``G = 2`` and a drain pitch of 0 puts the four segments of one row on the same words in one writeback request, and no outcome is given.
+     - low
+     - With ``G`` above 0, overlapping segments are illegal: the segment spacing (``4 * pitch`` in OS, pitch in WS and IS) must be at least the words of the output lanes, and no segment may wrap past 2^16 words onto another.
+     - planned ``top_illegal_codes`` cases (pitch 0, a spacing one word short, a wrapping segment), ``python3 dv/model/fnp_tiling.py --check``
+   * - 37
+     - The output-lanes limit and the lane-offset check used the group of w3 alone, the new rules used the constant 7, the cost table added to 285,000 cells and not 275,000, the writeback RAM is 64 x (4,096 + 512) bits = 288 Kbit and not 256, and B4's writeback counted 16 drained rows where only the last K part's 4 drain.
+     - low
+     - Output lanes up to ``LANES >> (g + G)``, the lane offset checked against the last lane of the last segment, log2 ``LANES`` in every route and reduction rule, the cost table recomputed (about 290,000 cells, 288 Kbit), and the model counts only the drained rows of the last part.
+     - planned ``top_illegal_codes`` cases at the new limits, ``python3 dv/model/fnp_tiling.py --check``

@@ -106,3 +106,60 @@ error of 2^-6. The bound of K x 2^-24 is checked on single contractions, where
 the result is FP32. Two top-level cases use it: ``ttlayer_small`` at ranks
 8, 8, 8, 1 and ``ttlayer_r32`` at 32, 32, 32, 1. The second is slow and is
 meant for a separate target.
+
+Planned tiling (next revision)
+------------------------------
+
+The figures of this section are computed by the planning model
+(``python3 dv/model/fnp_tiling.py --ranks 32 32 32 1``) for the engine
+tiling that the architecture document plans for the next revision. They are
+not measured, and the RTL does not implement that tiling yet. The measured
+figure of today is the one of ``make test-top_perf_ttlayer``, 20.7% over
+forward and backward.
+
+The plan keeps the chain, the layouts and the order of the steps. Every step
+stays output-stationary at ranks 32, but with its own engine grid
+(``Er x Ec x Ek``, K split over ``Ek`` engines) and slot tiling, so no route
+repeats a product and every step issues 512 useful products a cycle. The
+fetch column gives the words that both fetch ports read a cycle, counting
+16 words for every block:
+
+====== ===== ===== ===== ==== ============ ====== ========== ============== ===========
+Step   M     K     N     Mode Er x Ec x Ek Slots  Fetch      Planned cycles Planned
+                                                  (words a                  utilization
+                                                  cycle)
+====== ===== ===== ===== ==== ============ ====== ========== ============== ===========
+F1     384   32    8     OS   4 x 2 x 4    M      9.0        192            100%
+F2     64    32    256   OS   2 x 16 x 1   M      3.0        1,024          100%
+F3     512   32    96    OS   4 x 8 x 1    M      3.0        3,072          100%
+B1     512   96    32    OS   4 x 4 x 2    M      5.0        3,072          100%
+B2     32    512   96    OS   8 x 4 x 1    N,     3.3        3,072          100%
+                                           then K
+B3     64    256   32    OS   4 x 4 x 2    M      5.0        1,024          100%
+B4     32    384   8     OS   2 x 2 x 8    M      10.0       192            100%
+B5     32    64    256   OS   2 x 16 x 1   M      3.0        1,024          100%
+B6     384   8     32    OS   4 x 4 x 2    M      4.2        192            100%
+====== ===== ===== ===== ==== ============ ====== ========== ============== ===========
+
+B2 has six output blocks of 32 x 16. Four of them take the slots along N,
+and the other two go to a second command whose slots split K in two, each
+part taking every second k-step.
+
+The measured windows also hold the fetch of the first commands (250 cycles
+of DRAM latency in the test), the retirement of the last command and the
+wait of F3 for F2 and F1 (about 75 cycles), so the model plans 4,698 cycles
+for the forward pass (91.3%), 8,911 for the backward pass (96.2%) and 13,609
+for both, 94.5% against the requirement of 85%.
+
+The margin depends on three things the model assumes: 64 writeback credits
+(with today's 8 the same plan reaches 71%), no bank-conflict stalls once the
+loop expander runs ahead, and steps of the next command issuing while the
+previous one drains. The second is not shown. Stalls have been measured
+only with both fetch ports taking a block every step, where transposed
+fetches still lose more than plain ones, so the requirement that transposed
+fetches take the same cycles as plain ones stays open under the plan. The
+steps above read at most a third of that rate, and the architecture
+document gives the model's figures with a stall term. At smaller ranks the
+fixed window costs weigh more, and the steps with K = 8 are bound by the 16
+updates that a tile sends through the reduction network, so at ranks 8, 8,
+8, 1 the model plans 76%.
