@@ -32,7 +32,7 @@ RNET_LATENCY = 1 + (int(math.log2(LANES)) + 1) * FADD_LATENCY
 FETCH_LATENCY = 250          # first command fetch of a window, the DRAM latency of the perf test
 DECODE_TO_EXPAND = 4         # decode, scoreboard issue and the loop expander's first step
 FIRST_BLOCK_WAIT = 3         # worst bank load of a 16-word block is 4 words (bank map), so 3 more
-ACC_LATENCY = 8              # read, FP32 add, write and drain conversion in the accumulation memory
+ACC_LATENCY = 9              # input register, read, FP32 add, write and drain conversion in the accumulation memory
 WRITEBACK_LATENCY = 4        # writeback buffer to a landed unified-memory write
 WINDOW_TAIL = 10             # barrier retirement, interrupt and the first counter read
 MODE_EXIT = (PE_DIM - 1) * MAC_LATENCY  # PE row 3 of the last WS or IS step is busy this long
@@ -40,7 +40,7 @@ MODE_ENTRY = MAC_LATENCY - 1            # the last OS operation leaves the MAC b
 PRELOAD_STEPS = PE_DIM       # one PE row (WS) or column (IS) of one slot a step
 DRAIN_ROWS_PER_TILE = SLOTS * PE_DIM
 FULL_RATE_WORDS = 2 * BLOCK_WORDS  # both fetch ports taking a block every cycle
-WB_ENTRIES = 64              # planned writeback buffer, one credit a drained row (8 today)
+WB_ENTRIES = 64              # planned writeback buffer, one credit a drained row (32 today)
 CONFLICT_STALL = 0.0         # bank-conflict stall fraction at the full fetch rate
 
 

@@ -1,13 +1,14 @@
 // Accumulation memory: read-modify-write of one row a cycle, then drain
 //
-// An update reads its row from every bank, and a cycle later the row meets
-// the new lanes, moved up by the lane offset, in a row of FP32 adders.
-// Overwrite and drain-only use the same adders, with the surviving value as
-// the only present operand, which an add returns bit for bit. The new row is
-// written FADD_LATENCY cycles later and forwarded to later updates of the row
-// until the write lands, so updates of one row need only ACC_UPDATE_GAP
-// cycles between them. A draining update passes the new row through
-// fnp_acc_drain to the writeback buffer.
+// An update is registered on entry, because its row read fans out to the
+// macros of every bank. It then reads its row from every bank, and a cycle
+// later the row meets the new lanes, moved up by the lane offset, in a row
+// of FP32 adders. Overwrite and drain-only use the same adders, with the
+// surviving value as the only present operand, which an add returns bit for
+// bit. The new row is written FADD_LATENCY cycles later and forwarded to
+// later updates of the row until the write lands, so updates of one row need
+// only ACC_UPDATE_GAP cycles between them. A draining update passes the new
+// row through fnp_acc_drain to the writeback buffer.
 module fnp_acc
   import fnp_pkg::*;
 #(
@@ -55,7 +56,43 @@ module fnp_acc
   endfunction
 
   // -----------------------------------------------------------------------
-  // Input: lane offset, output-lane range, row read
+  // Input register
+
+  // The row read below drives the enables and addresses of every macro of
+  // every bank, which leaves no time for logic in front of it. It starts
+  // from registers instead, one cycle after the update arrives.
+  logic in_valid_r;
+  logic [LANES-1:0][FP32_W-1:0] in_lanes_r;
+  logic [LANES-1:0] in_present_r;
+  acc_update_t in_update_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_valid_r <= 1'b0;
+    end else begin
+      in_valid_r <= i_valid;
+    end
+  end
+
+  // The macros' read enable has a flop of its own, which no other logic
+  // loads. It has no reset, because reset gates the enable below, and a
+  // spurious read only refreshes data that nothing takes.
+  logic read_enable_r;
+
+  always_ff @(posedge i_clk) begin
+    read_enable_r <= i_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      in_lanes_r   <= i_lanes;
+      in_present_r <= i_present;
+      in_update_r  <= i_update;
+    end
+  end
+
+  // -----------------------------------------------------------------------
+  // Lane offset, output-lane range, row read
 
   logic [LANES-1:0][FP32_W-1:0] placed;
   logic [LANES-1:0] placed_present;
@@ -63,7 +100,7 @@ module fnp_acc
   logic [LANES-1:0] drain_present;
   row_addr_t in_row;
 
-  assign in_row = i_update.row[ROW_ADDR_W-1:0];
+  assign in_row = in_update_r.row[ROW_ADDR_W-1:0];
 
   // Reduced lane x lands on row lane 8 * lane_offset + x. Lanes past the
   // output lanes or past the row are dropped.
@@ -74,13 +111,13 @@ module fnp_acc
         placed_present[bank*ACC_LANES_PER_BANK+lane] = 1'b0;
       end
       for (int offset = 0; offset <= bank; offset++) begin
-        if (int'(i_update.lane_offset) == offset) begin
+        if (int'(in_update_r.lane_offset) == offset) begin
           for (int lane = 0; lane < ACC_LANES_PER_BANK; lane++) begin
-            placed[bank*ACC_LANES_PER_BANK+lane] = i_lanes[(bank-offset)*ACC_LANES_PER_BANK+lane];
+            placed[bank*ACC_LANES_PER_BANK+lane] = in_lanes_r[(bank-offset)*ACC_LANES_PER_BANK+lane];
             placed_present[bank*ACC_LANES_PER_BANK+lane] =
-                i_present[(bank-offset)*ACC_LANES_PER_BANK+lane]
-                && ((bank - offset) * ACC_LANES_PER_BANK + lane < int'(i_update.out_lanes))
-                && writes_row(i_update.op);
+                in_present_r[(bank-offset)*ACC_LANES_PER_BANK+lane]
+                && ((bank - offset) * ACC_LANES_PER_BANK + lane < int'(in_update_r.out_lanes))
+                && writes_row(in_update_r.op);
           end
         end
       end
@@ -96,7 +133,7 @@ module fnp_acc
   // A drain writes the lanes that are present in the update that triggers it
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      drain_present[lane] = i_present[lane] && (lane < int'(i_update.out_lanes));
+      drain_present[lane] = in_present_r[lane] && (lane < int'(in_update_r.out_lanes));
     end
   end
 
@@ -111,13 +148,13 @@ module fnp_acc
     if (!i_rst_n) begin
       s1_valid_r <= 1'b0;
     end else begin
-      s1_valid_r <= i_valid;
+      s1_valid_r <= in_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      s1_update_r <= i_update;
+    if (in_valid_r) begin
+      s1_update_r <= in_update_r;
       s1_new_r <= placed;
       s1_new_present_r <= placed_present;
       s1_bank_write_r <= bank_touched;
@@ -218,9 +255,9 @@ module fnp_acc
       forward_now_r  <= 1'b0;
       forward_last_r <= 1'b0;
     end else begin
-      forward_now_r <= i_valid && near_writes
+      forward_now_r <= in_valid_r && near_writes
           && (side_update_r[SIDEBAND_DEPTH-2].row[ROW_ADDR_W-1:0] == in_row);
-      forward_last_r <= i_valid && s4_writes && (write_row == in_row);
+      forward_last_r <= in_valid_r && s4_writes && (write_row == in_row);
     end
   end
 
@@ -279,7 +316,7 @@ module fnp_acc
 
   assign write_row = s4_update.row[ROW_ADDR_W-1:0];
   // Enables are held low in reset, before the valid flops are cleared
-  assign bank_ren = i_valid && i_rst_n;
+  assign bank_ren = read_enable_r && i_rst_n;
   assign bank_wen = (s4_writes && i_rst_n) ? s4_bank_write : '0;
   assign last_written = s4_valid && s4_update.last && !i_abort;
   assign drain_valid = s4_valid && s4_update.drain;
@@ -343,7 +380,7 @@ module fnp_acc
   );
 
   // An update arriving now is already in flight, so it holds off quiet
-  assign o_quiet = !i_valid && !s1_valid_r && (side_valid_r == '0) && !drain_busy && wb_empty;
+  assign o_quiet = !i_valid && !in_valid_r && !s1_valid_r && (side_valid_r == '0) && !drain_busy && wb_empty;
 
 `ifndef SYNTHESIS
   // Checks
@@ -358,7 +395,7 @@ module fnp_acc
     if (!i_rst_n) begin
       recent_valid_r <= '0;
     end else begin
-      recent_valid_r <= GAP_HISTORY'({recent_valid_r, i_valid});
+      recent_valid_r <= GAP_HISTORY'({recent_valid_r, in_valid_r});
     end
     recent_row_r[0] <= in_row;
     for (int depth = 1; depth < GAP_HISTORY; depth++) begin
@@ -376,7 +413,7 @@ module fnp_acc
   end
 
   a_row_gap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !row_too_soon)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_valid_r |-> !row_too_soon)
   else $error("fnp_acc: row %0d updated again within ACC_UPDATE_GAP cycles", in_row);
 
   a_adders_in_step :

@@ -112,6 +112,29 @@ module fnp_mac
     return {group_index, group_zeros[7-group_index]};
   endfunction
 
+  // Kogge-Stone carry network. Bit i of each half is the group generate or
+  // propagate of bits [i:0]. Synthesis sized its own adders to a layout
+  // estimate that counts wide fan-outs as buffered, and the path reports
+  // then missed, so the carries are written out here.
+  localparam int PREFIX_LEVELS = $clog2(WINDOW_W);
+
+  function automatic logic [2*WINDOW_W-1:0] carry_network(input logic [WINDOW_W-1:0] bit_generate,
+                                                          input logic [WINDOW_W-1:0] bit_propagate);
+    logic [WINDOW_W-1:0] prefix_generate;
+    logic [WINDOW_W-1:0] prefix_propagate;
+    prefix_generate  = bit_generate;
+    prefix_propagate = bit_propagate;
+    for (int level = 0; level < PREFIX_LEVELS; level++) begin
+      for (int bit_index = WINDOW_W - 1; bit_index >= (1 << level); bit_index--) begin
+        prefix_generate[bit_index] = prefix_generate[bit_index]
+            | (prefix_propagate[bit_index] & prefix_generate[bit_index-(1<<level)]);
+        prefix_propagate[bit_index] = prefix_propagate[bit_index]
+            & prefix_propagate[bit_index-(1<<level)];
+      end
+    end
+    return {prefix_generate, prefix_propagate};
+  endfunction
+
   // -----------------------------------------------------------------------
   // Stage 1: operand capture
 
@@ -263,16 +286,25 @@ module fnp_mac
 
   logic [ALIGN_W-1:0] addend_shifted;
   logic [ADDEND_WIN_W-1:0] addend_window;
+  logic effective_sub;
+  logic [WINDOW_W-1:0] addend_operand;
 
   assign addend_shifted = {addend_sig, {(ALIGN_W - FP32_SIG_W) {1'b0}}} >> align_shift;
   assign addend_window = {
     addend_shifted[ALIGN_W-1-:ADDEND_WIN_W-1], |addend_shifted[ALIGN_DROP_W-1:0]
   };
 
+  // A subtraction takes the complemented addend into stage 3, where
+  // ~addend + product gives both differences without a wide select in front
+  // of the adder
+  assign effective_sub = prod_sign ^ addend_sign;
+  assign addend_operand = effective_sub ? ~WINDOW_W'(addend_window) : WINDOW_W'(addend_window);
+
   logic s2_valid_r;
   logic s2_present_r;
   logic [PROD_W-1:0] s2_product_r;
-  logic [ADDEND_WIN_W-1:0] s2_addend_r;
+  logic [WINDOW_W-1:0] s2_addend_r;
+  logic s2_sub_r;
   logic [ANCHOR_W-1:0] s2_anchor_r;
   logic s2_prod_sign_r;
   logic s2_addend_sign_r;
@@ -294,7 +326,8 @@ module fnp_mac
   always_ff @(posedge i_clk) begin
     if (s1_valid_r) begin
       s2_product_r     <= product;
-      s2_addend_r      <= addend_window;
+      s2_addend_r      <= addend_operand;
+      s2_sub_r         <= effective_sub;
       s2_anchor_r      <= anchor;
       s2_prod_sign_r   <= prod_sign;
       s2_addend_sign_r <= addend_sign;
@@ -309,50 +342,71 @@ module fnp_mac
   // Stage 3: add, count leading zeros
 
   logic [WINDOW_W-1:0] prod_window;
-  logic [WINDOW_W-1:0] addend_ext;
-  logic effective_sub;
-  logic [WINDOW_W-1:0] magnitude_sum;
-  logic [WINDOW_W-1:0] addend_minus_prod;
-  logic [WINDOW_W-1:0] prod_minus_addend;
+
+  assign prod_window = WINDOW_W'({s2_product_r, {PROD_LSB{1'b0}}});
+
+  // One carry network gives operand + product with a carry-in of 0 and of 1.
+  // For a subtraction the operand is ~addend, so the inverted first sum is
+  // addend - product, and the second is product - addend when it carries out.
+  logic [WINDOW_W-1:0] group_generate;
+  logic [WINDOW_W-1:0] group_propagate;
+  logic [WINDOW_W-1:0] carry_zero;
+  logic [WINDOW_W-1:0] carry_one;
+  logic [WINDOW_W-1:0] sum_carry_zero;
+  logic [WINDOW_W-1:0] sum_carry_one;
+  logic prod_not_less;
+
+  assign {group_generate, group_propagate} = carry_network(
+      s2_addend_r & prod_window, s2_addend_r ^ prod_window
+  );
+  assign carry_zero = {group_generate[WINDOW_W-2:0], 1'b0};
+  assign carry_one = {group_generate[WINDOW_W-2:0] | group_propagate[WINDOW_W-2:0], 1'b1};
+  assign sum_carry_zero = s2_addend_r ^ prod_window ^ carry_zero;
+  assign sum_carry_one = s2_addend_r ^ prod_window ^ carry_one;
+  assign prod_not_less = group_generate[WINDOW_W-1] || group_propagate[WINDOW_W-1];
+
+  // The sum or addend - product is picked by the registered subtract. Only
+  // product - addend waits on the carry out, so it gets a count of its own
+  // and the late select is left with the count and the register input.
+  logic take_reverse;
+  logic [WINDOW_W-1:0] forward_sum;
   logic [WINDOW_W-1:0] magnitude;
   logic magnitude_sign;
 
-  assign addend_ext = WINDOW_W'(s2_addend_r);
-  assign prod_window = WINDOW_W'({s2_product_r, {PROD_LSB{1'b0}}});
-  assign effective_sub = s2_prod_sign_r ^ s2_addend_sign_r;
+  assign forward_sum = s2_sub_r ? ~sum_carry_zero : sum_carry_zero;
+  assign take_reverse = s2_sub_r && prod_not_less;
+  assign magnitude = take_reverse ? sum_carry_one : forward_sum;
+  assign magnitude_sign = take_reverse ? s2_prod_sign_r : s2_addend_sign_r;
 
-  // Both differences are formed so that the sign select waits on one carry chain
-  assign magnitude_sum = addend_ext + prod_window;
-  assign addend_minus_prod = addend_ext - prod_window;
-  assign prod_minus_addend = prod_window - addend_ext;
-
-  always_comb begin
-    if (!effective_sub) begin
-      magnitude = magnitude_sum;
-      magnitude_sign = s2_addend_sign_r;
-    end else if (addend_minus_prod[WINDOW_W-1]) begin
-      magnitude = prod_minus_addend;
-      magnitude_sign = s2_prod_sign_r;
-    end else begin
-      magnitude = addend_minus_prod;
-      magnitude_sign = s2_addend_sign_r;
-    end
-  end
-
-  // The left shift stops where the exponent reaches the subnormal range
-  logic [LZC_W-1:0] zeros;
+  // The left shift stops where the exponent reaches the subnormal range. A
+  // one at that position, decoded from the registered anchor, ends the count
+  // there and keeps a compare off the end of the count.
   logic [LZC_W-1:0] anchor_limit;
+  logic [WINDOW_W-1:0] limit_mark;
+  logic [LZC_W-1:0] forward_shift;
+  logic [LZC_W-1:0] reverse_shift;
   logic [LZC_W-1:0] norm_shift;
   logic exact_zero;
   logic zero_sign;
 
-  assign zeros = leading_zeros(magnitude);
   assign anchor_limit = (s2_anchor_r > ANCHOR_W'(WINDOW_W)) ? LZC_W'(WINDOW_W) : LZC_W'(s2_anchor_r);
-  assign norm_shift = (zeros < anchor_limit) ? zeros : anchor_limit;
-  assign exact_zero = (magnitude == '0);
+
+  always_comb begin
+    limit_mark = '0;
+    for (int shift = 0; shift < WINDOW_W; shift++) begin
+      if (int'(anchor_limit) == shift) begin
+        limit_mark[WINDOW_W-1-shift] = 1'b1;
+      end
+    end
+  end
+
+  assign forward_shift = leading_zeros(forward_sum | limit_mark);
+  assign reverse_shift = leading_zeros(sum_carry_one | limit_mark);
+  assign norm_shift = take_reverse ? reverse_shift : forward_shift;
+  assign exact_zero = take_reverse ? (sum_carry_one == '0) : (forward_sum == '0);
 
   // x + (-x) is +0, and zeros of one sign keep it
-  assign zero_sign = !effective_sub && magnitude_sign;
+  assign zero_sign = !s2_sub_r && magnitude_sign;
 
   logic s3_valid_r;
   logic s3_present_r;
@@ -411,13 +465,27 @@ module fnp_mac
   localparam int PACK_W = ANCHOR_W + FP32_MAN_W;
 
   logic round_up;
+  logic [ANCHOR_W-1:0] exp_field;
+  logic [PACK_W-1:0] truncated_sum;
+  logic [PACK_W-1:0] incremented_sum;
   logic [PACK_W-1:0] packed_sum;
   logic overflow;
   logic [FP32_W-1:0] result;
+  // The network is as wide as the window, so its top bits go unread here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [WINDOW_W-1:0] increment_generate;
+  logic [WINDOW_W-1:0] all_ones_below;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign round_up   = guard && (sticky || rounded_sig[0]);
-  assign packed_sum = {exp_base, {FP32_MAN_W{1'b0}}} + PACK_W'(rounded_sig) + PACK_W'(round_up);
-  assign overflow   = (packed_sum[PACK_W-1:FP32_MAN_W] >= ANCHOR_W'(EXP_ONES));
+  // The exponent and both rounding candidates are formed beside the
+  // rounding decision, which only selects
+  assign round_up = guard && (sticky || rounded_sig[0]);
+  assign exp_field = rounded_sig[FP32_SIG_W-1] ? exp_base + 1'b1 : exp_base;
+  assign truncated_sum = {exp_field, rounded_sig[FP32_MAN_W-1:0]};
+  assign {increment_generate, all_ones_below} = carry_network('0, WINDOW_W'(truncated_sum));
+  assign incremented_sum = truncated_sum ^ {all_ones_below[PACK_W-2:0], 1'b1};
+  assign packed_sum = round_up ? incremented_sum : truncated_sum;
+  assign overflow = (packed_sum[PACK_W-1:FP32_MAN_W] >= ANCHOR_W'(EXP_ONES));
 
   always_comb begin
     if (!s3_present_r) begin
