@@ -475,6 +475,8 @@ module tb_fnp_cmd;
   int beat_number;
   int fetch_latency_max;
   longint fetch_bursts[$];
+  int fetch_slow_after;
+  int fetch_slow_latency;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -485,7 +487,10 @@ module tb_fnp_cmd;
     end else begin
       if (fetch_valid && fetch_ready) begin
         fetch_request_s request;
-        request.due   = cycle + 4 + $urandom_range(fetch_latency_max);
+        request.due = cycle + 4 + $urandom_range(fetch_latency_max);
+        if (fetch_slow_after >= 0 && fetch_bursts.size() >= fetch_slow_after) begin
+          request.due = cycle + fetch_slow_latency;
+        end
         request.addr  = longint'(fetch_addr);
         request.count = int'(fetch_count);
         if (fetch_addr < RING_BASE || fetch_addr + 64 * fetch_count > RING_BASE + 64 * ring_size)
@@ -497,7 +502,12 @@ module tb_fnp_cmd;
       end
       fetch_ready <= $urandom_range(3) != 0;
 
-      if (fetch_data_valid && !fetch_data_ready) begin
+      // Under abort the DMA engine discards the read data of every burst
+      if (abort) begin
+        fetch_data_valid <= 1'b0;
+        fetch_queue.delete();
+        beat_number = 0;
+      end else if (fetch_data_valid && !fetch_data_ready) begin
         // hold
       end else if (fetch_queue.size() != 0 && fetch_queue[0].due <= cycle && $urandom_range(
               3
@@ -1191,6 +1201,60 @@ module tb_fnp_cmd;
     if (err_index != 2 || err_next != 2)
       fail($sformatf("ERR_INDEX %0d ERR_NEXT %0d", err_index, err_next));
     if (err_events != 1) fail($sformatf("%0d error events", err_events));
+  endtask
+
+  // Stop on an illegal command while a later burst is still on its way,
+  // clear and enable again without moving the tail. The beats of that burst
+  // must be dropped, and every command after the restart must carry its own
+  // index.
+  task automatic test_stop_clear();
+    int stale_bursts;
+    int tail_at_stop;
+    put(make_simple(9, 0));
+    for (int command = 1; command < 24; command++) begin
+      put_dma(0, region(1, 40'(64 * command), 1), region(2, 40'(64 * command), 1));
+    end
+    fetch_slow_after   = 1;
+    fetch_slow_latency = 300;
+    start_ring(64, 8);
+    while (!stopped && cycle < 2000) @(posedge clk);
+    if (!stopped) fail("not stopped on the illegal command");
+    if (err_code != ERR_ILLEGAL_OPCODE || err_index != 0)
+      fail($sformatf("ERR_CODE %0d ERR_INDEX %0d", err_code, err_index));
+    enable <= 1'b0;
+    ctrl_clear <= 1'b1;
+    @(posedge clk);
+    ctrl_clear <= 1'b0;
+    stale_bursts = fetch_queue.size();
+    if (stale_bursts == 0) fail("no burst in flight at the clear");
+
+    // Nothing arrives while disabled, so the tail now is where the fetch restarts
+    @(posedge clk);
+    tail_at_stop = int'(ring_tail);
+    if (tail_at_stop < 1 || tail_at_stop > 7)
+      fail($sformatf("tail %0d at the clear", tail_at_stop));
+    fetch_slow_after = -1;
+    publish(24);
+    @(posedge clk);
+    enable <= 1'b1;
+    wait_idle(TIMEOUT);
+    for (int index = tail_at_stop; index < 24; index++) begin
+      if (!issue_time.exists(index) || !done_time.exists(index))
+        fail($sformatf("load %0d after the restart did not run", index));
+    end
+    for (int index = 1; index < tail_at_stop; index++) begin
+      if (issue_time.exists(index)) fail($sformatf("load %0d before the tail ran", index));
+    end
+    if (issue_order.size() != 24 - tail_at_stop)
+      fail($sformatf(
+           "%0d commands issued after the restart, expected %0d",
+           issue_order.size(),
+           24 - tail_at_stop
+           ));
+    if (ring_tail != 24) fail($sformatf("tail %0d at the end", ring_tail));
+    if (stopped || err_code != ERR_NONE) fail("error reported after the restart");
+    $display("stop_clear: tail %0d and %0d bursts in flight at the clear", tail_at_stop,
+             stale_bursts);
   endtask
 
   task automatic test_dma_error();
@@ -1910,6 +1974,8 @@ module tb_fnp_cmd;
     dma_quiet = 1'b1;
     datapath_quiet = 1'b1;
     fetch_error_slot = -1;
+    fetch_slow_after = -1;
+    fetch_slow_latency = 0;
     dma_error_index = -1;
     published = 0;
     fetch_latency_max = 30;
@@ -1936,6 +2002,7 @@ module tb_fnp_cmd;
       "empty":        test_empty();
       "illegal":      test_illegal();
       "dma_error":    test_dma_error();
+      "stop_clear":   test_stop_clear();
       "fetch_error":  test_fetch_error();
       "barrier":      test_barrier();
       "abort":        test_abort();

@@ -6,8 +6,8 @@ CMD_SEEDS := 1 2 3
 
 # Scenarios that need no case file, and those that also run in Verilator for coverage
 CMD_DIRECTED := order full wrap empty illegal dma_error fetch_error barrier codes retail stall \
-                vector_nan vector_abort
-CMD_VLT      := order fetch_error barrier codes retail vector_nan vector_abort
+                vector_nan vector_abort stop_clear
+CMD_VLT      := order fetch_error barrier codes retail vector_nan vector_abort stop_clear
 
 CMD_TESTS := $(foreach seed,$(CMD_SEEDS),cmd_steps_$(seed)_sim cmd_steps_late_$(seed)_sim) \
              cmd_steps_small_sim cmd_abort_sim cmd_dense_os_sim cmd_dense_ws_sim \

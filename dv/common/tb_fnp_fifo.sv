@@ -3,7 +3,8 @@ module tb_fnp_fifo #(
     parameter int DEPTH = 4,
     parameter int WIDTH = 16,
     parameter int CYCLES = 20000,
-    parameter int RESET_AT = 7000
+    parameter int RESET_AT = 7000,
+    parameter int EDGE_RESET_AT = 13000
 );
 
   localparam int COUNT_WIDTH = $clog2(DEPTH + 1);
@@ -92,14 +93,16 @@ module tb_fnp_fifo #(
   end
 
   // Stimulus, with the producer holding a pending transfer
-  int push_percent;
-  int pop_percent;
+  int   push_percent;
+  int   pop_percent;
+  logic edge_reset_seen;
 
   initial begin
     errors = 0;
     pushes = 0;
     pops = 0;
     full_cycles = 0;
+    edge_reset_seen = 1'b0;
     rst_n = 1'b0;
     in_valid = 1'b0;
     in_data = '0;
@@ -109,6 +112,15 @@ module tb_fnp_fifo #(
 
     for (int step = 0; step < CYCLES; step++) begin
       @(posedge clk);
+
+      // A one-cycle reset that starts and ends at a clock edge, with the
+      // output held back so that entries are queued when it comes
+      if (step == EDGE_RESET_AT) begin
+        rst_n <= 1'b0;
+      end else if (step == EDGE_RESET_AT + 1) begin
+        rst_n <= 1'b1;
+      end
+
       #0.5;
       if (step % 1000 == 0) begin
         push_percent = $urandom_range(10, 95);
@@ -119,15 +131,34 @@ module tb_fnp_fifo #(
         in_data  = WIDTH'($urandom());
       end
       out_ready = ($urandom_range(99) < pop_percent);
+      if (step >= EDGE_RESET_AT - 2 * DEPTH - 2 && step <= EDGE_RESET_AT + 1) begin
+        in_valid  = 1'b1;
+        out_ready = 1'b0;
+      end
+      if (step == EDGE_RESET_AT) begin
+        if (expected.size() == 0) begin
+          $error("no entry queued at the one-cycle reset");
+          errors++;
+        end
+        edge_reset_seen = 1'b1;
+      end
 
       // Reset in mid-traffic
-      rst_n = !(step >= RESET_AT && step < RESET_AT + 2);
+      if (step == RESET_AT) begin
+        rst_n = 1'b0;
+      end else if (step == RESET_AT + 2) begin
+        rst_n = 1'b1;
+      end
       if (!rst_n) begin
         in_valid = 1'b0;
       end
     end
 
     @(posedge clk);
+    if (!edge_reset_seen) begin
+      $error("the one-cycle reset did not take place");
+      errors++;
+    end
     if (pushes < CYCLES / 10 || pops < CYCLES / 10 || full_cycles == 0) begin
       $error("weak traffic: %0d pushes, %0d pops, %0d full cycles", pushes, pops, full_cycles);
       errors++;

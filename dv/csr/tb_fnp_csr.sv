@@ -139,8 +139,8 @@ module tb_fnp_csr;
       errors++;
       $error("PREADY low in the access phase at %h", addr);
     end
-    rdata     = o_prdata;
-    slverr    = o_pslverr;
+    rdata  = o_prdata;
+    slverr = o_pslverr;
     i_psel    <= 1'b0;
     i_penable <= 1'b0;
   endtask
@@ -221,6 +221,7 @@ module tb_fnp_csr;
     logic [31:0] rdata;
     logic [31:0] low;
     logic slverr;
+    int carry_sampled;
 
     i_psel = 1'b0;
     i_penable = 1'b0;
@@ -332,7 +333,7 @@ module tb_fnp_csr;
     aborting = 1'b1;
     write_ok(12'h008, 32'h1);
     read_expect(12'h008, 32'h3);
-    aborting = 1'b0;
+    aborting   = 1'b0;
     abort_done = 1'b1;
     pulse(abort_done_event);
     read_expect(12'h00C, 32'h9);
@@ -347,10 +348,10 @@ module tb_fnp_csr;
     read_expect(12'h008, 32'h0);
 
     // Error record shown as the sequencer holds it
-    stopped = 1'b1;
-    err_code = 4'd8;
+    stopped   = 1'b1;
+    err_code  = 4'd8;
     err_index = 32'h0000_0107;
-    err_next = 32'h0000_0109;
+    err_next  = 32'h0000_0109;
     pulse(err_event);
     read_expect(12'h00C, 32'h3);
     read_expect(12'h040, 32'h8);
@@ -387,10 +388,10 @@ module tb_fnp_csr;
 
     // Barrier and NaN records
     barrier_index = 32'h0000_003F;
-    barrier_irq = 1'b1;
+    barrier_irq   = 1'b1;
     pulse(barrier_event);
     barrier_index = 32'h0000_007F;
-    barrier_irq = 1'b0;
+    barrier_irq   = 1'b0;
     pulse(barrier_event);
     read_expect(12'h050, 32'h7F);
     read_expect(12'h054, 32'h2);
@@ -410,7 +411,7 @@ module tb_fnp_csr;
     mac_busy <= 1'b0;
     conflict <= 1'b1;
     repeat (3) @(posedge i_clk);
-    conflict <= 1'b0;
+    conflict  <= 1'b0;
     dma_stall <= 1'b1;
     repeat (7) @(posedge i_clk);
     dma_stall <= 1'b0;
@@ -425,24 +426,40 @@ module tb_fnp_csr;
       $error("cycle counter advanced %0d across back-to-back reads, expected 2", rdata - low);
     end
 
-    // Atomic read across a carry into the upper half
-    force dut.counter_r = {64'd0, 64'd0, 64'h0000_0004_FFFF_FFFE, 64'd0};
-    @(posedge i_clk);
-    release dut.counter_r;
-    mac_busy <= 1'b1;
-    apb(1'b0, 12'h088, '0, 4'h0, low, slverr);
-    repeat (4) @(posedge i_clk);
-    apb(1'b0, 12'h08C, '0, 4'h0, rdata, slverr);
-    mac_busy <= 1'b0;
-    if (!((low >= 32'hFFFF_FFFE && rdata == 32'h4) || (low < 32'h10 && rdata == 32'h5))) begin
+    // Atomic read across a carry into the upper half. The LO read comes one
+    // cycle later each round, so one of them samples the cycle in which the
+    // carry into the upper half is still pending.
+    carry_sampled = 0;
+    for (int start = 0; start < 4; start++) begin
+      force dut.counter_low_r = {32'd0, 32'd0, 32'hFFFF_FFFE, 32'd0};
+      force dut.counter_high_r = {32'd0, 32'd0, 32'h0000_0004, 32'd0};
+      @(posedge i_clk);
+      release dut.counter_low_r;
+      release dut.counter_high_r;
+      mac_busy <= 1'b1;
+      repeat (start) @(posedge i_clk);
+      apb(1'b0, 12'h088, '0, 4'h0, low, slverr);
+      repeat (4) @(posedge i_clk);
+      apb(1'b0, 12'h08C, '0, 4'h0, rdata, slverr);
+      mac_busy <= 1'b0;
+      if (!((low >= 32'hFFFF_FFF0 && rdata == 32'h4) || (low < 32'h10 && rdata == 32'h5))) begin
+        errors++;
+        $error("counter read not atomic: low %h high %h", low, rdata);
+      end
+      $display("atomic read round %0d: low %h high %h", start, low, rdata);
+      if (low == 32'h0) begin
+        carry_sampled++;
+      end
+    end
+    if (carry_sampled == 0) begin
       errors++;
-      $error("counter read not atomic: low %h high %h", low, rdata);
+      $error("no LO read sampled the cycle of a pending carry");
     end
 
     // Reset in mid-traffic, then an access in the first cycle after it
-    err_code = '0;
+    err_code  = '0;
     err_index = '0;
-    err_next = '0;
+    err_next  = '0;
     write_ok(12'h014, 32'hF);
     i_psel    <= 1'b1;
     i_penable <= 1'b0;
@@ -450,7 +467,7 @@ module tb_fnp_csr;
     i_paddr   <= 12'h02C;
     i_pwdata  <= 32'hFFFF;
     @(posedge i_clk);
-    i_rst_n <= 1'b0;
+    i_rst_n   <= 1'b0;
     i_penable <= 1'b1;
     @(posedge i_clk);
     #0;

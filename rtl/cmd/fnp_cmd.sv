@@ -129,6 +129,8 @@ module fnp_cmd
   logic [CMD_W-1:0] cmd_data;
   cmd_index_t cmd_index;
   logic cmd_ready;
+  logic queued_valid;
+  cmd_index_t queued_index;
   logic fetch_err;
   err_code_e fetch_err_code;
   cmd_index_t fetch_err_index;
@@ -204,8 +206,8 @@ module fnp_cmd
       .i_dma_err_resp    (i_dma_err_resp),
       .i_dma_err_index   (i_dma_err_index),
       .i_unissued        (unissued),
-      .i_next_valid      (next_valid),
-      .i_next_index      (next_index),
+      .i_next_valid      (next_valid || queued_valid),
+      .i_next_index      (next_valid ? next_index : queued_index),
       .i_ring_tail       (o_ring_tail),
       .i_issued_busy     (issued_busy),
       .i_busy            (busy),
@@ -235,6 +237,7 @@ module fnp_cmd
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_clear           (clear),
+      .i_abort           (o_abort),
       .i_run             (run_fetch),
       .i_ring_base       (i_ring_base),
       .i_ring_size       (i_ring_size),
@@ -255,6 +258,8 @@ module fnp_cmd
       .o_cmd_data        (cmd_data),
       .o_cmd_index       (cmd_index),
       .i_cmd_ready       (cmd_ready),
+      .o_queued_valid    (queued_valid),
+      .o_queued_index    (queued_index),
       .o_err             (fetch_err),
       .o_err_code        (fetch_err_code),
       .o_err_index       (fetch_err_index),

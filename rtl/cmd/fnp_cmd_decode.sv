@@ -488,17 +488,18 @@ module fnp_cmd_decode
     end
   end
 
-  // VECTOR extents. The multiplies get a cycle of their own, and the sums,
-  // the limit and the overlap of outputs with inputs the next one. Each
-  // pitch is multiplied in two byte halves, because a full 16 x 16 product
-  // misses the clock at the slow corner, and the halves are added with the
-  // base.
+  // VECTOR extents. The multiplies get a cycle of their own, together with
+  // the base plus the row words, and the sums, the limit and the overlap of
+  // outputs with inputs the next one. Each pitch is multiplied in two byte
+  // halves, because a full 16 x 16 product misses the clock at the slow
+  // corner, and the halves are added with the base.
   localparam int HALF_W = UMEM_ADDR_W / 2;
   localparam int PRODUCT_W = UMEM_ADDR_W + HALF_W;
   localparam int EXTENT_W = 2 * UMEM_ADDR_W + 1;
 
   logic [VEC_OPERANDS-1:0][PRODUCT_W-1:0] product_low_r;
   logic [VEC_OPERANDS-1:0][PRODUCT_W-1:0] product_high_r;
+  logic [VEC_OPERANDS-1:0][EXTENT_W-1:0] row_end_r;
   logic [VEC_OPERANDS-1:0][EXTENT_W-1:0] extent_end;
   umem_addr_t [VEC_OPERANDS-1:0] last_word;
   umem_addr_t [VEC_OPERANDS-1:0] last_word_r;
@@ -516,6 +517,8 @@ module fnp_cmd_decode
             * PRODUCT_W'(b_vpu_r.operand[operand].pitch[HALF_W-1:0]);
         product_high_r[operand] <= PRODUCT_W'(b_rows_minus_one_r)
             * PRODUCT_W'(b_vpu_r.operand[operand].pitch[UMEM_ADDR_W-1:HALF_W]);
+        row_end_r[operand] <= EXTENT_W'(b_vpu_r.operand[operand].base)
+            + EXTENT_W'(b_row_words_r[operand]) - 1'b1;
       end
     end
   end
@@ -523,9 +526,8 @@ module fnp_cmd_decode
   always_comb begin
     limit_bad = 1'b0;
     for (int operand = 0; operand < VEC_OPERANDS; operand++) begin
-      extent_end[operand] = EXTENT_W'(b_vpu_r.operand[operand].base)
-          + EXTENT_W'(product_low_r[operand]) + (EXTENT_W'(product_high_r[operand]) << HALF_W)
-          + EXTENT_W'(b_row_words_r[operand]) - 1'b1;
+      extent_end[operand] = row_end_r[operand] + EXTENT_W'(product_low_r[operand])
+          + (EXTENT_W'(product_high_r[operand]) << HALF_W);
       last_word[operand] = extent_end[operand][UMEM_ADDR_W-1:0];
       if (b_vpu_r.operand[operand].used && extent_end[operand][2*UMEM_ADDR_W:UMEM_ADDR_W] != '0)
       begin

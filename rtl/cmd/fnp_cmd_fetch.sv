@@ -4,6 +4,9 @@
 // buffer can take, so returning beats are always accepted. RING_TAIL moves
 // when the second beat of a command arrives. A burst with an error response
 // reports the index of its first command and stops the fetcher until clear.
+// Commands still in flight at a clear or a RING_TAIL write are counted as
+// stale and dropped when they arrive, and only an abort, under which the DMA
+// discards them, forgets them.
 module fnp_cmd_fetch
   import fnp_pkg::*;
 #(
@@ -13,6 +16,7 @@ module fnp_cmd_fetch
     input logic i_rst_n,
 
     input logic i_clear,
+    input logic i_abort,
     input logic i_run,
 
     // Ring registers
@@ -41,6 +45,10 @@ module fnp_cmd_fetch
     output cmd_index_t             o_cmd_index,
     input  logic                   i_cmd_ready,
 
+    // Oldest command still in the buffer behind the output stage
+    output logic       o_queued_valid,
+    output cmd_index_t o_queued_index,
+
     output logic       o_err,
     output err_code_e  o_err_code,
     output cmd_index_t o_err_index,
@@ -66,6 +74,9 @@ module fnp_cmd_fetch
   logic fifo_rst_n;
   logic fifo_push;
   logic fifo_ready;
+  logic fifo_valid;
+  logic stage_take;
+  cmd_index_t fifo_index;
   logic [COUNT_W-1:0] fifo_count;
   logic [CMD_W-1:0] fifo_in;
   logic [CMD_W-1:0] fifo_out;
@@ -102,21 +113,56 @@ module fnp_cmd_fetch
     end
   end
 
+  // The ring registers only change while the block is disabled, so a copy
+  // one cycle old is always current when we fetch, and the request path
+  // starts from flops
+  logic [16:0] ring_size_r;
+  logic [16:0] slot_mask_r;
+  dram_addr_t ring_base_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ring_size_r <= 17'd1;
+      slot_mask_r <= '0;
+      ring_base_r <= '0;
+    end else begin
+      ring_size_r <= i_ring_size;
+      slot_mask_r <= i_ring_size - 17'd1;
+      ring_base_r <= i_ring_base;
+    end
+  end
+
   assign pending = pending_r;
-  assign slot = 17'(fetch_index_r) & (i_ring_size - 17'd1);
-  assign to_ring_end = i_ring_size - slot;
-  assign page_slot = i_ring_base[11:6] + slot[5:0];
+  assign slot = 17'(fetch_index_r) & slot_mask_r;
+  assign to_ring_end = ring_size_r - slot;
+  assign page_slot = ring_base_r[11:6] + slot[5:0];
   assign to_page_end = 7'(COMMANDS_PER_PAGE) - {1'b0, page_slot};
   assign free_slots = (COUNT_W + 1)'(BUFFER_DEPTH) - (COUNT_W + 1)'(outstanding_r)
       - (COUNT_W + 1)'(fifo_count);
 
+  // The room to the end of the ring and of the page follows the index in the
+  // same way, a cycle late, which the cycle without a request after each
+  // move covers
+  logic [2:0] ring_room_r;
+  logic [2:0] page_room_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ring_room_r <= '0;
+      page_room_r <= '0;
+    end else begin
+      ring_room_r <= limit4(32'(to_ring_end));
+      page_room_r <= limit4(32'(to_page_end));
+    end
+  end
+
   always_comb begin
     count = limit4(pending);
-    if (limit4(32'(to_ring_end)) < count) begin
-      count = limit4(32'(to_ring_end));
+    if (ring_room_r < count) begin
+      count = ring_room_r;
     end
-    if (limit4(32'(to_page_end)) < count) begin
-      count = limit4(32'(to_page_end));
+    if (page_room_r < count) begin
+      count = page_room_r;
     end
     if (limit4(32'(free_slots)) < count) begin
       count = limit4(32'(free_slots));
@@ -161,7 +207,7 @@ module fnp_cmd_fetch
 
   always_ff @(posedge i_clk) begin
     if (load_request) begin
-      req_addr_r  <= i_ring_base + AXI_ADDR_W'({slot, 6'b0});
+      req_addr_r  <= ring_base_r + AXI_ADDR_W'({slot, 6'b0});
       req_count_r <= count;
     end
   end
@@ -190,17 +236,17 @@ module fnp_cmd_fetch
   assign fifo_in = {i_fetch_data, low_half_r};
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
+    if (!i_rst_n || i_abort) begin
       outstanding_r <= '0;
       stale_r       <= '0;
       high_half_r   <= 1'b0;
       burst_start_r <= 1'b1;
-      failed_r      <= 1'b0;
     end else begin
       outstanding_r <= outstanding_nxt;
 
-      // Commands still on their way when the tail is moved belong to the old position
-      if (i_tail_write) begin
+      // Commands still on their way when the tail is moved or the sequencer
+      // is cleared belong to the old position
+      if (i_tail_write || i_clear) begin
         stale_r <= outstanding_nxt;
       end else if (command_done && stale) begin
         stale_r <= stale_r - 1'b1;
@@ -210,9 +256,14 @@ module fnp_cmd_fetch
         high_half_r   <= !high_half_r;
         burst_start_r <= i_fetch_data_last;
       end
-      if (beat_error) begin
-        failed_r <= 1'b1;
-      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      failed_r <= 1'b0;
+    end else if (beat_error) begin
+      failed_r <= 1'b1;
     end
   end
 
@@ -252,16 +303,61 @@ module fnp_cmd_fetch
       .i_valid(fifo_push),
       .o_ready(fifo_ready),
       .i_data (fifo_in),
-      .o_valid(o_cmd_valid),
-      .i_ready(i_cmd_ready),
+      .o_valid(fifo_valid),
+      .i_ready(stage_take),
       .o_data (fifo_out),
       .o_count(fifo_count)
   );
 
   // Commands arrive in index order, so the head is as far behind the tail as the buffer is full
-  assign o_cmd_index = tail_r - CMD_INDEX_W'(fifo_count);
-  assign o_cmd_data = fifo_out;
-  assign o_busy = req_valid_r || outstanding_r != '0 || o_cmd_valid;
+  assign fifo_index = tail_r - CMD_INDEX_W'(fifo_count);
+
+  // Output stage of two registers, so that decode starts from flops rather
+  // than from the buffer's read mux. It takes from the buffer only while its
+  // second entry is free, which keeps its ready a flop.
+  logic out_valid_r;
+  logic spare_valid_r;
+  logic [CMD_W-1:0] out_data_r;
+  logic [CMD_W-1:0] spare_data_r;
+  cmd_index_t out_index_r;
+  cmd_index_t spare_index_r;
+  logic out_free;
+
+  assign stage_take = fifo_valid && !spare_valid_r;
+  assign out_free   = !out_valid_r || i_cmd_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!fifo_rst_n) begin
+      out_valid_r   <= 1'b0;
+      spare_valid_r <= 1'b0;
+    end else if (out_free) begin
+      out_valid_r   <= spare_valid_r || stage_take;
+      spare_valid_r <= 1'b0;
+    end else if (stage_take) begin
+      spare_valid_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (out_free && spare_valid_r) begin
+      out_data_r  <= spare_data_r;
+      out_index_r <= spare_index_r;
+    end else if (out_free && stage_take) begin
+      out_data_r  <= fifo_out;
+      out_index_r <= fifo_index;
+    end
+    if (!out_free && stage_take) begin
+      spare_data_r  <= fifo_out;
+      spare_index_r <= fifo_index;
+    end
+  end
+
+  assign o_queued_valid = fifo_valid;
+  assign o_queued_index = fifo_index;
+  assign o_cmd_valid = out_valid_r;
+  assign o_cmd_data = out_data_r;
+  assign o_cmd_index = out_index_r;
+  assign o_busy = req_valid_r || outstanding_r != '0 || fifo_valid || out_valid_r;
 
 `ifndef SYNTHESIS
   // Checks
@@ -291,6 +387,19 @@ module fnp_cmd_fetch
   a_stale_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stale_r <= outstanding_r)
   else $error("fnp_cmd_fetch: more stale commands than commands in flight");
+
+  a_stage_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) spare_valid_r |-> out_valid_r)
+  else $error("fnp_cmd_fetch: second output entry held with the first empty");
+
+  a_output_held :
+  assert property (@(posedge i_clk) disable iff (!fifo_rst_n)
+      fifo_rst_n && o_cmd_valid && !i_cmd_ready |=> o_cmd_valid && $stable(
+      o_cmd_data
+  ) && $stable(
+      o_cmd_index
+  ))
+  else $error("fnp_cmd_fetch: command dropped or changed before decode took it");
 
   a_credit_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

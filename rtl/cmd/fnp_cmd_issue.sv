@@ -1,6 +1,6 @@
 // Issue stage, the only stall point of the contraction path
 //
-// Steps leave the step FIFO in loop order, at most one a cycle. Every update
+// Steps leave the step queue in loop order, at most one a cycle. Every update
 // that a step causes reaches the reduction network at a cycle we know at
 // issue, so we keep the recent update rows with their times and hold a step
 // whose row would come too soon after the same row. Times are kept relative
@@ -10,7 +10,7 @@ module fnp_cmd_issue
   import fnp_pkg::*;
   import fnp_cmd_pkg::*;
 #(
-    parameter int STEP_DEPTH = 16
+    parameter int STEP_DEPTH = 32
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -66,7 +66,7 @@ module fnp_cmd_issue
     return (value == '0) ? '0 : value - 1'b1;
   endfunction
 
-  // Step FIFO
+  // Step queue
   logic fifo_valid;
   step_t head;
   logic issue;
@@ -75,7 +75,7 @@ module fnp_cmd_issue
 
   assign fifo_rst_n = i_rst_n && !i_clear;
 
-  fnp_fifo #(
+  fnp_cmd_step_queue #(
       .DEPTH(STEP_DEPTH),
       .WIDTH($bits(step_t))
   ) u_steps (

@@ -1,10 +1,11 @@
 // Region scoreboard and issue queues
 //
 // Entries are allocated in program order and issue in order from the head.
-// A new entry compares its regions with every live entry once, at
-// allocation, and keeps a dependency bit for each unretired earlier entry it
-// conflicts with. A retirement clears its column, so the head issues when its
-// row is empty. Payloads wait in per-queue FIFOs and are released by issue.
+// A new entry compares its regions with every live entry once, in the cycle
+// after its allocation, and keeps a dependency bit for each unretired earlier
+// entry it conflicts with. A retirement clears its column, so the head issues
+// when its row is empty. Payloads wait in per-queue FIFOs and are released by
+// issue.
 module fnp_cmd_scoreboard
   import fnp_pkg::*;
   import fnp_cmd_pkg::*;
@@ -147,40 +148,72 @@ module fnp_cmd_scoreboard
   assign o_alloc_tag = alloc_tag;
 
   // The new command depends on every live earlier entry that writes what it
-  // touches or reads what it writes
+  // touches or reads what it writes. We compare in the cycle after
+  // allocation, from a registered copy of its regions, so that the decode
+  // logic in front of the allocation and the compares do not share a cycle.
+  // The entries that were live at allocation are kept as a mask, and an entry
+  // does not issue before its row is written.
+  logic settle_r;
+  sb_tag_t settle_tag_r;
+  range_t [READ_REGIONS-1:0] settle_reads_r;
+  range_t [WRITE_REGIONS-1:0] settle_writes_r;
+  logic [SB_ENTRIES-1:0] settle_older_r;
+  logic [SB_ENTRIES-1:0] conflicts;
+
   always_comb begin
     for (int entry = 0; entry < SB_ENTRIES; entry++) begin
-      new_depends[entry] = 1'b0;
+      conflicts[entry] = 1'b0;
       for (int write = 0; write < WRITE_REGIONS; write++) begin
         for (int read = 0; read < READ_REGIONS; read++) begin
-          if (ranges_overlap(writes_r[entry][write], i_item.reads[read])) begin
-            new_depends[entry] = 1'b1;
+          if (ranges_overlap(writes_r[entry][write], settle_reads_r[read])) begin
+            conflicts[entry] = 1'b1;
           end
         end
         for (int other = 0; other < WRITE_REGIONS; other++) begin
-          if (ranges_overlap(writes_r[entry][write], i_item.writes[other])) begin
-            new_depends[entry] = 1'b1;
+          if (ranges_overlap(writes_r[entry][write], settle_writes_r[other])) begin
+            conflicts[entry] = 1'b1;
           end
         end
       end
       for (int read = 0; read < READ_REGIONS; read++) begin
         for (int write = 0; write < WRITE_REGIONS; write++) begin
-          if (ranges_overlap(reads_r[entry][read], i_item.writes[write])) begin
-            new_depends[entry] = 1'b1;
+          if (ranges_overlap(reads_r[entry][read], settle_writes_r[write])) begin
+            conflicts[entry] = 1'b1;
           end
         end
       end
     end
-    new_depends = new_depends & valid_r & ~retired_r & ~retiring;
+    new_depends = conflicts & settle_older_r & ~retiring;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      settle_r <= 1'b0;
+    end else begin
+      settle_r <= allocate;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (allocate) begin
+      settle_tag_r <= alloc_tag;
+      settle_reads_r <= i_item.reads;
+      settle_writes_r <= i_item.writes;
+      settle_older_r <= valid_r & ~retired_r & ~retiring;
+    end
   end
 
   // Issue from the head
   logic head_live;
+  logic head_settling;
+  logic [SB_ENTRIES-1:0] head_depends;
   logic head_ready;
   logic issue;
 
   assign head_live = issue_ptr_r != alloc_ptr_r;
-  assign head_ready = head_live && depends_r[issue_tag] == '0;
+  assign head_settling = settle_r && settle_tag_r == issue_tag;
+  assign head_depends = head_settling ? new_depends : depends_r[issue_tag];
+  assign head_ready = head_live && !head_settling && depends_r[issue_tag] == '0;
   assign issue = head_ready && i_run && !i_clear && kind_r[issue_tag] != SB_ILLEGAL;
 
   assign o_head_illegal = head_live && kind_r[issue_tag] == SB_ILLEGAL;
@@ -209,11 +242,14 @@ module fnp_cmd_scoreboard
         depends_r[entry] <= depends_r[entry] & ~retiring;
       end
       retired_r <= retired_r | (retiring & valid_r);
+      if (settle_r) begin
+        depends_r[settle_tag_r] <= new_depends;
+      end
       if (allocate) begin
         valid_r[alloc_tag] <= 1'b1;
         issued_r[alloc_tag] <= 1'b0;
         retired_r[alloc_tag] <= 1'b0;
-        depends_r[alloc_tag] <= new_depends;
+        depends_r[alloc_tag] <= '0;
         alloc_ptr_r <= alloc_ptr_r + 1'b1;
       end
       if (issue) begin
@@ -250,7 +286,7 @@ module fnp_cmd_scoreboard
   end
 
   assign o_head_waits_dma = head_live && kind_r[issue_tag] == SB_CONTRACT
-      && (depends_r[issue_tag] & dma_entries) != '0;
+      && (head_depends & dma_entries) != '0;
 
   // Payload queues, released one by one by issue
   logic queue_rst_n;
@@ -413,8 +449,12 @@ module fnp_cmd_scoreboard
 
   a_depends_older :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      allocate |-> (new_depends & ~valid_r) == '0)
-  else $error("fnp_cmd_scoreboard: dependency on a free entry");
+      settle_r |-> (new_depends & ~valid_r) == '0 && !new_depends[settle_tag_r])
+  else $error("fnp_cmd_scoreboard: dependency on a free entry or on itself");
+
+  a_settle_not_issued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) settle_r |-> !issued_r[settle_tag_r])
+  else $error("fnp_cmd_scoreboard: entry issued before its dependencies were known");
 
   a_head_not_issued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

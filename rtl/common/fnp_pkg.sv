@@ -22,8 +22,8 @@ package fnp_pkg;
   localparam int unsigned BLOCK_WORDS = 16;
   localparam int unsigned WB_MAX_WORDS = 32;
   localparam int unsigned DMA_PORT_WORDS = 2;
-  localparam int unsigned STAGE_DEPTH = 16;
-  localparam int unsigned WB_ENTRIES = 8;
+  localparam int unsigned STAGE_DEPTH = 32;
+  localparam int unsigned WB_ENTRIES = 32;
   localparam int unsigned VPU_PORT_WORDS = 8;
 
   // Accumulation memory
@@ -228,7 +228,7 @@ package fnp_pkg;
   localparam int unsigned PARAM_WORDS = 15;
   localparam int unsigned VEC_GROUP = 32;
   localparam int unsigned VPU_FMA_LATENCY = 3;
-  localparam int unsigned VPU_DIVSQRT_LATENCY = 7;
+  localparam int unsigned VPU_DIVSQRT_LATENCY = 8;
 
   typedef enum logic [3:0] {
     VOP_COPY    = 4'd0,

@@ -82,14 +82,14 @@ module fnp_skid #(
   // Checks
   a_input_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && !o_ready |=> i_valid && $stable(
+      i_rst_n && i_valid && !o_ready |=> i_valid && $stable(
       i_data
   ))
   else $error("fnp_skid: upstream dropped or changed a pending transfer");
 
   a_output_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid && !i_ready |=> o_valid && $stable(
+      i_rst_n && o_valid && !i_ready |=> o_valid && $stable(
       o_data
   ))
   else $error("fnp_skid: output dropped or changed before it was taken");

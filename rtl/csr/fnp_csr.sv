@@ -8,52 +8,52 @@
 module fnp_csr
   import fnp_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
     // APB4 completer
-    input  logic                  i_psel,
-    input  logic                  i_penable,
-    input  logic                  i_pwrite,
-    input  logic [APB_ADDR_W-1:0] i_paddr,
-    input  logic [APB_DATA_W-1:0] i_pwdata,
-    input  logic [           3:0] i_pstrb,
-    input  logic [           2:0] i_pprot,
-    output logic [APB_DATA_W-1:0] o_prdata,
-    output logic                  o_pready,
-    output logic                  o_pslverr,
-    output logic                  o_irq,
+    input  logic                        i_psel,
+    input  logic                        i_penable,
+    input  logic                        i_pwrite,
+    input  logic       [APB_ADDR_W-1:0] i_paddr,
+    input  logic       [APB_DATA_W-1:0] i_pwdata,
+    input  logic       [           3:0] i_pstrb,
+    input  logic       [           2:0] i_pprot,
+    output logic       [APB_DATA_W-1:0] o_prdata,
+    output logic                        o_pready,
+    output logic                        o_pslverr,
+    output logic                        o_irq,
     // control to the sequencer
-    output logic                  o_enable,
-    output logic                  o_abort_set,
-    output logic                  o_ctrl_clear,
-    output dram_addr_t            o_ring_base,
-    output logic [          16:0] o_ring_size,
-    output cmd_index_t            o_ring_head,
-    output logic                  o_tail_write,
-    output cmd_index_t            o_tail_wdata,
-    input  cmd_index_t            i_ring_tail,
-    output logic                  o_prec_write,
-    output prec_cfg_t             o_prec_wdata,
-    input  prec_cfg_t             i_prec,
+    output logic                        o_enable,
+    output logic                        o_abort_set,
+    output logic                        o_ctrl_clear,
+    output dram_addr_t                  o_ring_base,
+    output logic       [          16:0] o_ring_size,
+    output cmd_index_t                  o_ring_head,
+    output logic                        o_tail_write,
+    output cmd_index_t                  o_tail_wdata,
+    input  cmd_index_t                  i_ring_tail,
+    output logic                        o_prec_write,
+    output prec_cfg_t                   o_prec_wdata,
+    input  prec_cfg_t                   i_prec,
     // status from the sequencer
-    input  logic                  i_idle,
-    input  logic                  i_stopped,
-    input  logic                  i_aborting,
-    input  logic                  i_abort_done,
-    input  logic [           3:0] i_err_code,
-    input  cmd_index_t            i_err_index,
-    input  cmd_index_t            i_err_next,
-    input  logic                  i_err_event,
-    input  logic                  i_abort_done_event,
-    input  logic                  i_nan_event,
-    input  cmd_index_t            i_nan_index,
-    input  logic                  i_barrier_event,
-    input  cmd_index_t            i_barrier_index,
-    input  logic                  i_barrier_irq,
+    input  logic                        i_idle,
+    input  logic                        i_stopped,
+    input  logic                        i_aborting,
+    input  logic                        i_abort_done,
+    input  logic       [           3:0] i_err_code,
+    input  cmd_index_t                  i_err_index,
+    input  cmd_index_t                  i_err_next,
+    input  logic                        i_err_event,
+    input  logic                        i_abort_done_event,
+    input  logic                        i_nan_event,
+    input  cmd_index_t                  i_nan_index,
+    input  logic                        i_barrier_event,
+    input  cmd_index_t                  i_barrier_index,
+    input  logic                        i_barrier_irq,
     // counter events
-    input  logic                  i_mac_busy,
-    input  logic                  i_conflict,
-    input  logic                  i_dma_stall
+    input  logic                        i_mac_busy,
+    input  logic                        i_conflict,
+    input  logic                        i_dma_stall
 );
 
   // Register offsets
@@ -87,7 +87,7 @@ module fnp_csr
   localparam int unsigned IRQ_ABORT_DONE = 3;
 
   localparam int unsigned COUNTERS = 4;
-  localparam int unsigned COUNTER_W = 64;
+  localparam int unsigned HALF_W = 32;
   localparam int unsigned CNT_CYCLES = 0;
   localparam int unsigned CNT_MAC_BUSY = 1;
   localparam int unsigned CNT_CONFLICT = 2;
@@ -115,7 +115,9 @@ module fnp_csr
   cmd_index_t nan_index_r;
   cmd_index_t barrier_index_r;
   cmd_index_t barrier_count_r;
-  logic [COUNTERS-1:0][COUNTER_W-1:0] counter_r;
+  logic [COUNTERS-1:0][HALF_W-1:0] counter_low_r;
+  logic [COUNTERS-1:0][HALF_W-1:0] counter_high_r;
+  logic [COUNTERS-1:0] carry_r;
   logic [APB_DATA_W-1:0] shadow_r;
 
   // Setup-phase decode, registered for the access phase
@@ -127,6 +129,8 @@ module fnp_csr
   logic shadow_load_r;
   logic [APB_DATA_W-1:0] shadow_nxt;
   logic [APB_DATA_W-1:0] shadow_value_r;
+  logic shadow_carry_nxt;
+  logic shadow_carry_r;
 
   logic [1:0] counter_select;
   logic counter_hi;
@@ -149,13 +153,16 @@ module fnp_csr
   assign status_value = {27'd0, nan_seen_r, i_abort_done, i_aborting, i_stopped, i_idle};
 
   always_comb begin
-    rdata_nxt       = '0;
-    error_nxt       = 1'b0;
-    shadow_load_nxt = 1'b0;
-    shadow_nxt      = '0;
+    rdata_nxt        = '0;
+    error_nxt        = 1'b0;
+    shadow_load_nxt  = 1'b0;
+    shadow_nxt       = '0;
+    shadow_carry_nxt = 1'b0;
 
     if (i_pwrite) begin
-      case ({i_paddr[APB_ADDR_W-1:2], 2'b00})
+      case ({
+        i_paddr[APB_ADDR_W-1:2], 2'b00
+      })
         ADDR_CTRL, ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE, ADDR_RING_HEAD: error_nxt = 1'b0;
         ADDR_PREC: error_nxt = !i_idle || !prec_ok;
         ADDR_RING_BASE_LO, ADDR_RING_BASE_HI, ADDR_RING_TAIL: error_nxt = enable_r;
@@ -166,11 +173,14 @@ module fnp_csr
         error_nxt = 1'b1;
       end
     end else if (counter_space) begin
-      rdata_nxt = counter_hi ? shadow_r : counter_r[counter_select][APB_DATA_W-1:0];
+      rdata_nxt = counter_hi ? shadow_r : counter_low_r[counter_select];
       shadow_load_nxt = !counter_hi;
-      shadow_nxt = counter_r[counter_select][COUNTER_W-1:APB_DATA_W];
+      shadow_nxt = counter_high_r[counter_select];
+      shadow_carry_nxt = carry_r[counter_select];
     end else begin
-      case ({i_paddr[APB_ADDR_W-1:2], 2'b00})
+      case ({
+        i_paddr[APB_ADDR_W-1:2], 2'b00
+      })
         ADDR_ID: rdata_nxt = ID_VALUE;
         ADDR_VERSION: rdata_nxt = VERSION_VALUE;
         ADDR_CTRL: rdata_nxt = {30'd0, abort_r, enable_r};
@@ -204,6 +214,7 @@ module fnp_csr
       error_r        <= 1'b0;
       shadow_load_r  <= 1'b0;
       shadow_value_r <= '0;
+      shadow_carry_r <= 1'b0;
       addr_r         <= '0;
       wdata_r        <= '0;
       write_r        <= 1'b0;
@@ -212,6 +223,7 @@ module fnp_csr
       error_r        <= error_nxt;
       shadow_load_r  <= shadow_load_nxt;
       shadow_value_r <= shadow_nxt;
+      shadow_carry_r <= shadow_carry_nxt;
       addr_r         <= {i_paddr[APB_ADDR_W-1:2], 2'b00};
       wdata_r        <= i_pwdata;
       write_r        <= i_pwrite;
@@ -241,10 +253,10 @@ module fnp_csr
   assign write_ring_size    = write_ok && (addr_r == ADDR_RING_SIZE);
   assign write_ring_head    = write_ok && (addr_r == ADDR_RING_HEAD);
 
-  assign o_tail_write = write_ok && (addr_r == ADDR_RING_TAIL);
-  assign o_tail_wdata = wdata_r;
-  assign o_prec_write = write_ok && (addr_r == ADDR_PREC);
-  assign o_prec_wdata = prec_cfg_t'(wdata_r[7:0]);
+  assign o_tail_write       = write_ok && (addr_r == ADDR_RING_TAIL);
+  assign o_tail_wdata       = wdata_r;
+  assign o_prec_write       = write_ok && (addr_r == ADDR_PREC);
+  assign o_prec_wdata       = prec_cfg_t'(wdata_r[7:0]);
 
   // Control register
   logic abort_request;
@@ -362,6 +374,12 @@ module fnp_csr
   end
 
   // Counters and the shadow of their upper halves
+  //
+  // Each counter is two 32-bit halves. A wrap of the low half sets carry_r,
+  // and the high half takes it one cycle later, so for that one cycle the
+  // counter is {high + carry, low}. A LO read samples the carry with the high
+  // half and the shadow adds it in the access phase, which keeps the pair
+  // exactly as it was in the sampling cycle.
   logic [COUNTERS-1:0] counter_events;
   assign counter_events[CNT_CYCLES]    = 1'b1;
   assign counter_events[CNT_MAC_BUSY]  = i_mac_busy;
@@ -369,35 +387,46 @@ module fnp_csr
   assign counter_events[CNT_DMA_STALL] = i_dma_stall;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      counter_r <= '0;
-      shadow_r  <= '0;
+    if (!i_rst_n || counter_clear) begin
+      counter_low_r  <= '0;
+      counter_high_r <= '0;
+      carry_r        <= '0;
     end else begin
       for (int unsigned index = 0; index < COUNTERS; index++) begin
-        if (counter_clear) begin
-          counter_r[index] <= '0;
-        end else if (counter_events[index]) begin
-          counter_r[index] <= counter_r[index] + 1'b1;
+        if (counter_events[index]) begin
+          counter_low_r[index] <= counter_low_r[index] + 1'b1;
         end
+        carry_r[index] <= counter_events[index] && counter_low_r[index] == '1;
+        counter_high_r[index] <= counter_high_r[index] + HALF_W'(carry_r[index]);
       end
-      if (access && shadow_load_r) begin
-        shadow_r <= shadow_value_r;
-      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_r <= '0;
+    end else if (access && shadow_load_r) begin
+      shadow_r <= shadow_value_r + HALF_W'(shadow_carry_r);
     end
   end
 
   // Assertions
 `ifndef SYNTHESIS
   property p_access_after_setup;
-    @(posedge i_clk) disable iff (!i_rst_n) (i_psel && i_penable) |-> $past(i_psel);
+    @(posedge i_clk) disable iff (!i_rst_n) (i_psel && i_penable) |-> $past(
+        i_psel
+    );
   endproperty
   a_access_after_setup :
   assert property (p_access_after_setup)
   else $error("APB access phase without a setup phase");
 
   property p_stable_address;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      (i_psel && i_penable) |-> $stable(i_paddr) && $stable(i_pwrite);
+    @(posedge i_clk) disable iff (!i_rst_n) (i_psel && i_penable) |-> $stable(
+        i_paddr
+    ) && $stable(
+        i_pwrite
+    );
   endproperty
   a_stable_address :
   assert property (p_stable_address)
@@ -418,11 +447,21 @@ module fnp_csr
   else $error("PREADY or PSLVERR outside an access phase");
 
   property p_irq_follows_status;
-    @(posedge i_clk) disable iff (!i_rst_n) o_irq == $past(|(irq_status_r & irq_enable_r));
+    @(posedge i_clk) disable iff (!i_rst_n) o_irq == $past(
+        |(irq_status_r & irq_enable_r)
+    );
   endproperty
   a_irq_follows_status :
   assert property (p_irq_follows_status)
   else $error("interrupt does not follow its status");
+
+  // The low half wraps at most once in 2^32 cycles, so a carry never waits
+  property p_carry_taken;
+    @(posedge i_clk) disable iff (!i_rst_n) carry_r != '0 |=> carry_r == '0;
+  endproperty
+  a_carry_taken :
+  assert property (p_carry_taken)
+  else $error("counter carry pending two cycles in a row");
 `endif
 
   logic unused_inputs;
