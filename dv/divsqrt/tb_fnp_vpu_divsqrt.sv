@@ -1,6 +1,7 @@
 // Streams generated divides and square roots through fnp_vpu_divsqrt and checks every result
 module tb_fnp_vpu_divsqrt;
   import fnp_pkg::*;
+  import fnp_tb_lane_cases_pkg::*;
 
   localparam int MIN_CASES = 1000;
   localparam int IDLE_ONE_IN = 8;
@@ -109,14 +110,12 @@ module tb_fnp_vpu_divsqrt;
   endtask
 
   int file;
-  int fields;
   int index;
   int gap;
   int reset_at;
   int expected_cases;
   logic reset_done;
-  logic [31:0] word[4];
-  string path;
+  case_t words;
   operation_t next;
 
   initial begin
@@ -130,19 +129,10 @@ module tb_fnp_vpu_divsqrt;
     rst_n = 1'b0;
     idle();
 
-    if (!$value$plusargs("cases=%s", path)) begin
-      $fatal(1, "TEST FAILED: no +cases=FILE given");
-    end
     if (!$value$plusargs("reset_at=%d", reset_at)) begin
       reset_at = RESET_AT_DEFAULT;
     end
-    file = $fopen(path, "r");
-    if (file == 0) begin
-      $fatal(1, "TEST FAILED: cannot open %s", path);
-    end
-    if ($fscanf(file, "cases %d\n", expected_cases) != 1) begin
-      $fatal(1, "TEST FAILED: %s does not begin with its case count", path);
-    end
+    file = open_cases(expected_cases);
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -169,16 +159,15 @@ module tb_fnp_vpu_divsqrt;
         continue;
       end
 
-      fields = $fscanf(file, "%h %h %h %h\n", word[0], word[1], word[2], word[3]);
-      if (fields != 4) begin
+      if (!read_case(file, words)) begin
         break;
       end
       next.issue_cycle = edges;
       next.index = index;
-      next.sqrt = word[0][0];
-      next.a = word[1];
-      next.b = word[2];
-      next.result = word[3];
+      next.sqrt = words[0][0];
+      next.a = words[1];
+      next.b = words[2];
+      next.result = words[3];
       pending.push_back(next);
       in_valid = 1'b1;
       in_sqrt = next.sqrt;

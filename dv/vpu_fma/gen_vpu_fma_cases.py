@@ -296,7 +296,7 @@ def main():
     random_cases(cases, rng, args.count)
 
     with open(args.out, "w", encoding="ascii") as out:
-        out.write(f"{len(cases.rows)}\n")
+        out.write(f"cases {len(cases.rows)}\n")
         for a, b, c, result in cases.rows:
             out.write(f"{a:08x} {b:08x} {c:08x} {result:08x}\n")
     print(f"{len(cases.rows)} cases written to {args.out}")

@@ -1,6 +1,7 @@
 // Streams generated multiply-adds through fnp_vpu_fma and checks every result bit for bit
 module tb_fnp_vpu_fma;
   import fnp_pkg::*;
+  import fnp_tb_lane_cases_pkg::*;
 
   // One cycle in GAP_ONE_IN is left idle, with the operands scrambled
   localparam int GAP_ONE_IN = 13;
@@ -106,11 +107,9 @@ module tb_fnp_vpu_fma;
   endtask
 
   int file;
-  int fields;
   int expected_count;
   int index;
-  logic [31:0] word[4];
-  string path;
+  case_t words;
   fma_t next;
 
   initial begin
@@ -125,16 +124,7 @@ module tb_fnp_vpu_fma;
     in_b = '0;
     in_c = '0;
 
-    if (!$value$plusargs("cases=%s", path)) begin
-      $fatal(1, "TEST FAILED: no +cases=FILE given");
-    end
-    file = $fopen(path, "r");
-    if (file == 0) begin
-      $fatal(1, "TEST FAILED: cannot open %s", path);
-    end
-    if ($fscanf(file, "%d\n", expected_count) != 1) begin
-      $fatal(1, "TEST FAILED: %s does not start with its case count", path);
-    end
+    file = open_cases(expected_count);
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -154,16 +144,15 @@ module tb_fnp_vpu_fma;
         continue;
       end
 
-      fields = $fscanf(file, "%h %h %h %h\n", word[0], word[1], word[2], word[3]);
-      if (fields != 4) begin
+      if (!read_case(file, words)) begin
         break;
       end
       next.issue_cycle = edges;
       next.index = index;
-      next.a = word[0];
-      next.b = word[1];
-      next.c = word[2];
-      next.result = word[3];
+      next.a = words[0];
+      next.b = words[1];
+      next.c = words[2];
+      next.result = words[3];
       pending.push_back(next);
       in_valid = 1'b1;
       in_a = next.a;

@@ -2,10 +2,11 @@
 //
 // Both operations run the same radix-2 SRT recurrence on a carry-save
 // residual. The first stage settles zeros, infinities and NaNs, normalizes
-// subnormal operands and takes the first digit, and each later stage takes
-// six more. The sign of the final residual picks the quotient or root or the
-// value one unit below it, and the last stage rounds once at the precision of
-// the result, subnormal or normal.
+// subnormal operands and takes the digits left over from whole stages, and
+// each later stage takes the same number of digits. The last stage reads the
+// sign of the final residual to pick the quotient or root or the value one
+// unit below it, and rounds once at the precision of the result, subnormal or
+// normal.
 module fnp_vpu_divsqrt
   import fnp_pkg::*;
   import fnp_vpu_divsqrt_pkg::*;
@@ -21,10 +22,15 @@ module fnp_vpu_divsqrt
 );
 
   // Pipeline shape
-  localparam int unsigned STEPS_PER_STAGE = 6;
-  localparam int unsigned LOOP_STAGES = DIGITS / STEPS_PER_STAGE;
+  //
+  // The package latency sets the number of digit stages, and the digits that
+  // do not fill a whole stage go into stage 0. Latency 8 gives four steps a
+  // stage, the depth that synthesis was timed at, and latency 7 gives five.
+  localparam int unsigned LATENCY = VPU_DIVSQRT_LATENCY;
+  localparam int unsigned LOOP_STAGES = LATENCY - 2;
+  localparam int unsigned STEPS_PER_STAGE = DIGITS / LOOP_STAGES;
   localparam int unsigned HEAD_STEPS = DIGITS - LOOP_STAGES * STEPS_PER_STAGE;
-  localparam int unsigned LATENCY = LOOP_STAGES + 3;
+  localparam int unsigned HEAD_STEPS_MAX = 2;
 
   // Formats
   localparam int unsigned MAG_W = FP32_W - 1;
@@ -59,6 +65,28 @@ module fnp_vpu_divsqrt
       input logic [REM_W-2:0] x, input logic [REM_W-2:0] y, input logic [REM_W-2:0] z);
     return (x & y) | (x & z) | (y & z);
   endfunction
+
+  // Right shift that takes a biased exponent up to 1. Shifts past SIG_W + 1
+  // all give zero with the sticky bit set.
+  function automatic logic [SHIFT_W-1:0] tiny_shift(input wide_exp_t exp);
+    logic [SHIFT_W-1:0] shift;
+    if (exp > wide_exp_t'(0)) begin
+      shift = '0;
+    end else if (exp < TINY_LIMIT) begin
+      shift = SHIFT_W'(ROUND_W);
+    end else begin
+      shift = SHIFT_W'(wide_exp_t'(1) - exp);
+    end
+    return shift;
+  endfunction
+
+  if (LOOP_STAGES < 1 || HEAD_STEPS > HEAD_STEPS_MAX) begin : g_bad_latency
+    $error(
+        "fnp_vpu_divsqrt: VPU_DIVSQRT_LATENCY %0d leaves %0d digits for stage 0",
+        VPU_DIVSQRT_LATENCY,
+        HEAD_STEPS
+    );
+  end
 
   // -----------------------------------------------------------------------
   // Stage 0: classify, normalize, first residual, leftover digits
@@ -167,8 +195,6 @@ module fnp_vpu_divsqrt
   // -----------------------------------------------------------------------
   // Stages 1 to LOOP_STAGES: STEPS_PER_STAGE digits each
 
-  // The digits left over from whole stages are taken in stage 0, which has
-  // time to spare after the normalization.
   recurrence_t head[HEAD_STEPS+1];
   recurrence_t stage_r[LOOP_STAGES+1];
 
@@ -207,7 +233,7 @@ module fnp_vpu_divsqrt
   end
 
   // -----------------------------------------------------------------------
-  // Stage LOOP_STAGES + 1: residual sign, normalize
+  // Last stage: residual sign, normalize, denormalize, round, pack
 
   // The estimate of the final residual picks no digit
   /* verilator lint_off UNUSEDSIGNAL */
@@ -238,12 +264,26 @@ module fnp_vpu_divsqrt
   };
   assign corrected_zero = sum_is_zero(corrected_sum, corrected_carry);
 
+  // Exponent side, for a leading one in the top bit and one bit lower. It
+  // does not wait for the residual sign, which only picks one of the two.
+  wide_exp_t high_exp;
+  wide_exp_t low_exp;
+  logic [SHIFT_W-1:0] high_shift;
+  logic [SHIFT_W-1:0] low_shift;
+
+  assign high_exp   = last.exp;
+  assign low_exp    = last.exp - wide_exp_t'(1);
+  assign high_shift = tiny_shift(high_exp);
+  assign low_shift  = tiny_shift(low_exp);
+
+  // Normalize
   logic [ROOT_W-1:0] truncated;
   logic inexact;
   logic [SIG_W-1:0] norm_sig;
   logic norm_round;
   logic norm_sticky;
   wide_exp_t norm_exp;
+  logic [SHIFT_W-1:0] norm_shift;
 
   assign truncated = residual_negative ? last.root_minus : last.root;
 
@@ -256,40 +296,21 @@ module fnp_vpu_divsqrt
       norm_sig = truncated[ROOT_W-1-:SIG_W];
       norm_round = truncated[1];
       norm_sticky = inexact || truncated[0];
-      norm_exp = last.exp;
+      norm_exp = high_exp;
+      norm_shift = high_shift;
     end else begin
       norm_sig = truncated[ROOT_W-2-:SIG_W];
       norm_round = truncated[0];
       norm_sticky = inexact;
-      norm_exp = last.exp - wide_exp_t'(1);
+      norm_exp = low_exp;
+      norm_shift = low_shift;
     end
   end
 
-  logic [SIG_W-1:0] round_sig_r;
-  logic round_bit_r;
-  logic round_sticky_r;
-  wide_exp_t round_exp_r;
-  logic round_sign_r;
-  result_class_e round_class_r;
-
-  always_ff @(posedge i_clk) begin
-    round_sig_r <= norm_sig;
-    round_bit_r <= norm_round;
-    round_sticky_r <= norm_sticky;
-    round_exp_r <= norm_exp;
-    round_sign_r <= last.sign;
-    round_class_r <= last.result_class;
-  end
-
-  // -----------------------------------------------------------------------
-  // Last stage: denormalize, round, pack
-
   // A result below the normal range is shifted right first, so that it is
-  // rounded once at the subnormal precision. Shifts past SIG_W + 1 all give
-  // zero with the sticky bit set.
+  // rounded once at the subnormal precision
   logic tiny;
   logic overflow;
-  logic [SHIFT_W-1:0] tiny_shift;
   logic [2*ROUND_W-2:0] shifted;
   logic [ROUND_W-2:0] kept;
   logic sticky;
@@ -298,39 +319,28 @@ module fnp_vpu_divsqrt
   logic [MAG_W-1:0] magnitude;
   logic [FP32_W-1:0] result;
 
-  assign tiny = round_exp_r <= wide_exp_t'(0);
-  assign overflow = round_exp_r >= EXP_INF;
-
-  always_comb begin
-    if (!tiny) begin
-      tiny_shift = '0;
-    end else if (round_exp_r < TINY_LIMIT) begin
-      tiny_shift = SHIFT_W'(ROUND_W);
-    end else begin
-      tiny_shift = SHIFT_W'(wide_exp_t'(1) - round_exp_r);
-    end
-  end
-
-  assign shifted = (2 * ROUND_W - 1)'({round_sig_r, round_bit_r, ROUND_W'(0)} >> tiny_shift);
+  assign tiny = norm_exp <= wide_exp_t'(0);
+  assign overflow = norm_exp >= EXP_INF;
+  assign shifted = (2 * ROUND_W - 1)'({norm_sig, norm_round, ROUND_W'(0)} >> norm_shift);
   assign kept = shifted[2*ROUND_W-2-:ROUND_W-1];
-  assign sticky = round_sticky_r || (shifted[ROUND_W-1:0] != '0);
+  assign sticky = norm_sticky || (shifted[ROUND_W-1:0] != '0);
   assign round_up = kept[0] && (sticky || kept[1]);
-  assign exp_field = tiny ? '0 : round_exp_r[EXP_W-1:0];
+  assign exp_field = tiny ? '0 : norm_exp[EXP_W-1:0];
 
   // A carry out of the mantissa moves the exponent, from subnormal to normal
   // or from the largest finite value to infinity
   assign magnitude = {exp_field, kept[MAN_W:1]} + MAG_W'(round_up);
 
   always_comb begin
-    case (round_class_r)
+    case (last.result_class)
       CLASS_NAN:  result = FP32_CANONICAL_NAN;
-      CLASS_INF:  result = {round_sign_r, EXP_ONES, MAN_W'(0)};
-      CLASS_ZERO: result = {round_sign_r, MAG_W'(0)};
+      CLASS_INF:  result = {last.sign, EXP_ONES, MAN_W'(0)};
+      CLASS_ZERO: result = {last.sign, MAG_W'(0)};
       default: begin
         if (overflow) begin
-          result = {round_sign_r, EXP_ONES, MAN_W'(0)};
+          result = {last.sign, EXP_ONES, MAN_W'(0)};
         end else begin
-          result = {round_sign_r, magnitude};
+          result = {last.sign, magnitude};
         end
       end
     endcase
@@ -360,13 +370,6 @@ module fnp_vpu_divsqrt
 
 `ifndef SYNTHESIS
   // Checks
-  initial begin
-    if (LATENCY != VPU_DIVSQRT_LATENCY) begin
-      $fatal(1, "fnp_vpu_divsqrt: %0d stages, VPU_DIVSQRT_LATENCY is %0d", LATENCY,
-             VPU_DIVSQRT_LATENCY);
-    end
-  end
-
   a_valid_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid))
   else $error("fnp_vpu_divsqrt: i_valid unknown");

@@ -1,8 +1,9 @@
 // FP32 fused multiply-add, RN(a * b + c) with one round-to-nearest-even
 //
-// The first stage builds the product in carry-save form and shifts the addend
-// into a 77-bit window beside it, the second adds the three rows and takes the
-// magnitude, and the third normalizes, rounds and packs. The product sits
+// The first stage builds the product in carry-save form, shifts the addend
+// into a 77-bit window beside it and merges the three rows into two, the
+// second adds them and takes the magnitude, and the third normalizes, rounds
+// and packs. The product sits
 // three bits above the window's sticky bit, so a subnormal factor still leaves
 // room for the guard bit whenever addend bits fall out of the window. When the
 // addend lies far above the product we keep it at the top and leave the
@@ -232,11 +233,29 @@ module fnp_vpu_fma
   assign addend_sticky = |(c_sig & drop_mask);
   assign addend_window = {addend_field, addend_sticky} ^ {WINDOW_W{effective_sub}};
 
+  // The three rows are merged into two before the register, because stage 1
+  // has time left after the multiplier and stage 2 has none. The product
+  // rows may carry once out of bit PROD_W-1, and the ones above the product
+  // cancel that carry modulo 2^SUM_W.
+  logic [SUM_W-1:0] prod_row;
+  logic [SUM_W-1:0] carry_row;
+  logic [SUM_W-1:0] addend_row;
+  logic [SUM_W-1:0] merged_sum;
+  logic [SUM_W-1:0] merged_carry;
+
+  assign prod_row = {{UPPER_W{prod_overflow}}, prod_sum, PROD_LSB'(0)};
+  assign carry_row = {UPPER_W'(0), prod_carry, PROD_LSB'(0)};
+  assign addend_row = {effective_sub, addend_window};
+  assign merged_sum = prod_row ^ carry_row ^ addend_row;
+  assign merged_carry = {
+    (prod_row[SUM_W-2:0] & carry_row[SUM_W-2:0]) | (prod_row[SUM_W-2:0] & addend_row[SUM_W-2:0]) |
+        (carry_row[SUM_W-2:0] & addend_row[SUM_W-2:0]),
+    1'b0
+  };
+
   logic s1_valid_r;
-  logic [PROD_W-1:0] s1_prod_sum_r;
-  logic [PROD_W-1:0] s1_prod_carry_r;
-  logic s1_prod_overflow_r;
-  logic [WINDOW_W-1:0] s1_addend_r;
+  logic [SUM_W-1:0] s1_sum_r;
+  logic [SUM_W-1:0] s1_carry_r;
   logic [ANCHOR_W-1:0] s1_anchor_r;
   logic s1_prod_sign_r;
   logic s1_sub_r;
@@ -253,38 +272,18 @@ module fnp_vpu_fma
   end
 
   always_ff @(posedge i_clk) begin
-    s1_prod_sum_r      <= prod_sum;
-    s1_prod_carry_r    <= prod_carry;
-    s1_prod_overflow_r <= prod_overflow;
-    s1_addend_r        <= addend_window;
-    s1_anchor_r        <= anchor;
-    s1_prod_sign_r     <= prod_sign;
-    s1_sub_r           <= effective_sub;
-    s1_nan_r           <= force_nan;
-    s1_inf_r           <= force_inf;
-    s1_inf_sign_r      <= inf_sign;
+    s1_sum_r       <= merged_sum;
+    s1_carry_r     <= merged_carry;
+    s1_anchor_r    <= anchor;
+    s1_prod_sign_r <= prod_sign;
+    s1_sub_r       <= effective_sub;
+    s1_nan_r       <= force_nan;
+    s1_inf_r       <= force_inf;
+    s1_inf_sign_r  <= inf_sign;
   end
 
   // -----------------------------------------------------------------------
   // Stage 2: add and take the magnitude
-
-  // The product rows may carry once out of bit PROD_W-1, and the ones above
-  // the product cancel that carry modulo 2^SUM_W.
-  logic [SUM_W-1:0] prod_row;
-  logic [SUM_W-1:0] carry_row;
-  logic [SUM_W-1:0] addend_row;
-  logic [SUM_W-1:0] merged_sum;
-  logic [SUM_W-1:0] merged_carry;
-
-  assign prod_row = {{UPPER_W{s1_prod_overflow_r}}, s1_prod_sum_r, PROD_LSB'(0)};
-  assign carry_row = {UPPER_W'(0), s1_prod_carry_r, PROD_LSB'(0)};
-  assign addend_row = {s1_sub_r, s1_addend_r};
-  assign merged_sum = prod_row ^ carry_row ^ addend_row;
-  assign merged_carry = {
-    (prod_row[SUM_W-2:0] & carry_row[SUM_W-2:0]) | (prod_row[SUM_W-2:0] & addend_row[SUM_W-2:0]) |
-        (carry_row[SUM_W-2:0] & addend_row[SUM_W-2:0]),
-    1'b0
-  };
 
   // A subtraction adds the inverted addend, so the difference is the sum plus
   // one. When that is negative its magnitude is the inverted sum.
@@ -294,8 +293,10 @@ module fnp_vpu_fma
   logic [WINDOW_W-1:0] magnitude;
   logic result_sign;
 
-  assign sum_plain = merged_sum + merged_carry;
-  assign sum_plus_one = merged_sum + merged_carry + 1'b1;
+  // The carry row's bit 0 is always clear, so the +1 goes in there and both
+  // sums stay two-operand adds
+  assign sum_plain = s1_sum_r + s1_carry_r;
+  assign sum_plus_one = s1_sum_r + (s1_carry_r | SUM_W'(1));
   assign negative = s1_sub_r && sum_plus_one[SUM_W-1];
   assign result_sign = s1_prod_sign_r ^ negative;
 
@@ -316,8 +317,17 @@ module fnp_vpu_fma
   assign zero_sign = !s1_sub_r && s1_prod_sign_r;
   assign nonzero_sign = s1_inf_r ? s1_inf_sign_r : result_sign;
 
+  // A marker bit at the anchor stops the leading-zero count of stage 3 where
+  // the result turns subnormal, so the count is already the left shift. It
+  // only needs the anchor and is placed here, beside the adders.
+  logic [WINDOW_W-1:0] limit_marker;
+
+  assign limit_marker = (s1_anchor_r < ANCHOR_W'(WINDOW_W)) ?
+      (WINDOW_W'(1) << (WINDOW_W - 1 - int'(s1_anchor_r))) : '0;
+
   logic s2_valid_r;
   logic [WINDOW_W-1:0] s2_magnitude_r;
+  logic [WINDOW_W-1:0] s2_marker_r;
   logic [ANCHOR_W-1:0] s2_anchor_r;
   logic s2_sign_r;
   logic s2_zero_sign_r;
@@ -334,6 +344,7 @@ module fnp_vpu_fma
 
   always_ff @(posedge i_clk) begin
     s2_magnitude_r <= magnitude;
+    s2_marker_r    <= limit_marker;
     s2_anchor_r    <= s1_anchor_r;
     s2_sign_r      <= nonzero_sign;
     s2_zero_sign_r <= zero_sign;
@@ -344,16 +355,11 @@ module fnp_vpu_fma
   // -----------------------------------------------------------------------
   // Stage 3: count leading zeros, normalize, round and pack
 
-  // A marker bit at the anchor stops the count where the result turns
-  // subnormal, so the count is already the left shift.
-  logic [WINDOW_W-1:0] limit_marker;
   logic [LZC_W-1:0] norm_shift;
   logic exact_zero;
 
-  assign limit_marker = (s2_anchor_r < ANCHOR_W'(WINDOW_W)) ?
-      (WINDOW_W'(1) << (WINDOW_W - 1 - int'(s2_anchor_r))) : '0;
   assign norm_shift = leading_zeros(
-      {s2_magnitude_r | limit_marker, 1'b1, (LZC_IN_W - WINDOW_W - 1)'(0)}
+      {s2_magnitude_r | s2_marker_r, 1'b1, (LZC_IN_W - WINDOW_W - 1)'(0)}
   );
   assign exact_zero = s2_magnitude_r == '0;
 
@@ -459,10 +465,16 @@ module fnp_vpu_fma
   // The carry-save product matches the operands' exact product
   a_product :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid |=> ({1'b0, s1_prod_sum_r} + {1'b0, s1_prod_carry_r}) == {s1_prod_overflow_r, $past(
-      PROD_W'(a_sig) * PROD_W'(b_sig)
-  )})
+      i_valid |-> ({1'b0, prod_sum} + {1'b0, prod_carry}) == {
+      prod_overflow, PROD_W'(a_sig) * PROD_W'(b_sig)
+  })
   else $error("fnp_vpu_fma: carry-save product differs from the exact product");
+
+  // The two merged rows add up to the three
+  a_rows_merged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid |-> merged_sum + merged_carry == prod_row + carry_row + addend_row)
+  else $error("fnp_vpu_fma: merged rows differ from the product and addend rows");
 
   a_canonical_nan :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -7,6 +7,7 @@
 // register when the schedule says it is done.
 module fnp_vpu_lane
   import fnp_pkg::*;
+  import fnp_vpu_program_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -39,16 +40,32 @@ module fnp_vpu_lane
 
   logic [VPU_HOLDS-1:0][FP32_W-1:0] hold_r;
 
+  // Sources that some program reads into each operand. A selector leaves out
+  // the rest, which no action can name.
+  localparam logic [VEC_INPUTS-1:0] FMA_A_INPUTS = inputs_used(VUNIT_FMA, ROLE_A);
+  localparam logic [VEC_INPUTS-1:0] FMA_B_INPUTS = inputs_used(VUNIT_FMA, ROLE_B);
+  localparam logic [VEC_INPUTS-1:0] FMA_C_INPUTS = inputs_used(VUNIT_FMA, ROLE_C);
+  localparam logic [VEC_INPUTS-1:0] DIVSQRT_A_INPUTS = inputs_used(VUNIT_DIVSQRT, ROLE_A);
+  localparam logic [VEC_INPUTS-1:0] DIVSQRT_B_INPUTS = inputs_used(VUNIT_DIVSQRT, ROLE_B);
+  localparam logic [VPU_HOLDS-1:0] FMA_A_HOLDS = holds_used(VUNIT_FMA, ROLE_A);
+  localparam logic [VPU_HOLDS-1:0] FMA_B_HOLDS = holds_used(VUNIT_FMA, ROLE_B);
+  localparam logic [VPU_HOLDS-1:0] FMA_C_HOLDS = holds_used(VUNIT_FMA, ROLE_C);
+  localparam logic [VPU_HOLDS-1:0] DIVSQRT_A_HOLDS = holds_used(VUNIT_DIVSQRT, ROLE_A);
+  localparam logic [VPU_HOLDS-1:0] DIVSQRT_B_HOLDS = holds_used(VUNIT_DIVSQRT, ROLE_B);
+
   function automatic logic [FP32_W-1:0] pick(
       input vpu_src_t source, input logic [VEC_INPUTS-1:0][FP32_W-1:0] inputs,
-      input logic [VPU_HOLDS-1:0][FP32_W-1:0] holds, input logic [FP32_W-1:0] scalar);
+      input logic [VPU_HOLDS-1:0][FP32_W-1:0] holds, input logic [FP32_W-1:0] scalar,
+      input logic [VEC_INPUTS-1:0] inputs_read, input logic [VPU_HOLDS-1:0] holds_read);
     logic [FP32_W-1:0] result;
     result = scalar;
     if (source.kind == VSRC_INPUT) begin
-      result = inputs[source.index[1:0]];
+      for (int operand = 0; operand < VEC_INPUTS; operand++) begin
+        if (inputs_read[operand] && int'(source.index) == operand) result = inputs[operand];
+      end
     end else if (source.kind == VSRC_HOLD) begin
       for (int hold = 0; hold < VPU_HOLDS; hold++) begin
-        if (int'(source.index) == hold) result = holds[hold];
+        if (holds_read[hold] && int'(source.index) == hold) result = holds[hold];
       end
     end
     return result;
@@ -72,7 +89,9 @@ module fnp_vpu_lane
   logic fma_out_valid;
   logic [FP32_W-1:0] fma_result;
 
-  assign fma_c = pick(i_fma_c, i_inputs, hold_r, i_fma_scalar[2]) ^ {i_fma_negate_c, 31'd0};
+  assign fma_c = pick(
+      i_fma_c, i_inputs, hold_r, i_fma_scalar[2], FMA_C_INPUTS, FMA_C_HOLDS
+  ) ^ {i_fma_negate_c, 31'd0};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -84,8 +103,8 @@ module fnp_vpu_lane
 
   always_ff @(posedge i_clk) begin
     if (i_fma_fire) begin
-      fma_a_r <= pick(i_fma_a, i_inputs, hold_r, i_fma_scalar[0]);
-      fma_b_r <= pick(i_fma_b, i_inputs, hold_r, i_fma_scalar[1]);
+      fma_a_r <= pick(i_fma_a, i_inputs, hold_r, i_fma_scalar[0], FMA_A_INPUTS, FMA_A_HOLDS);
+      fma_b_r <= pick(i_fma_b, i_inputs, hold_r, i_fma_scalar[1], FMA_B_INPUTS, FMA_B_HOLDS);
       fma_c_r <= fma_c;
     end
   end
@@ -119,8 +138,12 @@ module fnp_vpu_lane
 
   always_ff @(posedge i_clk) begin
     if (i_divsqrt_fire) begin
-      divsqrt_a_r <= pick(i_divsqrt_a, i_inputs, hold_r, i_divsqrt_scalar[0]);
-      divsqrt_b_r <= pick(i_divsqrt_b, i_inputs, hold_r, i_divsqrt_scalar[1]);
+      divsqrt_a_r <= pick(
+          i_divsqrt_a, i_inputs, hold_r, i_divsqrt_scalar[0], DIVSQRT_A_INPUTS, DIVSQRT_A_HOLDS
+      );
+      divsqrt_b_r <= pick(
+          i_divsqrt_b, i_inputs, hold_r, i_divsqrt_scalar[1], DIVSQRT_B_INPUTS, DIVSQRT_B_HOLDS
+      );
       divsqrt_sqrt_r <= i_divsqrt_sqrt;
     end
   end

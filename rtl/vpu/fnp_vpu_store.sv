@@ -4,10 +4,11 @@
 // output's format, zeroes the lanes past the beat's last column and packs the
 // beat into a write record at the address of the output's walker. QUANT
 // scales are collected four to a word and written when the word is full or
-// the row ends. Records wait in a RAM, and a two-entry queue in flops in front
-// of the port hides the RAM's read cycle.
+// the row ends. Records wait in a RAM, whose read data is the record
+// offered to the port.
 module fnp_vpu_store
   import fnp_pkg::*;
+  import fnp_vpu_program_pkg::*;
 #(
     parameter int LANES = VPU_LANES_MAX,
     parameter int STORE_SLOTS = VPU_STORE_SLOTS,
@@ -163,7 +164,10 @@ module fnp_vpu_store
     end
   end
 
-  // The walker and the result register of the store, selected by compare
+  // The walker and the result register of the store, selected by compare.
+  // Only the result registers that some program stores are wired.
+  localparam logic [VPU_HOLDS-1:0] STORED_HOLDS = holds_used(VUNIT_STORE, ROLE_A);
+
   umem_addr_t fire_addr;
   logic [2:0] fire_words_m1;
   logic [4:0] fire_cols_m1;
@@ -184,9 +188,9 @@ module fnp_vpu_store
       end
     end
     for (int lane = 0; lane < LANES; lane++) begin
-      fire_lanes[lane] = i_holds[lane][0];
-      for (int hold = 1; hold < VPU_HOLDS; hold++) begin
-        if (int'(i_hold) == hold) fire_lanes[lane] = i_holds[lane][hold];
+      fire_lanes[lane] = '0;
+      for (int hold = 0; hold < VPU_HOLDS; hold++) begin
+        if (STORED_HOLDS[hold] && int'(i_hold) == hold) fire_lanes[lane] = i_holds[lane][hold];
       end
     end
   end
@@ -266,19 +270,24 @@ module fnp_vpu_store
   assign o_nan  = pack_valid_r && record_nan;
 
   // Store buffer
-  logic [PTR_W-1:0] write_ptr_r;
-  logic [PTR_W-1:0] read_ptr_r;
-  logic [STORE_COUNT_W-1:0] stored_r;
+  //
+  // The head record is the RAM's read data, which stays until the next read.
+  // The next read goes out in the cycle that the port takes the head, so the
+  // port's ready reaches only the read enable and the read pointer. The
+  // pointers carry a lap bit, and their difference counts the records still
+  // in the RAM without a counter on that path.
+  logic [PTR_W:0] write_ptr_r;
+  logic [PTR_W:0] read_ptr_r;
+  logic [PTR_W:0] waiting;
+  logic head_valid_r;
   logic read_issue;
-  logic read_pending_r;
-  logic [RECORD_W-1:0] read_data;
-  logic [1:0] queue_count_r;
-  record_t [1:0] queue_r;
   logic take;
+  logic [RECORD_W-1:0] read_data;
+  record_t head;
 
-  assign take = o_head_valid && i_head_take;
-  assign read_issue = stored_r != '0
-      && (int'(queue_count_r) + int'(read_pending_r) - int'(take) <= 1);
+  assign take = head_valid_r && i_head_take;
+  assign waiting = write_ptr_r - read_ptr_r;
+  assign read_issue = write_ptr_r != read_ptr_r && (take || !head_valid_r);
 
   fnp_ram_1r1w #(
       .WORDS(STORE_SLOTS),
@@ -286,51 +295,42 @@ module fnp_vpu_store
   ) u_ram (
       .i_clk  (i_clk),
       .i_ren  (read_issue),
-      .i_raddr(read_ptr_r),
+      .i_raddr(read_ptr_r[PTR_W-1:0]),
       .o_rdata(read_data),
       .i_wen  (push),
-      .i_waddr(write_ptr_r),
+      .i_waddr(write_ptr_r[PTR_W-1:0]),
       .i_wdata(record)
   );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      write_ptr_r <= '0;
-      read_ptr_r <= '0;
-      stored_r <= '0;
-      read_pending_r <= 1'b0;
-      queue_count_r <= '0;
+      write_ptr_r  <= '0;
+      read_ptr_r   <= '0;
+      head_valid_r <= 1'b0;
     end else begin
-      if (push) write_ptr_r <= write_ptr_r + PTR_W'(1);
-      if (read_issue) read_ptr_r <= read_ptr_r + PTR_W'(1);
-      stored_r <= stored_r + STORE_COUNT_W'(push) - STORE_COUNT_W'(read_issue);
-      read_pending_r <= read_issue;
-      queue_count_r <= queue_count_r + 2'(read_pending_r) - 2'(take);
+      if (push) write_ptr_r <= write_ptr_r + (PTR_W + 1)'(1);
+      if (read_issue) read_ptr_r <= read_ptr_r + (PTR_W + 1)'(1);
+      if (read_issue) begin
+        head_valid_r <= 1'b1;
+      end else if (take) begin
+        head_valid_r <= 1'b0;
+      end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (take) begin
-      queue_r[0] <= queue_r[1];
-    end
-    if (read_pending_r) begin
-      queue_r[queue_count_r-2'(take)] <= read_data;
-    end
-  end
-
-  assign o_head_valid = queue_count_r != '0;
-  assign o_head_addr = queue_r[0].addr;
-  assign o_head_en = queue_r[0].en;
-  assign o_head_data = queue_r[0].data;
-  assign o_count = stored_r + STORE_COUNT_W'(read_pending_r) + STORE_COUNT_W'(queue_count_r);
+  assign head = record_t'(read_data);
+  assign o_head_valid = head_valid_r;
+  assign o_head_addr = head.addr;
+  assign o_head_en = head.en;
+  assign o_head_data = head.data;
+  assign o_count = STORE_COUNT_W'(waiting) + STORE_COUNT_W'(head_valid_r);
   assign o_busy = pack_valid_r || o_count != '0;
 
 `ifndef SYNTHESIS
   // Checks
-  a_queue_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(queue_count_r) + int'(read_pending_r) <= 2)
-  else $error("fnp_vpu_store: output queue overfull");
+  a_count_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(o_count) <= STORE_SLOTS)
+  else $error("fnp_vpu_store: more records than the buffer holds");
 
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> int'(o_count) < STORE_SLOTS)

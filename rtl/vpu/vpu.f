@@ -3,6 +3,7 @@ fnp_vpu_divsqrt_step.sv
 fnp_vpu_divsqrt.sv
 fnp_vpu_fma_mul.sv
 fnp_vpu_fma.sv
+fnp_vpu_program_pkg.sv
 fnp_vpu_decode.sv
 fnp_vpu_sched.sv
 fnp_vpu_load.sv

@@ -1,0 +1,520 @@
+// Programs of the vector unit's operations, built at elaboration
+//
+// Each operation is a modulo schedule of unit actions, placed from the FMA and
+// divider latencies of the package so that beats II cycles apart never use
+// one unit in the same cycle. The schedule fires the actions, and the lanes
+// and the store side read here which sources each operand can take, so that
+// their selectors only hold the sources some program uses.
+package fnp_vpu_program_pkg;
+  import fnp_pkg::*;
+
+  localparam int LF = VPU_FMA_LATENCY;
+  localparam int LD = VPU_DIVSQRT_LATENCY;
+  localparam int FMA_READY = LF + 2;
+  localparam int DIVSQRT_READY = LD + 2;
+  localparam int MINMAX_READY = 1;
+  localparam int AMAX_READY = 2;
+  localparam int FIRST_STAGE = 2;
+  localparam int OPS = 16;
+  localparam int II_MAX = 8;
+  localparam int PROGRAM_W = $bits(vpu_program_t);
+
+  typedef logic [OPS-1:0][PROGRAM_W-1:0] program_table_t;
+  typedef logic [II_MAX-1:0] residues_t;
+
+  // Program construction. These functions run only at elaboration and take
+  // plain integers, of which they keep the low bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  function automatic int op_ii(input vec_op_e op);
+    case (op)
+      VOP_COPY, VOP_SCALE, VOP_SQRT, VOP_QUANT, VOP_DEQUANT: return 2;
+      VOP_FMA: return 4;
+      VOP_SGD: return 5;
+      VOP_ADAMW: return 7;
+      default: return 3;
+    endcase
+  endfunction
+
+  function automatic int op_records(input vec_op_e op);
+    case (op)
+      VOP_SGD:   return 2;
+      VOP_ADAMW: return 3;
+      default:   return 1;
+    endcase
+  endfunction
+
+  function automatic int ready_after(input vpu_unit_e unit);
+    case (unit)
+      VUNIT_FMA: return FMA_READY;
+      VUNIT_DIVSQRT: return DIVSQRT_READY;
+      VUNIT_MINMAX: return MINMAX_READY;
+      VUNIT_AMAX: return AMAX_READY;
+      default: return 0;
+    endcase
+  endfunction
+
+  // First stage at or after bound whose residue is free
+  function automatic int place_forward(input int bound, input int ii, input residues_t used);
+    int   stage;
+    logic found;
+    stage = bound;
+    found = 1'b0;
+    for (int step = 0; step < II_MAX; step++) begin
+      if (!found && !used[(bound+step)%ii]) begin
+        stage = bound + step;
+        found = 1'b1;
+      end
+    end
+    return stage;
+  endfunction
+
+  // Last stage at or before bound whose residue is free
+  function automatic int place_backward(input int bound, input int ii, input residues_t used);
+    int   stage;
+    logic found;
+    stage = bound;
+    found = 1'b0;
+    for (int step = 0; step < II_MAX; step++) begin
+      if (!found && !used[(bound-step)%ii]) begin
+        stage = bound - step;
+        found = 1'b1;
+      end
+    end
+    return stage;
+  endfunction
+
+  function automatic residues_t mark(input residues_t used, input int stage, input int ii);
+    residues_t result;
+    result = used;
+    result[stage%ii] = 1'b1;
+    return result;
+  endfunction
+
+  function automatic vpu_src_t src(input vpu_src_kind_e kind, input int index);
+    vpu_src_t result;
+    result.kind  = kind;
+    result.index = 4'(index);
+    return result;
+  endfunction
+
+  function automatic vpu_action_t action(input vpu_unit_e unit, input int stage, input vpu_src_t a,
+                                         input vpu_src_t b, input vpu_src_t c, input logic negate_c,
+                                         input logic alternate, input int dest);
+    vpu_action_t result;
+    result.unit = unit;
+    result.stage = VPU_STAGE_W'(stage);
+    result.capture = VPU_STAGE_W'((ready_after(unit) > 0) ? stage + ready_after(unit) - 1 : stage);
+    result.a = a;
+    result.b = b;
+    result.c = c;
+    result.negate_c = negate_c;
+    result.alternate = alternate;
+    result.dest = 4'(dest);
+    return result;
+  endfunction
+
+  function automatic vpu_program_t build_program(input vec_op_e op);
+    vpu_program_t steps;
+    residues_t fma_used;
+    residues_t divsqrt_used;
+    residues_t store_used;
+    vpu_src_t x, y, u, v, one, neg_zero;
+    int ii;
+    int f0, f1, f2, f3, f4, f5, f6, d0, d1, s0, s1, s2, amax;
+
+    steps = '0;
+    fma_used = '0;
+    divsqrt_used = '0;
+    store_used = '0;
+    ii = op_ii(vec_op_e'(op));
+    x = src(VSRC_INPUT, VOPND_X);
+    y = src(VSRC_INPUT, VOPND_Y);
+    u = src(VSRC_INPUT, VOPND_U);
+    v = src(VSRC_INPUT, VOPND_V);
+    one = src(VSRC_SCALAR, int'(VSCALAR_ONE));
+    neg_zero = src(VSRC_SCALAR, int'(VSCALAR_NEG_ZERO));
+
+    case (op)
+      VOP_MIN, VOP_MAX: begin
+        steps[0] = action(VUNIT_MINMAX, FIRST_STAGE, x, y, neg_zero, 1'b0, op == VOP_MAX, 0);
+        s0 = FIRST_STAGE + MINMAX_READY;
+        steps[1] =
+            action(VUNIT_STORE, s0, src(VSRC_HOLD, 0), neg_zero, neg_zero, 1'b0, 1'b0, VOPND_Z);
+      end
+
+      VOP_DIV, VOP_SQRT: begin
+        steps[0] = action(VUNIT_DIVSQRT, FIRST_STAGE, x, y, neg_zero, 1'b0, op == VOP_SQRT, 0);
+        s0 = FIRST_STAGE + DIVSQRT_READY;
+        steps[1] =
+            action(VUNIT_STORE, s0, src(VSRC_HOLD, 0), neg_zero, neg_zero, 1'b0, 1'b0, VOPND_Z);
+      end
+
+      VOP_SGD: begin
+        // g1 = lambda * w + g, m' = mu * m + g1, w' = -eta * m' + w
+        f0 = place_forward(FIRST_STAGE, ii, fma_used);
+        fma_used = mark(fma_used, f0, ii);
+        f1 = place_forward(f0 + FMA_READY, ii, fma_used);
+        fma_used = mark(fma_used, f1, ii);
+        f2 = place_forward(f1 + FMA_READY, ii, fma_used);
+        fma_used = mark(fma_used, f2, ii);
+        s0 = place_forward(f1 + FMA_READY, ii, store_used);
+        store_used = mark(store_used, s0, ii);
+        s1 = place_forward(f2 + FMA_READY, ii, store_used);
+        steps[0] = action(VUNIT_FMA, f0, src(VSRC_SCALAR, 0), x, y, 1'b0, 1'b0, 0);
+        steps[1] = action(VUNIT_FMA, f1, src(VSRC_SCALAR, 1), u, src(VSRC_HOLD, 0), 1'b0, 1'b0, 1);
+        steps[2] = action(VUNIT_FMA, f2, src(VSRC_SCALAR, 2), src(VSRC_HOLD, 1), x, 1'b0, 1'b0, 2);
+        steps[3] =
+            action(VUNIT_STORE, s0, src(VSRC_HOLD, 1), neg_zero, neg_zero, 1'b0, 1'b0, VOPND_Z2);
+        steps[4] =
+            action(VUNIT_STORE, s1, src(VSRC_HOLD, 2), neg_zero, neg_zero, 1'b0, 1'b0, VOPND_Z);
+      end
+
+      VOP_ADAMW: begin
+        // The chain through v' runs forward. m' is placed backwards from the
+        // divide that uses it, so that it waits less than II cycles there.
+        f0 = place_forward(FIRST_STAGE, ii, fma_used);
+        fma_used = mark(fma_used, f0, ii);
+        f3 = place_forward(f0 + FMA_READY, ii, fma_used);
+        fma_used = mark(fma_used, f3, ii);
+        f4 = place_forward(f3 + FMA_READY, ii, fma_used);
+        fma_used = mark(fma_used, f4, ii);
+        d0 = place_forward(f4 + FMA_READY, ii, divsqrt_used);
+        divsqrt_used = mark(divsqrt_used, d0, ii);
+        f5 = place_forward(d0 + DIVSQRT_READY, ii, fma_used);
+        fma_used = mark(fma_used, f5, ii);
+        d1 = place_forward(f5 + FMA_READY, ii, divsqrt_used);
+        divsqrt_used = mark(divsqrt_used, d1, ii);
+        f2 = place_backward(d1 - FMA_READY, ii, fma_used);
+        fma_used = mark(fma_used, f2, ii);
+        f1 = place_backward(f2 - FMA_READY, ii, fma_used);
+        fma_used = mark(fma_used, f1, ii);
+        f6 = place_forward(d1 + DIVSQRT_READY, ii, fma_used);
+        fma_used = mark(fma_used, f6, ii);
+        s0 = place_forward(f4 + FMA_READY, ii, store_used);
+        store_used = mark(store_used, s0, ii);
+        s1 = place_forward(f2 + FMA_READY, ii, store_used);
+        store_used = mark(store_used, s1, ii);
+        s2 = place_forward(f6 + FMA_READY, ii, store_used);
+        // Scalars: beta1, 1 - beta1, beta2, 1 - beta2, rho, e, delta
+        steps[0] = action(VUNIT_FMA, f0, y, y, neg_zero, 1'b0, 1'b0, 0);
+        steps[1] =
+            action(VUNIT_FMA, f3, src(VSRC_SCALAR, 3), src(VSRC_HOLD, 0), neg_zero, 1'b0, 1'b0, 1);
+        steps[2] = action(VUNIT_FMA, f4, src(VSRC_SCALAR, 2), v, src(VSRC_HOLD, 1), 1'b0, 1'b0, 2);
+        steps[3] = action(VUNIT_DIVSQRT, d0, src(VSRC_HOLD, 2), neg_zero, neg_zero, 1'b0, 1'b1, 3);
+        steps[4] = action(
+            VUNIT_FMA,
+            f5,
+            src(
+                VSRC_HOLD, 3
+            ),
+            src(
+                VSRC_SCALAR, 4
+            ),
+            src(
+                VSRC_SCALAR, 5
+            ),
+            1'b0,
+            1'b0,
+            4
+        );
+        steps[5] = action(VUNIT_DIVSQRT, d1, src(VSRC_HOLD, 5), src(VSRC_HOLD, 4), neg_zero, 1'b0,
+                          1'b0, 6);
+        steps[6] = action(VUNIT_FMA, f2, src(VSRC_SCALAR, 0), u, src(VSRC_HOLD, 7), 1'b0, 1'b0, 5);
+        steps[7] = action(VUNIT_FMA, f1, src(VSRC_SCALAR, 1), y, neg_zero, 1'b0, 1'b0, 7);
+        steps[8] = action(VUNIT_FMA, f6, src(VSRC_SCALAR, 6), x, src(VSRC_HOLD, 6), 1'b1, 1'b0, 8);
+        steps[9] =
+            action(VUNIT_STORE, s0, src(VSRC_HOLD, 2), neg_zero, neg_zero, 1'b0, 1'b0, VOPND_Z3);
+        steps[10] =
+            action(VUNIT_STORE, s1, src(VSRC_HOLD, 5), neg_zero, neg_zero, 1'b0, 1'b0, VOPND_Z2);
+        steps[11] =
+            action(VUNIT_STORE, s2, src(VSRC_HOLD, 8), neg_zero, neg_zero, 1'b0, 1'b0, VOPND_Z);
+      end
+
+      VOP_QUANT: begin
+        // The group maximum feeds both divides while it is held. X is read
+        // a second time from the U buffer, where the load side keeps a copy.
+        amax = FIRST_STAGE;
+        d0 = place_forward(amax + AMAX_READY, ii, divsqrt_used);
+        divsqrt_used = mark(divsqrt_used, d0, ii);
+        d1 = place_forward(amax + AMAX_READY, ii, divsqrt_used);
+        f1 = place_forward(d1 + DIVSQRT_READY, ii, fma_used);
+        fma_used = mark(fma_used, f1, ii);
+        f0 = place_backward(f1 - FMA_READY, ii, fma_used);
+        s0 = place_forward(f1 + FMA_READY, ii, store_used);
+        store_used = mark(store_used, s0, ii);
+        s1 = place_forward(d0 + DIVSQRT_READY, ii, store_used);
+        steps[0] = action(VUNIT_AMAX, amax, x, neg_zero, neg_zero, 1'b0, 1'b0, 0);
+        steps[1] = action(
+            VUNIT_DIVSQRT,
+            d0,
+            src(
+                VSRC_SCALAR, int'(VSCALAR_AMAX)
+            ),
+            src(
+                VSRC_SCALAR, int'(VSCALAR_127)
+            ),
+            neg_zero,
+            1'b0,
+            1'b0,
+            1
+        );
+        steps[2] = action(
+            VUNIT_DIVSQRT,
+            d1,
+            src(
+                VSRC_SCALAR, int'(VSCALAR_QUANT_NUM)
+            ),
+            src(
+                VSRC_SCALAR, int'(VSCALAR_AMAX)
+            ),
+            neg_zero,
+            1'b0,
+            1'b0,
+            2
+        );
+        steps[3] = action(VUNIT_FMA, f0, u, src(VSRC_SCALAR, int'(VSCALAR_QUANT_SCALE)), neg_zero,
+                          1'b0, 1'b0, 3);
+        steps[4] =
+            action(VUNIT_FMA, f1, src(VSRC_HOLD, 3), src(VSRC_HOLD, 2), neg_zero, 1'b0, 1'b0, 4);
+        steps[5] =
+            action(VUNIT_STORE, s0, src(VSRC_HOLD, 4), neg_zero, neg_zero, 1'b0, 1'b0, VOPND_Z);
+        steps[6] =
+            action(VUNIT_STORE, s1, src(VSRC_HOLD, 1), neg_zero, neg_zero, 1'b0, 1'b0, VOPND_Z2);
+      end
+
+      default: begin
+        // One FMA: COPY x * 1 + (-0), ADD x * 1 + y, SUB x * 1 - y, MUL and
+        // DEQUANT x * y + (-0), FMA x * y + u, SCALE p * x + (-0), AXPY p * x + y
+        f0 = FIRST_STAGE;
+        s0 = f0 + FMA_READY;
+        case (op)
+          VOP_COPY: steps[0] = action(VUNIT_FMA, f0, x, one, neg_zero, 1'b0, 1'b0, 0);
+          VOP_ADD: steps[0] = action(VUNIT_FMA, f0, x, one, y, 1'b0, 1'b0, 0);
+          VOP_SUB: steps[0] = action(VUNIT_FMA, f0, x, one, y, 1'b1, 1'b0, 0);
+          VOP_FMA: steps[0] = action(VUNIT_FMA, f0, x, y, u, 1'b0, 1'b0, 0);
+          VOP_SCALE:
+          steps[0] = action(VUNIT_FMA, f0, src(VSRC_SCALAR, 0), x, neg_zero, 1'b0, 1'b0, 0);
+          VOP_AXPY: steps[0] = action(VUNIT_FMA, f0, src(VSRC_SCALAR, 0), x, y, 1'b0, 1'b0, 0);
+          default: steps[0] = action(VUNIT_FMA, f0, x, y, neg_zero, 1'b0, 1'b0, 0);
+        endcase
+        steps[1] =
+            action(VUNIT_STORE, s0, src(VSRC_HOLD, 0), neg_zero, neg_zero, 1'b0, 1'b0, VOPND_Z);
+      end
+    endcase
+    return steps;
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic program_table_t build_table();
+    program_table_t table_value;
+    for (int op = 0; op < OPS; op++) begin
+      table_value[op] = build_program(vec_op_e'(op));
+    end
+    return table_value;
+  endfunction
+
+  // Program checks
+
+  function automatic logic uses_scalar(input vpu_src_t a, input vpu_src_t b, input vpu_src_t c,
+                                       input logic [3:0] index);
+    return (a.kind == VSRC_SCALAR && a.index == index) || (b.kind == VSRC_SCALAR && b.index == index)
+        || (c.kind == VSRC_SCALAR && c.index == index);
+  endfunction
+
+  // A hold operand must be read while its register still holds it
+  function automatic logic hold_in_time(input vpu_program_t steps, input int consumer,
+                                        input vpu_src_t operand, input int ii);
+    logic result;
+    int   ready;
+    result = 1'b1;
+    if (operand.kind == VSRC_HOLD) begin
+      result = 1'b0;
+      for (int producer = 0; producer < VPU_ACTIONS; producer++) begin
+        if (steps[producer].unit != VUNIT_NONE && steps[producer].unit != VUNIT_STORE
+            && steps[producer].unit != VUNIT_AMAX && steps[producer].dest == operand.index) begin
+          ready = int'(steps[producer].stage) + ready_after(steps[producer].unit);
+          result = int'(steps[consumer].stage) >= ready && int'(steps[consumer].stage) < ready + ii;
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic program_ok(input vec_op_e op);
+    vpu_program_t steps;
+    logic result;
+    int ii;
+    int stage_a;
+    int stage_b;
+    int amax_stage;
+    steps = build_program(vec_op_e'(op));
+    ii = op_ii(vec_op_e'(op));
+    result = 1'b1;
+    amax_stage = -1;
+    for (int act = 0; act < VPU_ACTIONS; act++) begin
+      if (steps[act].unit == VUNIT_AMAX) amax_stage = int'(steps[act].stage);
+    end
+    for (int act = 0; act < VPU_ACTIONS; act++) begin
+      if (steps[act].unit != VUNIT_NONE) begin
+        stage_a = int'(steps[act].stage);
+        if (stage_a < FIRST_STAGE || int'(steps[act].capture) >= 2 ** VPU_STAGE_W - 1) begin
+          result = 1'b0;
+        end
+        if (!hold_in_time(
+                steps, act, steps[act].a, ii
+            ) || !hold_in_time(
+                steps, act, steps[act].b, ii
+            ) || !hold_in_time(
+                steps, act, steps[act].c, ii
+            )) begin
+          result = 1'b0;
+        end
+        if (uses_scalar(
+                steps[act].a, steps[act].b, steps[act].c, VSCALAR_AMAX
+            ) || uses_scalar(
+                steps[act].a, steps[act].b, steps[act].c, VSCALAR_QUANT_NUM
+            )) begin
+          if (stage_a < amax_stage + AMAX_READY || stage_a >= amax_stage + AMAX_READY + ii) begin
+            result = 1'b0;
+          end
+        end
+        if (uses_scalar(
+                steps[act].a, steps[act].b, steps[act].c, VSCALAR_QUANT_SCALE
+            ) && stage_a < amax_stage + AMAX_READY + 2) begin
+          result = 1'b0;
+        end
+        for (int other = act + 1; other < VPU_ACTIONS; other++) begin
+          stage_b = int'(steps[other].stage);
+          if (steps[other].unit == steps[act].unit && stage_a % ii == stage_b % ii) begin
+            result = 1'b0;
+          end
+          for (int operand = 0; operand < VEC_INPUTS; operand++) begin
+            if (vpu_reads_input(
+                    steps[act].unit, steps[act].a, steps[act].b, steps[act].c, operand
+                ) && vpu_reads_input(
+                    steps[other].unit, steps[other].a, steps[other].b, steps[other].c, operand
+                ) && stage_a % ii == stage_b % ii) begin
+              result = 1'b0;
+            end
+          end
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic all_programs_ok();
+    logic result;
+    result = 1'b1;
+    for (int op = 0; op < OPS - 1; op++) begin
+      if (!program_ok(vec_op_e'(op))) result = 1'b0;
+    end
+    return result;
+  endfunction
+
+  function automatic int last_stage_of(input vec_op_e op);
+    vpu_program_t steps;
+    int last;
+    steps = build_program(vec_op_e'(op));
+    last  = 0;
+    for (int act = 0; act < VPU_ACTIONS; act++) begin
+      if (steps[act].unit != VUNIT_NONE && int'(steps[act].stage) > last) begin
+        last = int'(steps[act].stage);
+      end
+      if (steps[act].unit != VUNIT_NONE && int'(steps[act].capture) > last) begin
+        last = int'(steps[act].capture);
+      end
+    end
+    return last;
+  endfunction
+
+  // The last stage in which a beat reads its input slot
+  function automatic int last_read_of(input vec_op_e op);
+    vpu_program_t steps;
+    int last;
+    steps = build_program(vec_op_e'(op));
+    last  = 0;
+    for (int act = 0; act < VPU_ACTIONS; act++) begin
+      for (int operand = 0; operand < VEC_INPUTS; operand++) begin
+        if (vpu_reads_input(
+                steps[act].unit, steps[act].a, steps[act].b, steps[act].c, operand
+            ) && int'(steps[act].stage) - 1 > last) begin
+          last = int'(steps[act].stage) - 1;
+        end
+      end
+    end
+    return last;
+  endfunction
+
+  function automatic int max_last_stage();
+    int last;
+    last = 0;
+    for (int op = 0; op < OPS - 1; op++) begin
+      if (last_stage_of(vec_op_e'(op)) > last) last = last_stage_of(vec_op_e'(op));
+    end
+    return last;
+  endfunction
+
+  function automatic logic [OPS-1:0][VPU_STAGE_W-1:0] build_last_reads();
+    logic [OPS-1:0][VPU_STAGE_W-1:0] result;
+    for (int op = 0; op < OPS; op++) begin
+      result[op] = VPU_STAGE_W'(last_read_of(vec_op_e'(op)));
+    end
+    return result;
+  endfunction
+
+  // Sources of the operands of one unit over every program
+  localparam int ROLE_A = 0;
+  localparam int ROLE_B = 1;
+  localparam int ROLE_C = 2;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic vpu_src_t operand_of(input vpu_action_t step, input int role);
+    vpu_src_t result;
+    case (role)
+      ROLE_A:  result = step.a;
+      ROLE_B:  result = step.b;
+      default: result = step.c;
+    endcase
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [VEC_INPUTS-1:0] inputs_used(input vpu_unit_e unit, input int role);
+    vpu_program_t steps;
+    vpu_src_t source;
+    logic [VEC_INPUTS-1:0] used;
+    used = '0;
+    for (int op = 0; op < OPS; op++) begin
+      steps = build_program(vec_op_e'(op));
+      for (int act = 0; act < VPU_ACTIONS; act++) begin
+        source = operand_of(steps[act], role);
+        if (steps[act].unit == unit && source.kind == VSRC_INPUT) begin
+          used[source.index[1:0]] = 1'b1;
+        end
+      end
+    end
+    return used;
+  endfunction
+
+  function automatic logic [VPU_HOLDS-1:0] holds_used(input vpu_unit_e unit, input int role);
+    vpu_program_t steps;
+    vpu_src_t source;
+    logic [VPU_HOLDS-1:0] used;
+    used = '0;
+    for (int op = 0; op < OPS; op++) begin
+      steps = build_program(vec_op_e'(op));
+      for (int act = 0; act < VPU_ACTIONS; act++) begin
+        source = operand_of(steps[act], role);
+        if (steps[act].unit == unit && source.kind == VSRC_HOLD && int'(source.index) < VPU_HOLDS)
+        begin
+          used[source.index] = 1'b1;
+        end
+      end
+    end
+    return used;
+  endfunction
+
+endpackage
