@@ -18,6 +18,9 @@ VPU_VLT_BUILD_ARGS := -CFLAGS -O0
 
 TESTS += vpu_sim vpu_slow_sim vpu_vlt
 
+# Port, command and load-side proofs of the vector unit (dv/vpu/formal)
+FORMAL += vpu_port vpu_load
+
 .PHONY: vpu-cases test-vpu_sim test-vpu_slow_sim test-vpu_vlt
 
 # Expected images come from the generator, written afresh on every run

@@ -12,12 +12,17 @@
 // Without it the engine is reset once at the start, and STRUCTURE chooses
 // between proving the strengthening invariants and assuming them to prove
 // the return properties.
+//
+// AR order numbers wrap at ORDER_W bits, which must exceed the bursts that
+// can lie between the beat output and the AR channel: every landing slot,
+// five in the beat FIFO and the read in flight, and the AR still waiting.
 module fnp_dma_read_formal
   import fnp_pkg::*;
   import fnp_dma_pkg::*;
 #(
     parameter bit ABORTS = 1'b0,
-    parameter bit STRUCTURE = 1'b0
+    parameter bit STRUCTURE = 1'b0,
+    parameter int unsigned ORDER_W = $clog2(LANDING_SLOTS + 6) + 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -41,12 +46,11 @@ module fnp_dma_read_formal
     input logic i_beat_ready,
 
     // Watched beat, held for the whole trace
-    input logic [       SLOT_W:0] i_watch_order,
+    input logic [ORDER_W-1:0] i_watch_order,
     input logic [SLOT_BEAT_W-1:0] i_watch_beat
 );
 
   localparam int unsigned IDS = AXI_MAX_READS;
-  localparam int unsigned ORDER_W = SLOT_W + 1;
 
   typedef logic [AXI_ID_W-1:0] id_t;
   typedef logic [SLOT_BEAT_W-1:0] beat_index_t;
@@ -212,10 +216,11 @@ module fnp_dma_read_formal
     end
   end
 
-  // AXI read subordinate
+  // AXI read subordinate. A reduced build has fewer read IDs than the ID
+  // field can name, and the subordinate answers only those.
   always_comb begin
     if (i_rvalid) begin
-      assume (outstanding_r[i_rid]);
+      assume (int'(i_rid) < IDS && outstanding_r[i_rid]);
       assume (i_rlast == (returned_r[i_rid] == length_r[i_rid]));
     end
     if (r_stall_r) begin
@@ -359,7 +364,7 @@ module fnp_dma_read_formal
   order_t head_order;
   logic [SLOT_W:0] slots_used;
   logic [SLOT_W:0] slots_issued;
-  logic [SLOT_W:0] watch_distance;
+  order_t watch_distance;
   logic watch_issued;
   logic [SLOT_W-1:0] watch_slot;
   logic stream_consistent;
@@ -376,8 +381,8 @@ module fnp_dma_read_formal
 
   // Slots of bursts whose AR was taken, and where the watched one lies
   assign slots_issued = slots_used - (SLOT_W + 1)'(u_read.ar_valid_r);
-  assign watch_distance = (SLOT_W + 1)'(watch_order_r - head_order);
-  assign watch_issued = watch_distance < slots_issued;
+  assign watch_distance = watch_order_r - head_order;
+  assign watch_issued = watch_distance < order_t'(slots_issued);
   assign watch_slot = u_read.slot_head_r + SLOT_W'(watch_distance);
 
   for (genvar entry = 0; entry < FIFO_DEPTH; entry++) begin : g_fifo_entry
@@ -396,6 +401,8 @@ module fnp_dma_read_formal
 
     stream_consistent = 1'b1;
     stream_watched = 1'b1;
+    watched = 1'b0;
+    meta = '0;
     count = int'(u_read.u_beat_fifo.count_r);
     stream_consistent &= count + int'(u_read.read_pending_r) <= FIFO_DEPTH;
     stream_consistent &= u_read.u_beat_fifo.count_r[1:0] ==
@@ -433,6 +440,8 @@ module fnp_dma_read_formal
 
     ring_consistent = 1'b1;
     ring_watched = 1'b1;
+    owned = 1'b0;
+    stored = 1'b0;
     ring_consistent &= slots_used <= (SLOT_W + 1)'(LANDING_SLOTS);
     ring_consistent &= u_read.slot_tail_r == u_read.slot_head_r + SLOT_W'(slots_used);
     if (slots_used == '0) begin
@@ -515,6 +524,7 @@ module fnp_dma_read_formal
     // AR waiting for its handshake
     if (u_read.ar_valid_r) begin
       slot = u_read.id_slot_r[arid];
+      id_consistent &= int'(arid) < IDS;
       id_consistent &= u_read.id_busy_r[arid] && !outstanding_r[arid];
       id_consistent &= !(u_read.r_valid_r && u_read.r_id_r == arid);
       id_consistent &= slot == u_read.slot_tail_r - 1'b1;
@@ -531,6 +541,7 @@ module fnp_dma_read_formal
     if (u_read.r_valid_r) begin
       slot = u_read.id_slot_r[u_read.r_id_r];
       distance = slot - u_read.slot_head_r;
+      id_consistent &= int'(u_read.r_id_r) < IDS;
       id_consistent &= u_read.id_busy_r[u_read.r_id_r];
       id_watched &= u_read.r_data_r[0] == (head_order + order_t'(distance) == watch_order_r &&
                                               u_read.id_beat_r[u_read.r_id_r] == watch_beat_r);

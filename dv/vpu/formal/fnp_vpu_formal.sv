@@ -1,0 +1,209 @@
+// Proof harness of fnp_vpu against a free vector queue and unified-memory port
+//
+// The checkers of fnp_vpu_bind.sv are bound in as in the unit tests. The
+// harness drives legal commands that hold until taken, a port that returns
+// read data in order and pulses done only for accesses it owes, and abort
+// at any time. It adds the link through the port's request register: every
+// read the load side hands over and every record taken from the store head
+// goes out on the port once, in order, with its address and enables. Under a
+// port that takes a request within PORT_WAIT cycles, the store head waits at
+// most PORT_WAIT + 1 cycles.
+module fnp_vpu_formal
+  import fnp_pkg::*;
+#(
+    parameter int LANES = 8,
+    parameter int PORT_WAIT = 2,
+    parameter int WRITES_MAX = 64
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic     i_cmd_valid,
+    input vpu_cmd_t i_cmd,
+
+    input logic                                       i_vp_ready,
+    input logic                                       i_vp_data_valid,
+    input logic [VPU_PORT_WORDS-1:0][UMEM_WORD_W-1:0] i_vp_data,
+    input logic                                       i_vp_done,
+
+    input logic i_abort
+);
+
+  localparam int WAIT_W = 4;
+
+  // Design under proof
+  logic cmd_ready;
+  logic done;
+  sb_tag_t done_tag;
+  logic nan;
+  sb_tag_t nan_tag;
+  logic vp_valid;
+  logic vp_write;
+  umem_addr_t [VPU_PORT_WORDS-1:0] vp_addr;
+  logic [VPU_PORT_WORDS-1:0] vp_en;
+  logic [VPU_PORT_WORDS-1:0][UMEM_WORD_W-1:0] vp_data;
+  logic idle;
+
+  fnp_vpu #(
+      .LANES(LANES)
+  ) u_vpu (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cmd_valid    (i_cmd_valid),
+      .i_cmd          (i_cmd),
+      .o_cmd_ready    (cmd_ready),
+      .o_done         (done),
+      .o_done_tag     (done_tag),
+      .o_nan          (nan),
+      .o_nan_tag      (nan_tag),
+      .o_vp_valid     (vp_valid),
+      .o_vp_write     (vp_write),
+      .o_vp_addr      (vp_addr),
+      .o_vp_en        (vp_en),
+      .o_vp_data      (vp_data),
+      .i_vp_ready     (i_vp_ready),
+      .i_vp_data_valid(i_vp_data_valid),
+      .i_vp_data      (i_vp_data),
+      .i_vp_done      (i_vp_done),
+      .i_abort        (i_abort),
+      .o_idle         (idle)
+  );
+
+  // Write data is left out, so the lanes fall out of the proof
+  defparam u_vpu.u_vpu_check.DATA = 1'b0;
+
+  // Start in reset
+  logic started_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+  end
+
+  // Legal commands, held until taken unless an abort drops them
+  logic cmd_wait_r;
+  vpu_cmd_t cmd_r;
+
+  always_ff @(posedge i_clk) begin
+    cmd_wait_r <= i_rst_n && i_cmd_valid && !cmd_ready && !i_abort;
+    cmd_r <= i_cmd;
+  end
+
+  always_comb begin
+    if (!started_r) begin
+      assume (!i_rst_n);
+    end else begin
+      assume (i_rst_n);
+    end
+    if (i_cmd_valid) begin
+      assume (i_cmd.op != VOP_RSVD);
+      assume (i_cmd.rows != '0 && i_cmd.cols != '0);
+      for (int operand = 0; operand < VEC_OPERANDS; operand++) begin
+        assume (i_cmd.operand[operand].fmt != PREC_RESERVED);
+      end
+    end
+    if (cmd_wait_r && !i_abort) begin
+      assume (i_cmd_valid && i_cmd == cmd_r);
+    end
+  end
+
+  // Unified-memory port: data and done only for accesses it owes, at most
+  // WRITES_MAX writes held, and every request taken within PORT_WAIT cycles
+  logic [WAIT_W-1:0] port_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !vp_valid || i_vp_ready) begin
+      port_wait_r <= '0;
+    end else begin
+      port_wait_r <= port_wait_r + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (i_vp_data_valid) begin
+      assume (u_vpu.u_vpu_check.reads_owed_r != '0);
+    end
+    if (i_vp_done) begin
+      assume (u_vpu.u_vpu_check.writes_owed_r != '0);
+    end
+    if (vp_valid && vp_write && int'(u_vpu.u_vpu_check.writes_owed_r) >= WRITES_MAX) begin
+      assume (!i_vp_ready);
+    end
+    if (vp_valid && int'(port_wait_r) == PORT_WAIT && int'(u_vpu.u_vpu_check.writes_owed_r) <
+        WRITES_MAX) begin
+      assume (i_vp_ready);
+    end
+  end
+
+  // Handovers into the request register
+  logic read_take;
+  logic head_take;
+  logic read_accept;
+  logic write_accept;
+  logic new_request;
+
+  assign read_take = u_vpu.u_load.o_read_valid && u_vpu.u_load.i_read_take;
+  assign head_take = u_vpu.u_store.o_head_valid && u_vpu.u_store.i_head_take;
+  assign read_accept = vp_valid && i_vp_ready && !vp_write;
+  assign write_accept = vp_valid && i_vp_ready && vp_write;
+  assign new_request = vp_valid && !u_vpu.u_vpu_check.held_r;
+
+  logic [1:0] reads_handed_r;
+  logic [1:0] writes_handed_r;
+  umem_addr_t read_addr_r;
+  logic [VPU_PORT_WORDS-1:0] read_en_r;
+  umem_addr_t write_addr_r;
+  logic [VPU_PORT_WORDS-1:0] write_en_r;
+  logic [WAIT_W-1:0] head_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reads_handed_r  <= '0;
+      writes_handed_r <= '0;
+    end else begin
+      reads_handed_r  <= reads_handed_r + 2'(read_take) - 2'(read_accept);
+      writes_handed_r <= writes_handed_r + 2'(head_take) - 2'(write_accept);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (read_take) begin
+      read_addr_r <= u_vpu.u_load.o_read_addr;
+      read_en_r   <= u_vpu.u_load.o_read_en;
+    end
+    if (head_take) begin
+      write_addr_r <= u_vpu.u_store.o_head_addr;
+      write_en_r   <= u_vpu.u_store.o_head_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort || !u_vpu.u_store.o_head_valid || head_take ||
+        int'(u_vpu.u_vpu_check.writes_owed_r) >= WRITES_MAX) begin
+      head_wait_r <= '0;
+    end else begin
+      head_wait_r <= head_wait_r + 1'b1;
+    end
+  end
+
+  // Properties
+  always_ff @(posedge i_clk) begin
+    if (started_r && i_rst_n) begin
+      // One port access for every handover, with its address and enables
+      assert (reads_handed_r == 2'(vp_valid && !vp_write));
+      assert (writes_handed_r == 2'(vp_valid && vp_write));
+      if (new_request && !vp_write) begin
+        assert (vp_addr[0] == read_addr_r && vp_en == read_en_r);
+      end
+      if (new_request && vp_write) begin
+        assert (vp_addr[0] == write_addr_r && vp_en == write_en_r);
+      end
+
+      // Writes are never kept waiting behind reads
+      assert (int'(head_wait_r) <= PORT_WAIT + 1);
+    end
+  end
+
+  logic unused_ok;
+  assign unused_ok = ^{done, done_tag, nan, nan_tag, vp_addr[VPU_PORT_WORDS-1:1], vp_data, idle};
+
+endmodule
