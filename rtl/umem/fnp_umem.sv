@@ -2,10 +2,12 @@
 //
 // Reading requesters queue only the addresses and tags of their words at the
 // banks, and each bank's read data goes straight into the block assembly of
-// its requester. Writing requesters are not queued: their words go to the
-// banks from the request ports, and a request is accepted when its last word
-// is granted. Read data comes six cycles after a request that meets no
-// conflict, and a write's done pulse two cycles after its acceptance.
+// its requester. A writing requester hands its request to a buffer register
+// with a skid register behind it, and the banks take the buffered words.
+// Every ready that leaves the unit comes from a flop, so no other unit waits
+// on the bank arbitration. Read data comes six cycles after a request that
+// meets no conflict, and a write's done pulse three cycles after its
+// acceptance.
 module fnp_umem #(
     parameter int NUM_BANKS  = 32,
     parameter int BANK_WORDS = 2048
@@ -112,7 +114,7 @@ module fnp_umem #(
   logic [NUM_BANKS-1:0][FETCH_TAG_W-1:0] fa_age;
   logic [NUM_BANKS-1:0][FETCH_TAG_W-1:0] fb_age;
   logic [NUM_BANKS-1:0][NARROW_TAG_W-1:0] dr_age_unused;
-  logic [NUM_BANKS-1:0][NARROW_TAG_W-1:0] vp_age_unused;
+  logic [NUM_BANKS-1:0][NARROW_TAG_W-1:0] vp_age;
   logic [NUM_BANKS-1:0] fa_queued;
   logic [NUM_BANKS-1:0] fb_queued;
   logic [NUM_BANKS-1:0] dr_queued_unused;
@@ -132,9 +134,37 @@ module fnp_umem #(
 
   logic [WB_WORDS_P-1:0][UMEM_ADDR_W-1:0] wb_addr;
 
+  // Write buffers
+  localparam int WB_BUFFER_W = UMEM_ADDR_W + WB_WORDS_P * (1 + UMEM_WORD_W);
+  localparam int DW_BUFFER_W = DMA_PORT_WORDS * (UMEM_ADDR_W + 1 + UMEM_WORD_W);
+  localparam int VP_BUFFER_W = 1 + VPU_PORT_WORDS * (UMEM_ADDR_W + 1 + UMEM_WORD_W);
+
+  logic wb_buffer_valid;
+  logic wb_buffer_ready;
+  logic [WB_BUFFER_W-1:0] wb_buffer;
+  logic [UMEM_ADDR_W-1:0] wb_buffer_addr;
+  logic [WB_WORDS_P-1:0] wb_buffer_en;
+  logic [WB_WORDS_P-1:0][UMEM_WORD_W-1:0] wb_buffer_data;
+
+  logic dw_buffer_valid;
+  logic dw_buffer_ready;
+  logic [DW_BUFFER_W-1:0] dw_buffer;
+  logic [DMA_PORT_WORDS-1:0][UMEM_ADDR_W-1:0] dw_buffer_addr;
+  logic [DMA_PORT_WORDS-1:0] dw_buffer_en;
+  logic [DMA_PORT_WORDS-1:0][UMEM_WORD_W-1:0] dw_buffer_data;
+
+  logic vp_buffer_valid;
+  logic vp_buffer_ready;
+  logic [VP_BUFFER_W-1:0] vp_buffer;
+  logic vp_buffer_write;
+  logic [VPU_PORT_WORDS-1:0][UMEM_ADDR_W-1:0] vp_buffer_addr;
+  logic [VPU_PORT_WORDS-1:0] vp_buffer_en;
+  logic [VPU_PORT_WORDS-1:0][UMEM_WORD_W-1:0] vp_buffer_data;
+
   // Reuse of the previous block, off after any write
   localparam int BLOCK_IDX_W = (BLOCK_WORDS_P > 1) ? $clog2(BLOCK_WORDS_P) : 1;
   logic write_grant;
+  logic write_grant_r;
   logic fa_reuse;
   logic [BLOCK_IDX_W-1:0] fa_reuse_shift;
   logic fb_reuse;
@@ -147,6 +177,7 @@ module fnp_umem #(
   logic vp_write_ready;
   logic vp_write_allowed;
   logic [VPU_PORT_WORDS-1:0] vp_write_hold;
+  logic [NUM_BANKS-1:0] vp_take_write;
   logic [NUM_BANKS-1:0] vp_read_req;
   row_t [NUM_BANKS-1:0] vp_read_row;
   logic [NUM_BANKS-1:0] vp_write_req;
@@ -179,7 +210,7 @@ module fnp_umem #(
       .o_addr       (fa_gen_addr),
       .o_reuse      (fa_reuse),
       .o_reuse_shift(fa_reuse_shift),
-      .i_write_grant(write_grant),
+      .i_write_grant(write_grant_r),
       .i_abort      (i_abort)
   );
 
@@ -232,7 +263,7 @@ module fnp_umem #(
       .o_addr       (fb_gen_addr),
       .o_reuse      (fb_reuse),
       .o_reuse_shift(fb_reuse_shift),
-      .i_write_grant(write_grant),
+      .i_write_grant(write_grant_r),
       .i_abort      (i_abort)
   );
 
@@ -276,9 +307,25 @@ module fnp_umem #(
   assign port_wdata[PORT_FA] = '0;
   assign port_wdata[PORT_FB] = '0;
 
-  // Writeback, word k at the first address plus k
+  // Writeback buffer, word k at the first address plus k
+  fnp_umem_buffer #(
+      .WIDTH(WB_BUFFER_W)
+  ) u_wb_buffer (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_wb_valid),
+      .o_ready(o_wb_ready),
+      .i_data ({i_wb_addr, i_wb_en, i_wb_data}),
+      .o_valid(wb_buffer_valid),
+      .i_ready(wb_buffer_ready),
+      .o_data (wb_buffer),
+      .i_abort(i_abort)
+  );
+
+  assign {wb_buffer_addr, wb_buffer_en, wb_buffer_data} = wb_buffer;
+
   for (genvar word = 0; word < WB_WORDS_P; word++) begin : g_wb_addr
-    assign wb_addr[word] = i_wb_addr + UMEM_ADDR_W'(word);
+    assign wb_addr[word] = wb_buffer_addr + UMEM_ADDR_W'(word);
   end
 
   fnp_umem_write_port #(
@@ -288,11 +335,11 @@ module fnp_umem #(
   ) u_wb_port (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_valid     (i_wb_valid),
-      .o_ready     (o_wb_ready),
+      .i_valid     (wb_buffer_valid),
+      .o_ready     (wb_buffer_ready),
       .i_addr      (wb_addr),
-      .i_en        (i_wb_en),
-      .i_data      (i_wb_data),
+      .i_en        (wb_buffer_en),
+      .i_data      (wb_buffer_data),
       .o_done      (o_wb_done),
       .i_word_hold ('0),
       .o_bank_req  (port_req[PORT_WB]),
@@ -312,7 +359,8 @@ module fnp_umem #(
       .QUEUE_DEPTH(NARROW_QUEUE_DEPTH),
       .WAYS       (NARROW_WAYS),
       .LANES      (NARROW_LANES),
-      .HAS_WRITE  (1'b0)
+      .HAS_WRITE  (1'b0),
+      .INPUT_SKID (1'b1)
   ) u_dr_port (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -341,7 +389,23 @@ module fnp_umem #(
   assign port_we[PORT_DR] = '0;
   assign port_wdata[PORT_DR] = '0;
 
-  // DMA write
+  // DMA write buffer
+  fnp_umem_buffer #(
+      .WIDTH(DW_BUFFER_W)
+  ) u_dw_buffer (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_dw_valid),
+      .o_ready(o_dw_ready),
+      .i_data ({i_dw_addr, i_dw_en, i_dw_data}),
+      .o_valid(dw_buffer_valid),
+      .i_ready(dw_buffer_ready),
+      .o_data (dw_buffer),
+      .i_abort(i_abort)
+  );
+
+  assign {dw_buffer_addr, dw_buffer_en, dw_buffer_data} = dw_buffer;
+
   fnp_umem_write_port #(
       .NUM_BANKS (NUM_BANKS),
       .BANK_WORDS(BANK_WORDS),
@@ -349,11 +413,11 @@ module fnp_umem #(
   ) u_dw_port (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_valid     (i_dw_valid),
-      .o_ready     (o_dw_ready),
-      .i_addr      (i_dw_addr),
-      .i_en        (i_dw_en),
-      .i_data      (i_dw_data),
+      .i_valid     (dw_buffer_valid),
+      .o_ready     (dw_buffer_ready),
+      .i_addr      (dw_buffer_addr),
+      .i_en        (dw_buffer_en),
+      .i_data      (dw_buffer_data),
       .o_done      (o_dw_done),
       .i_word_hold ('0),
       .o_bank_req  (port_req[PORT_DW]),
@@ -364,11 +428,28 @@ module fnp_umem #(
 
   assign port_we[PORT_DW] = '1;
 
-  // Vector unit. Reads and writes share one tag ring, and a write word waits
-  // while a read of this port for the same bank row is pending or queued.
-  assign vp_read_valid    = i_vp_valid && !i_vp_write;
-  assign vp_write_valid   = i_vp_valid && i_vp_write && vp_write_allowed;
-  assign o_vp_ready       = i_vp_write ? vp_write_ready : vp_read_ready;
+  // Vector unit buffer. Reads and writes share one tag ring, and a write word
+  // waits while a read of this port for the same bank row is pending or
+  // queued.
+  fnp_umem_buffer #(
+      .WIDTH(VP_BUFFER_W)
+  ) u_vp_buffer (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_vp_valid),
+      .o_ready(o_vp_ready),
+      .i_data ({i_vp_write, i_vp_addr, i_vp_en, i_vp_data}),
+      .o_valid(vp_buffer_valid),
+      .i_ready(vp_buffer_ready),
+      .o_data (vp_buffer),
+      .i_abort(i_abort)
+  );
+
+  assign {vp_buffer_write, vp_buffer_addr, vp_buffer_en, vp_buffer_data} = vp_buffer;
+
+  assign vp_read_valid = vp_buffer_valid && !vp_buffer_write;
+  assign vp_write_valid = vp_buffer_valid && vp_buffer_write && vp_write_allowed;
+  assign vp_buffer_ready = vp_buffer_write ? vp_write_ready : vp_read_ready;
 
   fnp_umem_read_port #(
       .NUM_BANKS  (NUM_BANKS),
@@ -384,13 +465,13 @@ module fnp_umem #(
       .i_rst_n        (i_rst_n),
       .i_valid        (vp_read_valid),
       .o_ready        (vp_read_ready),
-      .i_addr         (i_vp_addr),
-      .i_en           (i_vp_en),
+      .i_addr         (vp_buffer_addr),
+      .i_en           (vp_buffer_en),
       .i_reuse        (1'b0),
       .i_reuse_shift  ('0),
       .o_write_allowed(vp_write_allowed),
       .i_write_accept (vp_write_ready),
-      .i_write_addr   (i_vp_addr),
+      .i_write_addr   (vp_buffer_addr),
       .o_write_hold   (vp_write_hold),
       .o_data_valid   (o_vp_data_valid),
       .o_data         (o_vp_data),
@@ -398,9 +479,9 @@ module fnp_umem #(
       .o_collision    (vp_collision_unused),
       .o_bank_req     (vp_read_req),
       .o_bank_row     (vp_read_row),
-      .o_bank_age     (vp_age_unused),
+      .o_bank_age     (vp_age),
       .o_bank_queued  (vp_queued),
-      .i_bank_grant   (port_grant[PORT_VP] & vp_read_req),
+      .i_bank_grant   (port_grant[PORT_VP] & ~vp_take_write),
       .i_bank_rdata   (bank_rdata)
   );
 
@@ -413,27 +494,45 @@ module fnp_umem #(
       .i_rst_n     (i_rst_n),
       .i_valid     (vp_write_valid),
       .o_ready     (vp_write_ready),
-      .i_addr      (i_vp_addr),
-      .i_en        (i_vp_en),
-      .i_data      (i_vp_data),
+      .i_addr      (vp_buffer_addr),
+      .i_en        (vp_buffer_en),
+      .i_data      (vp_buffer_data),
       .o_done      (vp_write_done_unused),
       .i_word_hold (vp_write_hold),
       .o_bank_req  (vp_write_req),
       .o_bank_row  (vp_write_row),
       .o_bank_wdata(vp_write_wdata),
-      .i_bank_grant(port_grant[PORT_VP] & vp_write_req)
+      .i_bank_grant(port_grant[PORT_VP] & vp_take_write)
   );
 
+  // Vector slot of each bank. A write word goes ahead of the read head unless
+  // the head belongs to the oldest request of the port. Every queued read is
+  // older than the presented write, and the port accepts nothing behind the
+  // write until all of its words are granted, so the loads of later beats
+  // no longer hold back an in-place write. The row check has already held
+  // back a write word that an older read of the same row must precede.
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_vp_bank
+    assign vp_take_write[bank] = vp_write_req[bank] && !(vp_read_req[bank] && vp_age[bank] == '0);
     assign port_req[PORT_VP][bank] = vp_read_req[bank] || vp_write_req[bank];
-    assign port_row[PORT_VP][bank] = vp_write_req[bank] ? vp_write_row[bank] : vp_read_row[bank];
+    assign port_row[PORT_VP][bank] = vp_take_write[bank] ? vp_write_row[bank] : vp_read_row[bank];
   end
 
-  assign port_we[PORT_VP] = vp_write_req;
+  assign port_we[PORT_VP] = vp_take_write;
   assign port_wdata[PORT_VP] = vp_write_wdata;
 
-  assign write_grant = (port_grant[PORT_WB] | port_grant[PORT_DW] | (port_grant[PORT_VP] & vp_write_req))
+  // Reuse sees a write one cycle after its grant. A block taken in the grant
+  // cycle reads its other words after the write lands, so it is no different
+  // from a block taken just before the write.
+  assign write_grant = (port_grant[PORT_WB] | port_grant[PORT_DW] | (port_grant[PORT_VP] & vp_take_write))
       != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_grant_r <= 1'b0;
+    end else begin
+      write_grant_r <= write_grant;
+    end
+  end
 
   // Banks
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
@@ -512,7 +611,7 @@ module fnp_umem #(
   assign unused_ok = ^{fa_done_unused, fb_done_unused, dr_done_unused, vp_write_done_unused,
                        fa_write_allowed_unused, fb_write_allowed_unused, dr_write_allowed_unused,
                        fa_write_hold_unused, fb_write_hold_unused, dr_write_hold_unused,
-                       dr_age_unused, vp_age_unused, dr_queued_unused, dr_collision_unused,
+                       dr_age_unused, dr_queued_unused, dr_collision_unused,
                        vp_collision_unused};
 
 `ifndef SYNTHESIS
@@ -533,14 +632,15 @@ module fnp_umem #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fb_dma_loss |-> o_fb_conflict)
   else $error("fnp_umem: DMA loss without a conflict on fetch B");
 
-  a_vp_one_side :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (vp_read_req & vp_write_req) == '0)
-  else $error("fnp_umem: vector read and write at one bank together");
+  a_vp_read_granted_to_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (port_grant[PORT_VP] & ~vp_take_write & ~vp_read_req) == '0)
+  else $error("fnp_umem: vector slot granted to a read without a head");
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_vp_check
     a_vp_write_behind_reads :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        vp_write_req[bank] && vp_queued[bank] |-> vp_write_row[bank] != vp_read_row[bank])
+        vp_take_write[bank] && vp_queued[bank] |-> vp_write_row[bank] != vp_read_row[bank])
     else $error("fnp_umem: vector write passes a queued vector read at bank %0d", bank);
   end
 `endif

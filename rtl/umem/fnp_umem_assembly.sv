@@ -51,6 +51,13 @@ module fnp_umem_assembly #(
 
   typedef logic [UMEM_WORD_W-1:0] word_t;
 
+  // A port with few tags gets RAMs of 32 rows, the smallest that the wrapper
+  // builds from a macro, because a flop array of 1,024 bits a column costs
+  // more cells than the rows it leaves unused
+  localparam int MACRO_BITS = 4096;
+  localparam int RAM_ROWS = (TAGS * UMEM_WORD_W < MACRO_BITS) ? MACRO_BITS / UMEM_WORD_W : TAGS;
+  localparam int RAM_ADDR_W = $clog2(RAM_ROWS);
+
   // Tag state
   logic [WORDS-1:0] en_r[TAGS];
   logic [WORDS-1:0] arrived_r[TAGS];
@@ -120,15 +127,15 @@ module fnp_umem_assembly #(
   for (genvar word = 0; word < WORDS; word++) begin : g_column
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
       fnp_ram_1r1w #(
-          .WORDS(TAGS),
+          .WORDS(RAM_ROWS),
           .WIDTH(UMEM_WORD_W)
       ) u_ram (
           .i_clk  (i_clk),
           .i_ren  (ram_ren),
-          .i_raddr(i_oldest_tag),
+          .i_raddr(RAM_ADDR_W'(i_oldest_tag)),
           .o_rdata(column_rdata[word][lane]),
           .i_wen  (ram_wen[word][lane]),
-          .i_waddr(column_waddr[word][lane]),
+          .i_waddr(RAM_ADDR_W'(column_waddr[word][lane])),
           .i_wdata(column_wdata[word][lane])
       );
     end

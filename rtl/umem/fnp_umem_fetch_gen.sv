@@ -1,5 +1,7 @@
 // Word addresses of a fetched block, one register stage
 //
+// Ready comes from a flop: a request that arrives while the stage is held
+// waits in a skid register, so the requester never sees the port's dispatch.
 // A block of consecutive words that starts less than a block after the
 // previous block of the same port reuses the words they share, which the
 // port then takes from its previous block instead of the banks. Any write
@@ -34,6 +36,10 @@ module fnp_umem_fetch_gen #(
 
   logic valid_r;
   fetch_req_t req_r;
+  logic skid_valid_r;
+  fetch_req_t skid_req_r;
+  logic accept;
+  logic stage_free;
   logic [ROWS_LOG2_W-1:0] rows_log2;
   logic [ROWS_LOG2_W-1:0] row_shift;
   logic contiguous;
@@ -44,20 +50,32 @@ module fnp_umem_fetch_gen #(
   logic write_seen_r;
   logic take;
 
-  assign o_ready = !valid_r || i_ready;
+  assign o_ready = !skid_valid_r;
   assign o_valid = valid_r;
+  assign accept = i_valid && o_ready;
+  assign stage_free = !valid_r || i_ready;
 
+  // Stage and skid register
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= 1'b0;
-    end else if (o_ready) begin
-      valid_r <= i_valid;
+      skid_valid_r <= 1'b0;
+    end else if (stage_free) begin
+      valid_r <= skid_valid_r || accept;
+      skid_valid_r <= 1'b0;
+    end else if (accept) begin
+      skid_valid_r <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_valid && o_ready) begin
+    if (stage_free && skid_valid_r) begin
+      req_r <= skid_req_r;
+    end else if (stage_free && accept) begin
       req_r <= i_req;
+    end
+    if (!stage_free && accept) begin
+      skid_req_r <= i_req;
     end
   end
 
@@ -111,6 +129,12 @@ module fnp_umem_fetch_gen #(
 
 `ifndef SYNTHESIS
   // Checks
+  a_input_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && !o_ready |=> i_valid && $stable(
+      i_req
+  ))
+  else $error("fnp_umem_fetch_gen: request dropped or changed before it was accepted");
+
   a_output_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_ready |=> o_valid && $stable(
       o_addr

@@ -64,13 +64,24 @@ module fnp_umem_queue #(
   end
 
   // Entries, not reset. Entry e takes way (e - write pointer) when that way
-  // is pushed.
+  // is pushed. The ways are rotated once by the write pointer, so that each
+  // entry loads from one fixed place of the rotated ways.
+  logic [WAYS-1:0][ENTRY_W-1:0] rotated;
+
+  always_comb begin
+    for (int place = 0; place < WAYS; place++) begin
+      logic [WAY_W-1:0] way;
+      way = (WAYS > 1) ? WAY_W'(place) - WAY_W'(write_ptr_r) : '0;
+      rotated[place] = i_push_entry[way];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int entry = 0; entry < DEPTH; entry++) begin
       logic [PTR_W-1:0] way;
       way = PTR_W'(entry) - write_ptr_r[PTR_W-1:0];
       if (int'(way) < WAYS && COUNT_W'(way) < i_push_count) begin
-        entry_r[entry] <= i_push_entry[WAY_W'(way)];
+        entry_r[entry] <= rotated[entry%WAYS];
       end
     end
   end
@@ -80,6 +91,9 @@ module fnp_umem_queue #(
   initial begin
     if ((1 << PTR_W) != DEPTH || WAYS > DEPTH) begin
       $fatal(1, "fnp_umem_queue: depth %0d is not a power of two of at least %0d", DEPTH, WAYS);
+    end
+    if (WAYS > 1 && (1 << WAY_W) != WAYS) begin
+      $fatal(1, "fnp_umem_queue: %0d ways are not a power of two", WAYS);
     end
   end
 

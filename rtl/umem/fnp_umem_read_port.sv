@@ -5,7 +5,9 @@
 // cycle into one bank. Each column of the assembly has LANES lanes, and in
 // every cycle the queue heads with the oldest tags hold them, so a head
 // without a lane does not ask its bank. A granted word's tag, column and
-// lane follow the access for two cycles to meet its read data.
+// lane follow the access for two cycles to meet its read data. With
+// INPUT_SKID a request that finds the dispatch register busy waits in a skid
+// register, so that ready comes from a flop.
 module fnp_umem_read_port #(
     parameter int NUM_BANKS = 32,
     parameter int BANK_WORDS = 2048,
@@ -16,6 +18,7 @@ module fnp_umem_read_port #(
     parameter int LANES = 2,
     parameter bit HAS_WRITE = 1'b0,
     parameter bit HAS_REUSE = 1'b0,
+    parameter bit INPUT_SKID = 1'b0,
     parameter int TAG_W = $clog2(TAGS),
     parameter int ROW_W = $clog2(BANK_WORDS),
     parameter int WORD_IDX_W = (WORDS > 1) ? $clog2(WORDS) : 1
@@ -83,6 +86,10 @@ module fnp_umem_read_port #(
   tag_t oldest_tag;
   logic release_oldest;
   logic accept;
+  logic take;
+  logic source_valid;
+  logic [WORDS-1:0][UMEM_ADDR_W-1:0] source_addr;
+  logic [WORDS-1:0] source_en;
   logic [WORDS-1:0] shared;
   logic [WORDS-1:0] previous_en_r;
   logic previous_whole;
@@ -110,12 +117,9 @@ module fnp_umem_read_port #(
   entry_t [NUM_BANKS-1:0][QUEUE_DEPTH-1:0] entry;
 
   // Lanes
+  localparam int LANE_COUNT_W = $clog2(LANES + 1);
   tag_t [NUM_BANKS-1:0] age;
-  logic [TAGS-1:0] from_oldest;
-  logic [NUM_BANKS-1:0][TAGS-1:0] tag_onehot;
-  logic [NUM_BANKS-1:0][WORDS-1:0] word_onehot;
-  logic [WORDS-1:0][TAGS-1:0] waiting_tag;
-  logic [WORDS-1:0][LANES-1:0][TAGS-1:0] lane_tag;
+  logic [NUM_BANKS-1:0][NUM_BANKS-1:0] older_head;
   logic [NUM_BANKS-1:0] holds_lane;
   logic [NUM_BANKS-1:0][LANE_W-1:0] head_lane;
 
@@ -152,15 +156,49 @@ module fnp_umem_read_port #(
     if (!i_rst_n) begin
       previous_en_r <= '0;
     end else if (accept) begin
-      previous_en_r <= i_en;
+      previous_en_r <= source_en;
     end
   end
 
-  assign fetched = i_en & ~reused;
+  assign fetched = source_en & ~reused;
 
-  assign o_ready = tag_free && (!dispatch_valid_r || dispatch_done);
-  assign accept = i_valid && o_ready;
-  assign o_write_allowed = HAS_WRITE && tag_free && (!dispatch_valid_r || dispatch_done);
+  // The dispatch register takes the skid register first, then the input
+  assign take = tag_free && (!dispatch_valid_r || dispatch_done);
+  assign accept = source_valid && take;
+  assign o_write_allowed = HAS_WRITE && take;
+
+  if (INPUT_SKID) begin : g_skid
+    logic skid_valid_r;
+    logic [WORDS-1:0][UMEM_ADDR_W-1:0] skid_addr_r;
+    logic [WORDS-1:0] skid_en_r;
+
+    assign o_ready = !skid_valid_r;
+    assign source_valid = skid_valid_r || i_valid;
+    assign source_addr = skid_valid_r ? skid_addr_r : i_addr;
+    assign source_en = skid_valid_r ? skid_en_r : i_en;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        skid_valid_r <= 1'b0;
+      end else if (take) begin
+        skid_valid_r <= 1'b0;
+      end else if (i_valid && !skid_valid_r) begin
+        skid_valid_r <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!take && !skid_valid_r) begin
+        skid_addr_r <= i_addr;
+        skid_en_r   <= i_en;
+      end
+    end
+  end else begin : g_no_skid
+    assign o_ready = take;
+    assign source_valid = i_valid;
+    assign source_addr = i_addr;
+    assign source_en = i_en;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -226,8 +264,8 @@ module fnp_umem_read_port #(
     if (accept) begin
       dispatch_tag_r <= alloc_ptr_r[TAG_W-1:0];
       for (int word = 0; word < WORDS; word++) begin
-        dispatch_bank_r[word] <= bank_t'(fnp_umem_pkg::bank_of(i_addr[word], BANK_W, ROW_W));
-        dispatch_row_r[word]  <= row_t'(i_addr[word] >> BANK_W);
+        dispatch_bank_r[word] <= bank_t'(fnp_umem_pkg::bank_of(source_addr[word], BANK_W, ROW_W));
+        dispatch_row_r[word]  <= row_t'(source_addr[word] >> BANK_W);
       end
     end
   end
@@ -274,55 +312,47 @@ module fnp_umem_read_port #(
     );
   end
 
-  // Lanes. Every tag has one word in a column, so the tags waiting for a
-  // column name their banks, and the first LANES tags from the oldest one on
-  // win. Tags are decoded once and the oldest tag comes from a register, so
-  // no subtraction sits in front of the banks.
+  // Lanes. Every tag has one word in a column, so the heads of one column
+  // have distinct ages, and a head holds a lane when fewer than LANES heads
+  // of its column are older. Pairs of banks are compared once, and the count
+  // saturates at LANES.
   always_comb begin
-    from_oldest = ~((TAGS'(1) << oldest_tag) - 1'b1);
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       age[bank] = head[bank].tag - oldest_tag;
-      tag_onehot[bank] = TAGS'(1) << head[bank].tag;
-      word_onehot[bank] = head_valid[bank] ? (WORDS'(1) << head[bank].word) : '0;
     end
   end
 
   always_comb begin
-    for (int word = 0; word < WORDS; word++) begin
-      logic [TAGS-1:0] rest;
-      logic [TAGS-1:0] later;
-      waiting_tag[word] = '0;
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        if (word_onehot[bank][word]) begin
-          waiting_tag[word] = waiting_tag[word] | tag_onehot[bank];
-        end
-      end
-      rest = waiting_tag[word];
-      for (int lane = 0; lane < LANES; lane++) begin
-        later = rest & from_oldest;
-        if (later != '0) begin
-          lane_tag[word][lane] = later & (~later + 1'b1);
-        end else begin
-          lane_tag[word][lane] = rest & (~rest + 1'b1);
-        end
-        rest = rest & ~lane_tag[word][lane];
-      end
-    end
-  end
-
-  always_comb begin
+    older_head = '0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      holds_lane[bank] = 1'b0;
-      head_lane[bank]  = '0;
-      for (int word = 0; word < WORDS; word++) begin
-        for (int lane = 0; lane < LANES; lane++) begin
-          if (word_onehot[bank][word] && (lane_tag[word][lane] & tag_onehot[bank]) != '0) begin
-            holds_lane[bank] = 1'b1;
-            head_lane[bank]  = head_lane[bank] | LANE_W'(lane);
-          end
+      for (int other = bank + 1; other < NUM_BANKS; other++) begin
+        logic same_column;
+        same_column = head_valid[bank] && head_valid[other] && head[bank].word == head[other].word;
+        older_head[bank][other] = same_column && age[other] < age[bank];
+        older_head[other][bank] = same_column && age[bank] < age[other];
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_lane
+    logic [NUM_BANKS-1:0][LANE_COUNT_W-1:0] count;
+
+    // Saturating count of the older heads, as a tree
+    always_comb begin
+      for (int other = 0; other < NUM_BANKS; other++) begin
+        count[other] = LANE_COUNT_W'(older_head[bank][other]);
+      end
+      for (int span = 1; span < NUM_BANKS; span = span * 2) begin
+        for (int other = 0; other + span < NUM_BANKS; other = other + 2 * span) begin
+          logic [LANE_COUNT_W:0] sum;
+          sum = {1'b0, count[other]} + {1'b0, count[other+span]};
+          count[other] = (sum > (LANE_COUNT_W + 1)'(LANES)) ? LANE_COUNT_W'(LANES) : LANE_COUNT_W'(sum);
         end
       end
     end
+
+    assign holds_lane[bank] = count[0] < LANE_COUNT_W'(LANES);
+    assign head_lane[bank]  = LANE_W'(count[0]);
   end
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_side
@@ -335,10 +365,9 @@ module fnp_umem_read_port #(
 
   // Row check of the writes. A write word waits for a read of the same bank
   // row that is still in the dispatch register or in a queue, so an
-  // in-place update reads every word before it writes it. The bank takes
-  // one word of the port a cycle, so a read asking the bank goes first.
-  // Words pushed in this cycle are still pending here, which lets a write
-  // start while the dispatch register finishes.
+  // in-place update reads every word before it writes it. Words pushed in
+  // this cycle are still pending here, which lets a write start while the
+  // dispatch register finishes. Reads of other rows do not hold a write.
   if (HAS_WRITE) begin : g_write_hold
     for (genvar word = 0; word < WORDS; word++) begin : g_word
       bank_t write_bank;
@@ -364,8 +393,7 @@ module fnp_umem_read_port #(
         end
       end
 
-      assign o_write_hold[word] = o_bank_req[write_bank] || queued_hit[write_bank]
-          || pending_hit != '0;
+      assign o_write_hold[word] = queued_hit[write_bank] || pending_hit != '0;
     end
   end else begin : g_no_write_hold
     logic unused_write_hold;
