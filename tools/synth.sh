@@ -114,10 +114,22 @@ script=$out/synth.tcl
 } > "$script"
 
 # One large run at a time on a shared machine. The cap on virtual memory
-# stops this run, not the neighbours' jobs, if it outgrows its share.
+# stops this run, not the neighbours' jobs, if it outgrows its share. Small
+# runs of other blocks can follow one another for long, so after
+# SYNTH_WAIT_S seconds the run starts anyway where SYNTH_START_GB of memory
+# is free.
+wait_limit=${SYNTH_WAIT_S:-600}
+start_gb=${SYNTH_START_GB:-6}
+waited=0
 while pgrep -x gatesyn > /dev/null; do
+  free_gb=$(awk '/^MemAvailable:/ { print int($2 / 1048576) }' /proc/meminfo)
+  if [ "$waited" -ge "$wait_limit" ] && [ "$free_gb" -ge "$start_gb" ]; then
+    echo "synth: starting beside another synthesis run, $free_gb GB free"
+    break
+  fi
   echo "synth: waiting for another synthesis run to end"
   sleep 60
+  waited=$((waited + 60))
 done
 
 status=0

@@ -63,6 +63,13 @@ endef
 # value drawn from SEED. Goes into EXTRA of sim_test.
 sim_random_state = --two-state=random:$(1) --two-state-module $(2)
 
+# Gate-level runs. The netlist runs on the PDK's cell models without their
+# timing. sim_register_start gives the options that start every flop of the
+# cell models from a 0 or 1 drawn from the seed. Without them the flops start
+# unknown.
+SIM_GATE_ARGS = -nospecify
+sim_register_start = -initreg random:$(1)
+
 # Verilator builds the same testbench. Plusargs go to the run, everything
 # else to the build.
 vlt_run_args   = $(filter-out +define+% +incdir+% +libext+%,$(filter +%,$(1)))
@@ -114,6 +121,9 @@ elab_check = $(SYNTH) lint --top $(2) $(3) --rules chip --no-latches \
 
 # Full-size synthesis
 SYNTH_SCRIPT := $(ROOT)/tools/synth.sh
+
+# Equivalence of a netlist with its RTL
+EQCHECK_SCRIPT := $(ROOT)/tools/eqcheck.sh
 
 # Stock layout flow with the router in place of OpenROAD
 ROUTER_EXE = $(shell command -v $(ROUTER))
