@@ -35,5 +35,12 @@ export MACRO_PLACE_HALO = 10 10
 # M4 and M5 tracks after placement.
 export POST_MACRO_PLACE_TCL = $(FNP_ROOT)/syn/macro_pin_access.tcl
 
+# Hold repair keeps 15 ps in hand at every corner, because the routed wires
+# differ from the estimate that the repair before routing sees. With no
+# margin a register-file data pin of a small test block ended 3 ps short of
+# hold at BC after routing. Far larger margins pad so many short paths that
+# the repair reaches its buffer limit.
+export HOLD_SLACK_MARGIN = 15
+
 # Slack and DRC of the routed design at both corners
 export POST_FINAL_REPORT_TCL = $(FNP_ROOT)/syn/corner_report.tcl

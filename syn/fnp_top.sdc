@@ -20,28 +20,41 @@ create_clock -name core_clock -period $clock_period [get_ports $clock_port]
 set_clock_uncertainty -setup 50 [get_clocks core_clock]
 set_clock_uncertainty -hold 10 [get_clocks core_clock]
 
-# Port delays count from the clock at the registers outside, which the same
-# balanced tree drives. Synthesis takes the tree into account by itself. In
-# layout the ports time against a virtual clock that arrives with about the
-# shortest insertion delay of our tree. Timed from the clock pin instead, the
+# Port delays count from the clock at the registers outside, which a tree
+# like ours drives. Synthesis takes the tree into account by itself. In layout
+# they count from the arrival of our clock at one of our registers, the first
+# that drives an output (-reference_pin), so they follow the tree at each
+# corner. A virtual clock with one fixed latency left outputs 55 ps short of
+# hold at BC, whose tree is shorter. Timed from the clock pin instead, the
 # 100 ps hold budget of an input would miss by the full depth of the tree.
-set tree_latency_min 450
-if {$unplaced} {
-  set port_clock core_clock
-} else {
-  create_clock -name port_clock -period $clock_period
-  set_clock_latency -source $tree_latency_min [get_clocks port_clock]
-  set_clock_uncertainty -setup 50 [get_clocks port_clock]
-  set_clock_uncertainty -hold 10 [get_clocks port_clock]
-  set port_clock port_clock
+proc port_reference_pin { } {
+  set registers {}
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    dict set registers [get_full_name $pin] 1
+  }
+  foreach pin [get_fanin -to [all_outputs] -startpoints_only] {
+    if { [dict exists $registers [get_full_name $pin]] } {
+      return $pin
+    }
+  }
+  return ""
+}
+
+set reference_options {}
+if {!$unplaced} {
+  set reference_pin [port_reference_pin]
+  if {$reference_pin == ""} {
+    error "no register drives an output, so the port delays have no reference"
+  }
+  set reference_options [list -reference_pin $reference_pin]
 }
 
 # Port delays, reset included
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -clock $port_clock -max $input_delay_max $data_inputs
-set_input_delay -clock $port_clock -min $input_delay_min $data_inputs
-set_output_delay -clock $port_clock -max $output_delay_max [all_outputs]
-set_output_delay -clock $port_clock -min $output_delay_min [all_outputs]
+set_input_delay -clock core_clock {*}$reference_options -max $input_delay_max $data_inputs
+set_input_delay -clock core_clock {*}$reference_options -min $input_delay_min $data_inputs
+set_output_delay -clock core_clock {*}$reference_options -max $output_delay_max [all_outputs]
+set_output_delay -clock core_clock {*}$reference_options -min $output_delay_min [all_outputs]
 
 # Before placement the reset net has no buffer tree yet, so its fan-out to
 # every control register would set the worst path and hide the data paths.

@@ -1,0 +1,125 @@
+// Stands in for the RTL top, so that the top-level testbenches run unchanged
+// on the four-engine netlist, whose module is renamed fnp_top_netlist
+module fnp_top
+  import fnp_pkg::*;
+#(
+    parameter int unsigned NUM_ENGINES = 4,
+    parameter int unsigned UMEM_BANK_WORDS = 2048,
+    parameter int unsigned ACC_ROWS = 512,
+    parameter int unsigned VPU_LANES = 32
+) (
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic                  i_psel,
+    input  logic                  i_penable,
+    input  logic                  i_pwrite,
+    input  logic [APB_ADDR_W-1:0] i_paddr,
+    input  logic [APB_DATA_W-1:0] i_pwdata,
+    input  logic [           3:0] i_pstrb,
+    input  logic [           2:0] i_pprot,
+    output logic [APB_DATA_W-1:0] o_prdata,
+    output logic                  o_pready,
+    output logic                  o_pslverr,
+    output logic                  o_irq,
+    output logic [  AXI_ID_W-1:0] o_awid,
+    output logic [AXI_ADDR_W-1:0] o_awaddr,
+    output logic [ AXI_LEN_W-1:0] o_awlen,
+    output logic [           2:0] o_awsize,
+    output logic [           1:0] o_awburst,
+    output logic [           3:0] o_awcache,
+    output logic [           2:0] o_awprot,
+    output logic                  o_awvalid,
+    input  logic                  i_awready,
+    output logic [AXI_DATA_W-1:0] o_wdata,
+    output logic [AXI_STRB_W-1:0] o_wstrb,
+    output logic                  o_wlast,
+    output logic                  o_wvalid,
+    input  logic                  i_wready,
+    input  logic [  AXI_ID_W-1:0] i_bid,
+    input  logic [           1:0] i_bresp,
+    input  logic                  i_bvalid,
+    output logic                  o_bready,
+    output logic [  AXI_ID_W-1:0] o_arid,
+    output logic [AXI_ADDR_W-1:0] o_araddr,
+    output logic [ AXI_LEN_W-1:0] o_arlen,
+    output logic [           2:0] o_arsize,
+    output logic [           1:0] o_arburst,
+    output logic [           3:0] o_arcache,
+    output logic [           2:0] o_arprot,
+    output logic                  o_arvalid,
+    input  logic                  i_arready,
+    input  logic [  AXI_ID_W-1:0] i_rid,
+    input  logic [AXI_DATA_W-1:0] i_rdata,
+    input  logic [           1:0] i_rresp,
+    input  logic                  i_rlast,
+    input  logic                  i_rvalid,
+    output logic                  o_rready
+);
+
+  localparam int unsigned NETLIST_ENGINES = 4;
+  localparam int unsigned NETLIST_UMEM_BANK_WORDS = 2048;
+  localparam int unsigned NETLIST_ACC_ROWS = 512;
+  localparam int unsigned NETLIST_VPU_LANES = 32;
+
+  fnp_top_netlist u_netlist (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_psel(i_psel),
+      .i_penable(i_penable),
+      .i_pwrite(i_pwrite),
+      .i_paddr(i_paddr),
+      .i_pwdata(i_pwdata),
+      .i_pstrb(i_pstrb),
+      .i_pprot(i_pprot),
+      .o_prdata(o_prdata),
+      .o_pready(o_pready),
+      .o_pslverr(o_pslverr),
+      .o_irq(o_irq),
+      .o_awid(o_awid),
+      .o_awaddr(o_awaddr),
+      .o_awlen(o_awlen),
+      .o_awsize(o_awsize),
+      .o_awburst(o_awburst),
+      .o_awcache(o_awcache),
+      .o_awprot(o_awprot),
+      .o_awvalid(o_awvalid),
+      .i_awready(i_awready),
+      .o_wdata(o_wdata),
+      .o_wstrb(o_wstrb),
+      .o_wlast(o_wlast),
+      .o_wvalid(o_wvalid),
+      .i_wready(i_wready),
+      .i_bid(i_bid),
+      .i_bresp(i_bresp),
+      .i_bvalid(i_bvalid),
+      .o_bready(o_bready),
+      .o_arid(o_arid),
+      .o_araddr(o_araddr),
+      .o_arlen(o_arlen),
+      .o_arsize(o_arsize),
+      .o_arburst(o_arburst),
+      .o_arcache(o_arcache),
+      .o_arprot(o_arprot),
+      .o_arvalid(o_arvalid),
+      .i_arready(i_arready),
+      .i_rid(i_rid),
+      .i_rdata(i_rdata),
+      .i_rresp(i_rresp),
+      .i_rlast(i_rlast),
+      .i_rvalid(i_rvalid),
+      .o_rready(o_rready)
+  );
+
+  // The netlist has one build size
+  if (NUM_ENGINES != NETLIST_ENGINES || UMEM_BANK_WORDS != NETLIST_UMEM_BANK_WORDS
+      || ACC_ROWS != NETLIST_ACC_ROWS || VPU_LANES != NETLIST_VPU_LANES) begin : g_size_check
+    $error(
+        "the netlist is the build of %0d engines, %0d bank words, %0d rows, %0d lanes",
+        NETLIST_ENGINES,
+        NETLIST_UMEM_BANK_WORDS,
+        NETLIST_ACC_ROWS,
+        NETLIST_VPU_LANES
+    );
+  end
+
+endmodule
