@@ -13,7 +13,7 @@ MUTANT_JOBS ?= 4
 FORMAL_TIMEOUT ?= 1800
 -include $(sort $(wildcard dv/*/unit.mk))
 
-.PHONY: all lint test elab formal coverage mutants synth pnr clean filelists check-filelists \
+.PHONY: all lint test elab formal coverage mutants mutants-check synth pnr clean filelists check-filelists \
   unit-lists check-tools
 all: lint test elab
 
@@ -121,25 +121,43 @@ test:
 	-@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-,$(TESTS))
 	@$(PYTHON) dv/summarize.py $(BUILD)/results dv/known_failures.txt $(TESTS)
 
-# Line and branch coverage of the RTL over every Verilator test. COVERAGE_MIN
-# (percent) turns the threshold check on.
-COVERAGE_MIN ?=
+# Line and branch coverage of the RTL, and the cover points of dv/cover, over
+# every Verilator test. Only the Verilator tests run, because the simulator
+# counts neither. dv/cover/unit.mk binds the cover modules into their builds.
+# The run fails below COVERAGE_MIN percent of lines or of branches, on a cover
+# point that no test hits, and on a test that left no coverage data. The
+# exclusions, each with its reason, are listed in dv/cover/README.rst.
+#
+# A build with line and branch counters compiles several times slower, so each
+# build and run gets COVERAGE_TIMEOUT seconds, and dv/cover/unit.mk compiles
+# the models without optimization. The top-level builds, the longest, are
+# asked for first.
+COVERAGE_MIN     ?= 90
+COVERAGE_TIMEOUT ?= 3600
+COVERAGE_TESTS   := $(filter top_vlt_%,$(TESTS)) $(filter %_vlt,$(TESTS))
+COVERAGE_DATA     = $(foreach test,$(COVERAGE_TESTS),$(BUILD)/test/$(test)/coverage.dat)
 coverage:
-	@$(call require_tools,$(VERILATOR_COVERAGE))
-	@rm -f $(BUILD)/test/*/coverage.dat
-	-@$(MAKE) --no-print-directory test COVERAGE=1
-	@mkdir -p $(BUILD)/coverage
-	@data=$$(ls $(BUILD)/test/*/coverage.dat 2>/dev/null); \
-	[ -n "$$data" ] || { echo "coverage: no coverage data was written"; exit 1; }; \
-	$(VERILATOR_COVERAGE) --write-info $(BUILD)/coverage/coverage.info $$data && \
-	$(VERILATOR_COVERAGE) --annotate $(BUILD)/coverage/annotated $$data > $(BUILD)/coverage/annotate.log && \
-	$(PYTHON) scripts/coverage_summary $(BUILD)/coverage/coverage.info $(ROOT)/rtl $(COVERAGE_MIN)
+	@$(call require_tools,$(VERILATOR) $(VERILATOR_COVERAGE))
+	@[ -n "$(COVERAGE_TESTS)" ] || { echo "coverage: no Verilator test is registered"; exit 1; }
+	@mkdir -p $(BUILD)/results $(BUILD)/coverage
+	@rm -f $(COVERAGE_DATA) $(BUILD)/coverage/coverage.info
+	-@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-,$(COVERAGE_TESTS)) COVERAGE=1 \
+	  TEST_TIMEOUT=$(COVERAGE_TIMEOUT)
+	@data=$$(ls $(COVERAGE_DATA) 2>/dev/null); \
+	if [ -n "$$data" ]; then \
+	  $(VERILATOR_COVERAGE) --write-info $(BUILD)/coverage/coverage.info $$data || exit 1; \
+	  $(VERILATOR_COVERAGE) --annotate $(BUILD)/coverage/annotated $$data > $(BUILD)/coverage/annotate.log || exit 1; \
+	fi; \
+	$(PYTHON) scripts/coverage_summary --info $(BUILD)/coverage/coverage.info --rtl $(ROOT)/rtl \
+	  --cover $(ROOT)/dv/cover --minimum $(COVERAGE_MIN) $(COVERAGE_DATA) > $(BUILD)/coverage/summary.txt; \
+	status=$$?; cat $(BUILD)/coverage/summary.txt; exit $$status
 
 # Proofs: dv/<unit>/formal/NAME.sby, registered with FORMAL += NAME. A proof
 # listed in dv/known_proof_failures.txt as formal_NAME is reported without
 # failing. The proofs run in parallel, JOBS at a time, and a proof that is not
-# decided within FORMAL_TIMEOUT seconds fails. A proof file with tasks passes
-# only when every task passes.
+# decided within FORMAL_TIMEOUT seconds fails. FORMAL_TIMEOUT_NAME, where set,
+# takes its place for proof NAME. A proof file with tasks passes only when
+# every task passes.
 formal:
 	@$(call require_tools,$(SBY))
 	@[ -n "$(FORMAL)" ] || { echo "formal: no proof is registered"; exit 1; }
@@ -152,7 +170,8 @@ $(addprefix formal-,$(FORMAL)): formal-%:
 	@mkdir -p $(BUILD)/formal $(BUILD)/formal_results; rm -f $(BUILD)/formal_results/formal_$*.result; \
 	file=$$(ls dv/*/formal/$*.sby 2>/dev/null | head -1); start=$$(date +%s); \
 	if [ -n "$$file" ] && (cd $$(dirname $$file) && \
-	     timeout $(FORMAL_TIMEOUT) $(SBY) -f --prefix $(BUILD)/formal/$* $*.sby > $(BUILD)/formal/$*.log 2>&1) \
+	     timeout $(or $(FORMAL_TIMEOUT_$*),$(FORMAL_TIMEOUT)) $(SBY) -f --prefix $(BUILD)/formal/$* $*.sby \
+	       > $(BUILD)/formal/$*.log 2>&1) \
 	   && status=$$(ls $(BUILD)/formal/$*/status $(BUILD)/formal/$*_*/status 2>/dev/null || true) \
 	   && [ -n "$$status" ] && [ -z "$$(grep -L '^PASS' $$status)" ]; then result=PASS; else result=FAIL; fi; \
 	echo $$result > $(BUILD)/formal_results/formal_$*.result; \
@@ -163,8 +182,12 @@ $(addprefix formal-,$(FORMAL)): formal-%:
 mutants:
 	@$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --root $(ROOT) \
 	  --work $(BUILD)/mutants --jobs $(MUTANT_JOBS) --equivalent dv/mutants/equivalent.tsv
-	@cd dv/mutants && EQY=$(EQY) $(PYTHON) prove_equivalent.py --table mutants.tsv --equivalent equivalent.tsv \
+	@cd dv/mutants && EQY=$(EQY) SBY=$(SBY) $(PYTHON) prove_equivalent.py --table mutants.tsv --equivalent equivalent.tsv \
 	  --root $(ROOT) --work $(BUILD)/equivalent
+
+# Only locate every mutant row in the current tree and list the rows whose line moved
+mutants-check:
+	@$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --root $(ROOT) --check
 
 # Synthesis at the slow corner, and layout of the four-engine build
 #
@@ -202,18 +225,57 @@ synth: check-filelists
 PNR_ENGINES := 4
 PNR_LIST    ?= $(ROOT)/$(TOP_F)
 PNR_CORNERS := WC BC
-pnr: check-filelists
-	@$(call require_tools,$(SYNTH) $(ROUTER))
-	@[ -n "$(TOP_SOURCE)$(TOP_LIST)" ] || { echo "pnr: rtl/top/fnp_top.sv does not exist yet"; exit 1; }
-	@[ -d "$(FLOW_HOME)" ] || { echo "pnr: FLOW_HOME does not name the layout flow"; exit 1; }
-	@SYNTH_KEEP="$(SYNTH_KEEP)" $(SYNTH_ENV) bash $(SYNTH_SCRIPT) $(ROOT) $(BUILD)/synth/engines$(PNR_ENGINES) fnp_top \
+PNR_SYNTH   := $(BUILD)/synth/engines$(PNR_ENGINES)
+PNR_ROUTED  := $(BUILD)/pnr/results/asap7/fnp_top_engines$(PNR_ENGINES)/base/6_final.v
+
+# The four-engine netlist, with the file list it was built from, which the
+# equivalence check and the gate-level tests read
+.PHONY: synth-engines eqcheck gate
+synth-engines: check-filelists
+	@$(call require_tools,$(SYNTH))
+	@[ -n "$(TOP_SOURCE)$(TOP_LIST)" ] || { echo "synth: rtl/top/fnp_top.sv does not exist yet"; exit 1; }
+	@[ -d "$(FLOW_HOME)" ] || { echo "synth: FLOW_HOME does not name the layout flow"; exit 1; }
+	@rm -f $(PNR_SYNTH)/filelist.txt
+	@SYNTH_KEEP="$(SYNTH_KEEP)" $(SYNTH_ENV) bash $(SYNTH_SCRIPT) $(ROOT) $(PNR_SYNTH) fnp_top \
 	  $(PNR_LIST) -G NUM_ENGINES=$(PNR_ENGINES)
-	@mkdir -p $(BUILD)/pnr
+	@echo $(abspath $(PNR_LIST)) > $(PNR_SYNTH)/filelist.txt
+
+pnr: synth-engines
+	@$(MAKE) --no-print-directory pnr-layout
+
+# Layout of the netlist that synthesis left, from the start of the flow
+.PHONY: pnr-layout
+pnr-layout:
+	@$(call require_tools,$(ROUTER))
+	@[ -s $(PNR_SYNTH)/fnp_top.v ] || { echo "pnr: no four-engine netlist, run make pnr"; exit 1; }
+	@rm -rf $(BUILD)/pnr; mkdir -p $(BUILD)/pnr
 	$(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
 	  OPENROAD_EXE=$(ROUTER_EXE) FNP_ROOT=$(ROOT) \
-	  SYNTH_NETLIST_FILES=$(BUILD)/synth/engines$(PNR_ENGINES)/fnp_top.v \
+	  SYNTH_NETLIST_FILES=$(PNR_SYNTH)/fnp_top.v \
 	  NUM_CORES=$(FLOW_JOBS) WORK_HOME=$(BUILD)/pnr
 	@$(PYTHON) scripts/check_layout_reports $(BUILD)/pnr $(PNR_CORNERS)
+
+# Equivalence of the routed netlist of make pnr with its RTL. The stages of
+# synthesis guide the search, and a run without an answer within EQ_WALL_S
+# seconds fails.
+EQ_WALL_S ?= 3600
+eqcheck:
+	@$(call require_tools,$(SYNTH) $(EQCHECK))
+	@list=$$(cat $(PNR_SYNTH)/filelist.txt 2>/dev/null); \
+	[ -f "$$list" ] || { echo "eqcheck: no four-engine netlist with its file list, run make pnr"; exit 1; }; \
+	[ -s $(PNR_ROUTED) ] || { echo "eqcheck: no routed netlist $(PNR_ROUTED), run make pnr"; exit 1; }; \
+	[ $(PNR_ROUTED) -nt $(PNR_SYNTH)/fnp_top.v ] || { echo "eqcheck: the routed netlist is older than synthesis"; exit 1; }; \
+	EQCHECK_WALL_S=$(EQ_WALL_S) EQCHECK_THREADS=$(FLOW_JOBS) bash $(EQCHECK_SCRIPT) $(ROOT) $(BUILD)/eqcheck fnp_top \
+	  $$list $(PNR_ROUTED) $(PNR_SYNTH)/stages -G NUM_ENGINES=$(PNR_ENGINES)
+
+# Gate-level tests of the four-engine netlist (dv/gate), which is synthesized
+# first where it is missing
+gate:
+	@$(call require_tools,$(SIM))
+	@[ -s $(PNR_SYNTH)/fnp_top.v ] && [ -s $(PNR_SYNTH)/filelist.txt ] || $(MAKE) --no-print-directory synth-engines
+	@mkdir -p $(BUILD)/results; rm -f $(foreach test,$(GATE_TESTS),$(BUILD)/results/$(test).result)
+	-@$(MAKE) --no-print-directory -k -j $(GATE_JOBS) $(addprefix test-,$(GATE_TESTS))
+	@$(PYTHON) dv/summarize.py $(BUILD)/results /dev/null $(GATE_TESTS)
 
 clean:
 	rm -rf $(BUILD)
