@@ -14,10 +14,10 @@ EQY                ?= eqy
 VERIBLE_FORMAT     ?= verible-verilog-format
 
 # Tools that the CI targets need on PATH
-CI_TOOLS := $(SIM) $(SYNTH) $(VERILATOR) $(SLANG) $(EQY)
+CI_TOOLS := $(SIM) $(SYNTH) $(VERILATOR) $(SLANG) $(EQY) $(SBY)
 
 JOBS         ?= $(shell nproc 2>/dev/null || echo 2)
-TEST_TIMEOUT ?= 900
+TEST_TIMEOUT ?= 1800
 TIMESCALE    := 1ns/1ps
 
 # Simulation models of the PDK macros behind the RAM wrappers. Simulation and
