@@ -62,7 +62,9 @@ Sequencer
 ---------
 
 ``fnp_cmd`` fetches up to four commands per AXI burst through the DMA's read
-path and keeps them in a small buffer. The decoder applies ``LOOP``,
+path and keeps them in a small buffer, which decode reads through two output
+registers. Commands still returning at a CTRL clear or a ``RING_TAIL`` write
+are counted as stale and dropped when they arrive. The decoder applies ``LOOP``,
 ``PARAM`` and ``CONFIG`` to its own state and gives every ``CONTRACT`` a full
 copy of its loop nest and resolved formats, so a later ``LOOP`` never reaches
 back into a command already decoded. An illegal command is marked and moves
@@ -70,13 +72,16 @@ on in index order.
 
 The scoreboard keeps eight commands. Each entry holds up to four read and
 three write regions (a ``CONTRACT`` uses two of each, a DMA command one of
-each). The head issues when no older unretired command has a conflicting
-region. Commands retire out of order on completion pulses from the DMA engine
+each). A new entry compares its regions with the older unretired entries in
+the cycle after its allocation, and the head issues when none of them
+conflicts. Commands retire out of order on completion pulses from the DMA engine
 and the accumulation memory, each tagged with the scoreboard entry.
 
 A contraction is expanded by a six-level loop counter. Each level keeps
 running sums of its increments, so a step costs adds, never a multiply. The
-expander runs at least 16 steps ahead of issue. For each step it decides,
+expander runs up to 32 steps ahead of issue, with 32 staging credits per
+operand, and the issue stage keeps its steps in a RAM behind a four-entry
+flop head. For each step it decides,
 from a copy of the hold-entry tags as they will stand when that step issues,
 whether the step installs a new block. If so, a block request goes to the
 unified memory at once, so the fetch is well under way before the step
@@ -113,17 +118,22 @@ a cycle.
 
 No queue in the memory holds a data word. Read requests leave only addresses
 and tags in the bank queues, and the bank's read port writes each word
-straight into the block assembly of its requester. Write requests are not
-queued at all. Each of their words goes to its bank from the requester's own
-ports, and the bank takes the data from the requester in the cycle it grants
-the word.
+straight into the block assembly of its requester. A write request waits in
+a two-entry buffer of its port (``fnp_umem_buffer``), and each bank takes a
+word from the buffer in the cycle it grants it. Every ready that leaves the
+unit comes from a register, so no path runs from the bank arbitration into
+another unit.
 
 Reads
 ~~~~~
 
 A read port gives every accepted request a tag, which is also the request's
-row in the port's assembly RAM. A request is accepted when a tag is free and
-the dispatch register is empty or finishing. In the next cycle the dispatch
+row in the port's assembly RAM. A request enters the dispatch register when a
+tag is free and the dispatch register is empty or finishing. The fetch stage
+(``fnp_umem_fetch_gen``) and the DMA read port keep a skid register in front
+of it, so their ready is a register, and a request that finds the dispatch
+register busy waits there without adding a cycle to an idle port. In the next
+cycle the dispatch
 register splits it into words and pushes each word into the queue that the
 port keeps at the word's bank, up to four words into one bank a cycle (two for
 the DMA read and vector ports). An entry holds the bank row, the tag and the
@@ -143,11 +153,13 @@ grant the bank's read data is written into the requester's assembly at the
 word's tag and column. A fetch port's assembly has 16 columns of two lanes,
 and each lane is a 1R1W RAM of 32 rows of 128 bits, so a column can take two
 words in one cycle. A word is a candidate at its bank only while it holds a
-lane of its column for that cycle. For every column the lanes go to the
-queue heads with the oldest tags, and since each tag has exactly one word in
-a column, the oldest request of a port always holds its lanes. The DMA read
-and vector ports have one lane a column, and their small assemblies become
-flops inside the wrapper.
+lane of its column for that cycle. The heads of one column at different
+banks always have different tags, and a head holds a lane when fewer than two
+heads of its column are older (none for the DMA read and vector ports). Every
+pair of banks is compared once, and a count per bank that stops at two gives
+the lane. The oldest request of a port therefore always holds lane 0. The DMA
+read and vector ports have one lane a column, and their assemblies are
+32-row register-file macros.
 
 A fetch block of consecutive words (one row, or rows that follow each other
 without a gap) that starts 1 to 15 words after the previous block of the same
@@ -155,8 +167,10 @@ port, also consecutive, does not read the words the two share. The port keeps
 its last block in an output register and takes those words from it, shifted
 by the distance. A stride-1 walk therefore reads one new word a block instead
 of sixteen. The previous block must have been read with no write anywhere in
-the memory since, so any granted write turns reuse off until a block has
-read all of its words again. Reset and abort turn it off in the same way,
+the memory since, so any granted write turns reuse off, from the cycle after
+its grant, until a block has read all of its words again. A block taken in
+the grant cycle reads its other words after the write has landed, as if it
+had been taken one cycle earlier. Reset and abort turn it off in the same way,
 because a requester may drop its outstanding blocks on abort and the first
 block after the restart must not lean on them. Every word that the new block
 takes over must also have been enabled in the previous block, since a
@@ -186,31 +200,35 @@ Cycle  Step
 Writes
 ~~~~~~
 
-Writeback, DMA write and vector writes present their words directly. For each
-bank a writing port offers the lowest-numbered enabled word of its request
-that has not been granted yet. The port raises ready in the cycle in which its
-last enabled word is granted, so ready depends on the request in the same
-cycle, and no requester may make its valid depend on ready (the DMA engine and
-the accumulation memory do not). A mask of the words granted so far is kept
-while the request stays valid and is cleared when the request is accepted or
-withdrawn under abort. Words granted before the last one are already in their
-RAMs, so another port can see part of a write before the write is accepted.
-The done pulse follows two cycles after acceptance, when the last word is in
-the RAM. While abort is high, a write in the access register is dropped at the
-RAM.
+Writeback, DMA write and vector requests enter a two-entry buffer. Ready is
+the buffer not being full, so a requester hands over one request a cycle
+while the buffer drains and sees nothing of the banks. For each bank the
+buffered request offers its lowest-numbered enabled word that has not been
+granted yet, and the bank takes the data from the buffer in the cycle it
+grants the word. The buffer moves to its next request in the cycle the last
+enabled word is granted. The done pulse follows two cycles after that grant,
+three cycles after the requester's handshake when nothing else asks for the
+banks. Words granted before the last one are already in their RAMs, so
+another port can see part of a write before its done pulse. While abort is
+high, a write in the access register is dropped at the RAM.
 
-A vector write is presented to the banks once the vector port has a free tag
-and its dispatch register is empty or finishing. Each of its words waits
-only while a vector read of the same bank row is still in the dispatch
-register or in the vector port's queue at that bank, so an in-place update
-reads every word before it writes it. A write word also waits in a cycle
-where a vector read asks the same bank, because the bank takes one word of a
-port a cycle. Vector reads and writes share one ring of eight tags, so read
-data and done pulses leave in acceptance order, and a write holds its tag
-until it is the oldest. Eight tags cover the six-cycle read latency, so
-alternating 8-word reads and writes at distinct addresses are accepted one a
-cycle when they meet no conflict (the unit testbench asks for at least 0.95
-accesses a cycle).
+A vector request, read or write, passes the same buffer, so vector reads
+take one cycle more than the other read ports. A buffered vector write is
+presented to the banks once the vector port has a free tag and its dispatch
+register is empty or finishing. Each of its words waits only while a vector
+read of the same bank row is still in the dispatch register or in the
+vector port's queue at that bank, so an in-place update reads every word
+before it writes it. The vector port has one place in each bank's
+arbitration, for a read head or a write word. The write word goes first
+unless the read head belongs to the oldest outstanding request of the port.
+Every queued read is older than the buffered write, and nothing behind the
+write is accepted before its last word is granted, so the loads that run
+ahead of an in-place operation no longer hold its writes back, and the
+oldest read keeps its bound. Vector reads and writes share one ring of eight
+tags, so read data and done pulses leave in acceptance order, and a write
+holds its tag until it is the oldest. Alternating 8-word reads and writes at
+distinct addresses are accepted one a cycle when they meet no conflict (the
+unit testbench asks for at least 0.95 accesses a cycle).
 
 Depths and bounds
 ~~~~~~~~~~~~~~~~~
@@ -221,8 +239,8 @@ Port           Words Tags         Queue     Lanes
 Fetch A, B     16    32           16 a bank 2 a column
 DMA read       2     8            4 a bank  1 a column
 Vector         8     8            4 a bank  1 a column
-Writeback      32    none         none      none
-DMA write      2     none         none      none
+Writeback      32    none         buffer    none
+DMA write      2     none         buffer    none
 ============== ===== ============ ========= ===========
 
 Three wait bounds are RTL assertions, and the request proof checks the
@@ -235,8 +253,8 @@ second with two banks:
 * The oldest request of a read port finishes within ``6 * WORDS + 8``
   cycles of becoming the oldest, because its words are at their queue heads
   and always hold their lanes.
-* A write request is accepted within ``6 * WORDS + 8`` cycles of being
-  presented. A vector write can first wait for the vector reads of its rows
+* A write request is accepted within ``6 * WORDS + 8`` cycles of reaching
+  the buffer. A vector write can first wait for the vector reads of its rows
   ahead of it, which the second bound covers.
 
 Budget
@@ -253,21 +271,25 @@ a column, the 16 columns of a fetch port become a second resource that is as
 busy as the banks, and the model stalls several times as often.
 
 The request queues held 131,072 bits of fetch data at full size, which with
-their multiplexers made the unit about 1.67 million cells. The new unit keeps
+their multiplexers made the unit about 1.67 million cells. The unit now keeps
 about 20,000 bits of addresses and tags in its fetch queues and synthesizes
-to 634,105 cells, 47,245 of them registers (``make synth
+to 678,952 cells, 52,769 of them registers (``make synth
 SYNTH_TOPS=fnp_umem``), which misses the aim of well under 500,000. About a
 fifth of the cells are the multiplexers that bring a bank's word to an
-assembly lane (64 lanes of 128 bits, each choosing among 32 banks), about a
-tenth bring a writer's word to each bank, and the address queues take 7%.
-The fetch assemblies add 128 register-file macros of 64 x 64 bits, two for
-each lane.
+assembly lane (64 lanes of 128 bits, each choosing among 32 banks), and about
+an eighth bring a buffered word to each bank. The three changes that would
+cut these most each cost throughput in the fetch-path cycle model
+(``make umem-stream``, 353 stall cycles today): choosing the lane by a bank
+bit (about 60,000 cells less) gives 535 stall cycles, two pushes a bank
+instead of four 1,504, and one lane a column 1,936. The fetch assemblies
+add 128 register-file macros of 64 x 64 bits, two for each lane, and the DMA
+read and vector assemblies 20 more.
 
-The ready outputs of the writing ports miss the clock by 259 ps on the
-layout estimate of the same run. Their path runs from a queue head through
-the lane choice and the bank arbiter, because a write is accepted in the
-cycle its last word is granted. The paths that end at registers inside the
-unit meet the clock on that estimate.
+On the layout estimate of the same run the unit meets the clock with 17 ps
+to spare. With an ideal clock and wires by fan-out the worst path misses by
+394 ps, inside the unit, from a fetch queue head through the lane choice and
+the bank arbitration into the bank's access register. No port is among the
+1,000 worst endpoints.
 
 Distribution networks
 ---------------------
@@ -313,16 +335,24 @@ upper half onto the lower half with FP32 adders, the highest stride first, so
 the add order is fixed by the group size alone. Stages that a reduction does
 not use pass their lanes through a register of the same latency. Every FP32
 adder here and in the accumulation memory takes ``FADD_LATENCY`` (3) cycles.
-It orders the operands by exponent and aligns the other one, then adds and
-counts leading zeros, then normalizes and rounds. With equal exponents the
+It orders the operands by exponent and aligns both significands, keeping
+the smaller one, then adds and counts leading zeros, then normalizes and
+rounds. With equal exponents the
 difference can come out negative, and the adder then takes the reversed
 difference, which avoids a full magnitude compare in the first stage.
 
 The accumulation memory has one 1R1W bank per eight lanes, so an update of a
-row touches every bank once and never conflicts. Its read-modify-write
-pipeline forwards the newest value of a row until that value has been
-written. Drained rows are converted and packed into a writeback buffer whose
-free entries are returned to the issue stage as credits.
+row touches every bank once and never conflicts. An update is registered on
+entry, because its row read drives the read enables of every macro, so a
+drained block reaches the writeback buffer nine cycles after its update. The
+read-modify-write pipeline forwards the newest value of a row until that value has been
+written. Drained rows are converted and packed into a writeback buffer of
+``WB_ENTRIES`` (32) blocks, whose free entries are returned to the issue
+stage as credits. With 8 entries a 16-row tile waited about one writeback
+round trip for credits, and 32 entries took the reference layer from 11,857
+to 8,688 cycles forward and from 50,178 to 43,066 backward
+(``make test-top_perf_ttlayer``). The buffer is one 64-word macro deep
+either way.
 
 Engine tiling (next revision)
 -----------------------------
@@ -338,10 +368,11 @@ them. What the RTL reaches today is the figure of
 The reference layer loses most of its cycles for three reasons. Every step
 fills the 32 engines with the same 4 x 4 outer product shape, so a narrow
 or K-last operand leaves engines idle or makes the multicast routes repeat
-products. A 16-row tile leaves about 65 idle cycles before the next one,
-because its 16 drained rows need 16 writeback credits and there are
-``WB_ENTRIES`` (8), so the tile's third slot waits about one writeback round
-trip (60 cycles from issue to a landed row) for the first credits. And the
+products. A 16-row tile left about 65 idle cycles before the next one,
+because its 16 drained rows need 16 writeback credits and there were 8, so
+the tile's third slot waited about one writeback round trip (60 cycles from
+issue to a landed row) for the first credits. The buffer now has 32 entries,
+which removes most of that wait in today's RTL. And the
 reduction network can only add whole engines, at the low engine bits.
 The plan lets host software cut the engine array into a grid per command,
 keeps the issue stage busy across tiles and commands, and lets the reduction
@@ -737,9 +768,9 @@ third of it. With the stall of the full rate scaled to each step's own
 fetch rate (``--conflict-stall``), 4.2% gives 94.1% and 9.0% gives 93.5% at
 ranks 32.
 
-With the 8 writeback credits of today the same plan would reach only 71%
-(``--wb-entries 8``), and with 32 about 90%, which is why the buffer grows
-to 64. The staging queues (``STAGE_DEPTH`` 32), the step queue (32) and the
+With 8 writeback credits the same plan would reach only 71%
+(``--wb-entries 8``), and with today's 32 about 90%, which is why the buffer
+grows to 64. The staging queues (``STAGE_DEPTH`` 32), the step queue (32) and the
 four hold entries per operand are enough, because a slot holds its own A
 (slots along M) or B (slots along N) block. The preload expander adds an
 8-step queue. The rough cost at full size is about 290,000 cells, about 8%
@@ -940,7 +971,7 @@ F1          ``t1 = (1 - b1) * g``    backward from F2 (g is read again)
 F6          ``w' = delta * w - q``   forward from D1, stored to Z
 =========== ======================== ======================================
 
-With an FMA latency of 3 and a divider latency of 7 the stages are F0 2,
+With an FMA latency of 3 and a divider latency of 8 the stages are F0 2,
 F3 7, F4 12, D0 17, F1 17, F2 25, F5 27, D1 32 and F6 43, and the stores of
 Z3, Z2 and Z fall at 17, 30 and 48, so about seven beats are in flight.
 
@@ -976,8 +1007,9 @@ load side advanced by its store action, so no addresses travel with the
 beats. The ``QUANT`` scales are collected four to a word and written when a
 word is full or a row ends.
 
-The store buffer is a 64-entry ``fnp_ram_1r1w`` with a two-entry output
-queue in flops that hides the RAM's read cycle. A beat reserves its records
+The store buffer is a 64-entry ``fnp_ram_1r1w`` whose read data is the
+record offered to the port. The next record is read in the cycle the port
+takes one, so records still leave one a cycle. A beat reserves its records
 when it enters the lanes. ``ADAMW`` holds about 21 records reserved at full
 rate with the latencies above, so 64 entries leave room for longer unit
 latencies and for a port that stalls.
@@ -993,8 +1025,8 @@ a port that is always ready at 6 cycles of latency:
 ============================ ============ ============= ========
 Command                      Port-bound   Cycles        Overhead
 ============================ ============ ============= ========
-``ADAMW`` 4 x 256, FP32      224          296           72
-``ADAMW`` 16 x 256, FP32     896          968           72
+``ADAMW`` 4 x 256, FP32      224          295           71
+``ADAMW`` 16 x 256, FP32     896          967           71
 ``QUANT`` 4 x 512, BF16      144          189           45
 ``QUANT`` 16 x 512, BF16     576          621           45
 ============================ ============ ============= ========
@@ -1015,7 +1047,7 @@ is presented. A request already presented stays unchanged until the port
 takes it, as the handshake requires, and the bank drops its write because
 abort is high. The unit keeps counting the read data and write
 acknowledgements that the port owes and raises ``o_idle`` when none is
-left, 17 cycles after the abort in ``make test-vpu_sim`` and 35 in
+left, 15 cycles after the abort in ``make test-vpu_sim`` and 26 in
 ``make test-vpu_slow_sim``. An aborted command reports neither done nor NaN.
 
 Errors and abort

@@ -896,6 +896,11 @@ The units talk over the interfaces below, with the types of the package
 valid payload is held until ready. An interface without ready never stalls,
 and its sender keeps credits.
 
+Every ready of the unified memory comes from a register, so it never depends
+on a request in the same cycle. Each request port holds one request beyond
+the one it is serving, so a requester is taken every cycle while the port
+keeps up.
+
 ============================= ============ =============================================
 Interface                     Handshake    Payload
 ============================= ============ =============================================
@@ -955,7 +960,8 @@ Port                Dir   Type                         Description
 
 The vector port takes one request a cycle when its words meet no other
 requester. A vector write word waits only for an earlier vector read of the
-same bank row, so a read of an in-place operand always returns the old data.
+same bank row, so a read of an in-place operand always returns the old
+data, and queued reads of other rows do not hold it back.
 After ``i_abort`` rises the vector unit presents no new request. Under
 abort the unified memory still serves every request it has accepted: reads
 return their data and every write pulses done, but no write reaches a bank.
