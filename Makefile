@@ -11,6 +11,8 @@ TESTS :=
 FORMAL :=
 MUTANT_JOBS ?= 4
 FORMAL_TIMEOUT ?= 1800
+# The unified-memory proof takes about 23 minutes with the other proofs beside it
+FORMAL_TIMEOUT_umem_requests ?= 3000
 -include $(sort $(wildcard dv/*/unit.mk))
 
 .PHONY: all lint test elab formal coverage mutants mutants-check synth pnr clean filelists check-filelists \

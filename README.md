@@ -61,7 +61,7 @@ Everything runs on one clock, 360 MHz in the ASAP7 reference flow.
 The test command is
 
 ```
-make lint test elab mutants
+make lint test elab mutants formal
 ```
 
 which `.ci/run` calls after installing what it needs (Debian packages and the
@@ -72,26 +72,30 @@ runs every unit and top-level test in the simulator, most of them also in
 Verilator, and prints one line per test and a closing `N passed, N failed`
 line. Tests that fail for a known reason are listed in
 `dv/known_failures.txt` and reported without failing the run. `make mutants`
-applies each of the 29 deliberate one-line faults of `dv/mutants/mutants.tsv`
-to a copy of the tree and runs the test that must catch it. The survivors
-that are equivalent to the design are proved so by eqy or waived with their
-reasons in `dv/mutants/equivalent.tsv` (two of each). The vector unit has no
-rows in the table yet.
+applies each of the 39 deliberate one-line faults of `dv/mutants/mutants.tsv`
+to a copy of the tree and runs the test that must catch it. A row is found by
+its text when other edits have moved its line, and `make mutants-check` lists
+the rows that moved. The three survivors are listed with their reasons in
+`dv/mutants/equivalent.tsv`: one is proved equivalent by eqy, one by a
+sequential proof from reset, and one is waived. `make formal` runs the
+SymbiYosys proofs in parallel. A proof that is not decided within its time
+limit fails.
 
-Other targets: `make formal` (SymbiYosys proofs, run in parallel, outside CI
-because the unified-memory proof alone takes over 20 minutes and one proof
-is undecided), `make coverage` (Verilator line and branch coverage),
-`make perf-sweep` (the full bank-conflict stride sweep), `make synth`
-(synthesis of the full-size top in one run, units kept apart) and `make pnr`
-(layout of the four-engine build). The tools behind each target are named in
-`tools/README.rst`.
+Other targets: `make coverage` (Verilator line and branch coverage and the
+test plan's cover points, outside CI because three cover points are still
+missed and the run takes about 50 minutes), `make perf-sweep` (the full
+bank-conflict stride sweep), `make synth` (synthesis of the full-size top in
+one run, units kept apart), `make pnr` (synthesis and layout of the
+four-engine build), `make gate` (a smoke test and an X-reset test of the
+four-engine netlist) and `make eqcheck` (equivalence of the routed netlist
+with its RTL). The tools behind each target are named in `tools/README.rst`.
 
 ## Layout
 
 | Folder | Contents |
 |---|---|
 | `rtl/` | One folder per unit with its `.f` file list, `rtl/fnp_top.f` for the whole design |
-| `dv/` | Unit testbenches, the top-level testbench (`dv/top`), the reference model (`dv/model`), proofs, the mutant table |
+| `dv/` | Unit testbenches, the top-level testbench (`dv/top`), the reference model (`dv/model`), proofs, cover points (`dv/cover`), gate-level tests (`dv/gate`), the mutant table |
 | `doc/` | Specification and design documents |
 | `syn/` | Constraints and the layout configuration |
 | `sw/` | Register header |
@@ -112,97 +116,101 @@ figures.
 | FP32 add against SoftFloat | about 205,000 of 205,000 cases | every case | `make test-fadd_sim` |
 | Vector FMA against SoftFloat | 461,201 cases a run, simulator and Verilator | every case | `make test-vpu_fma_sim`, `test-vpu_fma_vlt` |
 | Vector divide and square root against SoftFloat | 513,239 and 513,318 cases (two seeds), every special class | every case | `make test-divsqrt_sim`, `test-divsqrt_vlt` |
-| MAC utilization, one dense OS contraction (128 x 128 x 256, operands resident) | 91.0% | at least 85% | `make test-top_perf_dense` |
-| MAC utilization, reference layer forward and backward, in the layer's own 6.59 million MACs | 20.7% (forward 36.2%, backward 17.1%) | at least 85% | `make test-top_perf_ttlayer` |
-| Cycles of a transposed (K-last) against a plain (M-last) fetch, 64 x 128 x 128 | 2,587 against 2,585 | the same | `make test-top_perf_transpose` |
-| Bank-conflict cycles over all cycles, every step fetching new A and B blocks, 12 strides plain and transposed | plain strides 1 to 16 0%, worst plain 7.4% (stride 33), worst transposed 12.0% (stride 16) | under 3% at every stride | `make test-top_perf_stride` |
-| The same over all 64 strides | 30 of 64 plain and 9 of 64 transposed strides under 3%, worst 10.6% plain (stride 42) and 16.6% transposed (stride 48), measured before the last vector-port change of the unified memory | under 3% at every stride | `make perf-sweep` |
-| AdamW, 5,376 port accesses, issue to retirement | 6,433 cycles, 1.197 of the port-bound count | 1.05 times the count plus 200 | `make test-top_perf_vector_adamw` |
-| INT8 quantization, 4,608 port accesses, issue to retirement | 4,748 cycles, 1.030 of the port-bound count | 1.05 times the count plus 200 | `make test-top_perf_vector_quant` |
+| MAC utilization, one dense OS contraction (128 x 128 x 256, operands resident) | 91.5% (8,952 cycles) | at least 85% | `make test-top_perf_dense` |
+| MAC utilization, reference layer forward and backward, in the layer's own 6.59 million MACs | 24.9% (forward 49.3% in 8,697 cycles, backward 19.9% in 43,077 cycles) | at least 85% | `make test-top_perf_ttlayer` |
+| Cycles of a transposed (K-last) against a plain (M-last) fetch, 64 x 128 x 128 | 2,400 against 2,399 | the same | `make test-top_perf_transpose` |
+| Bank-conflict cycles over all cycles, every step fetching new A and B blocks, 12 strides plain and transposed | misses at plain 31 (3.9%) and 33 (7.5%) and transposed 2, 17, 31 and 33 (3.9% to 4.2%); the other 18 cases under 3% | under 3% at every stride | `make test-top_perf_stride` |
+| The same over all 64 strides | 30 of 64 plain and 13 of 64 transposed strides under 3%, worst 10.6% plain (stride 42) and 8.9% transposed (stride 44), measured before the last fetch-path and unified-memory changes | under 3% at every stride | `make perf-sweep` |
+| AdamW, 5,376 port accesses, issue to retirement | 5,447 cycles, 1.013 of the port-bound count | 1.05 times the count plus 200 | `make test-top_perf_vector_adamw` |
+| INT8 quantization, 4,608 port accesses, issue to retirement | 4,653 cycles, 1.010 of the port-bound count | 1.05 times the count plus 200 | `make test-top_perf_vector_quant` |
 | DMA read and write bandwidth at 250-cycle latency, concurrent | 29.6 and 31.9 B a cycle | 30.8 and 32 B a cycle (plan budget) | `make test-dma_bandwidth_sim` |
 | DMA-caused compute stalls, 1.125 MiB streamed through ping-pong halves, 250-cycle latency with random backpressure | 3.85% | at most 5% | `make test-top_perf_stream` |
 | Abort with 16 reads and 8 writes outstanding until quiet | 387 to 451 cycles | within 2,000 | `make test-dma_abort_sim` |
-| Full-size synthesis in one run at 2.78 ns, slow corner, units kept apart (RTL before the vector unit was connected and before the last unified-memory changes) | 3,644,238 cells, 1,326 s, 11.2 GB; worst setup -2,348 ps (unified-memory write ready into the DMA and accumulation memory); engine -336 ps, reduction network -133 ps, sequencer -294 ps, register block -220 ps | no negative slack | `make synth` |
-| Unified memory alone | 634,105 cells and 384 macros (was about 1.67 million cells) | well under 500,000 (plan aim) | `make synth SYNTH_TOPS=fnp_umem` |
-| Vector unit alone | 502,811 cells and 81 macros; worst setup -634 ps on the raw netlist, mostly inside the divide/square-root digit path | no negative slack | `make synth SYNTH_TOPS=fnp_vpu` |
+| Full-size synthesis in one run at 2.78 ns, slow corner, units kept apart | 4,544,051 cells, 1,001 s, 11.7 GB; worst setup -889 ps in the vector unit's divide/square-root digit step, unified memory -767 ps (inside the unit, from a fetch queue head through the lane choice and bank arbitration), engine -178 ps, DMA -26 ps; sequencer +161 ps, register block +836 ps, networks +923 ps, reduction network +319 ps, accumulation memory +210 ps; the layout estimate misses by 122 ps | no negative slack | `make synth` |
+| Unified memory alone | 678,952 cells, 52,769 of them registers; meets the clock by 17 ps on the layout estimate, -394 ps on the path report | well under 500,000 cells (plan aim), no negative slack | `make synth SYNTH_TOPS=fnp_umem` |
+| Vector unit alone | 471,930 cells; worst setup -311 ps on the path report, in the divider's digit loop, +63 ps on the layout estimate | no negative slack | `make synth SYNTH_TOPS=fnp_vpu` |
 | Layout of the four-engine build (RTL at the start of the unified-memory and vector-unit work) | 563,780 cells, every net routed, 0 router DRC violations; WC setup +298 ps and hold +41 ps, BC setup +1,111 ps and hold -54.9 ps at about ten output ports | every net routed, no DRC, no negative slack | `make pnr` |
+| Gate-level tests of the four-engine netlist | DMA smoke case bit-exact (1,668 DRAM bytes in 897 cycles); from X, 8 control outputs known from reset for 212 cycles | pass | `make gate` |
+| Line and branch coverage over 50 Verilator tests, and the test plan's cover points | 99.2% of lines, 99.5% of branches, 74 of 77 cover points | 90% each, every cover point | `make coverage` |
+| Proofs | every proof passes, see below | every proof decided | `make formal` |
+
+The proofs, each run with `make formal-NAME` on this tree:
+
+| Proof | Kind | Time |
+|---|---|---|
+| `fifo`, `rr_arb` | unbounded | under 5 s |
+| `dma_read_ids` | unbounded, full size | 9 s |
+| `dma_read_return` | unbounded, 4 IDs and 8 landing slots | 87 s |
+| `dnet_route` | unbounded, 16 lanes | 745 s |
+| `rnet_lanes` | bounded, 18 cycles | 185 s |
+| `acc_requests` | bounded, 18 cycles | 519 s |
+| `umem_requests` | bounded, 23 cycles, two banks | 1,334 s |
+| `vpu_port` | bounded, 25 cycles, 8 lanes | 302 s |
+| `vpu_load` | bounded, 11 cycles, 4 slots | 19 s |
 
 ## Known issues
 
 Tests that fail for a known reason are listed with their cause in
 `dv/known_failures.txt`. They are:
 
-- `top_perf_ttlayer`: the reference layer reaches 20.7% in its own MACs
-  against 85%, and more only if the products that multicast routes repeat are
-  counted. Each 16-row tile
-  leaves about 65 idle cycles, every step runs output-stationary, and the
-  routing patterns cannot give engines different row blocks while they share
-  a narrow or K-last B operand, so the target needs work in the sequencer,
-  the networks and the engines.
-- `top_perf_transpose`: a transposed fetch costs a fixed two cycles more than
-  a plain one over a whole contraction.
+- `top_perf_ttlayer`: the reference layer reaches 24.9% in its own MACs
+  against 85%. Every step runs output-stationary, and the routing patterns
+  cannot give engines different row blocks while they share a narrow or
+  K-last B operand, so multicast routes repeat products on several engines.
+  The writeback buffer grew from 8 to 32 entries, which removed most of the
+  idle cycles between tiles. The engine tiling that removes the repeated
+  products is planned in the architecture document ("Engine tiling (next
+  revision)") and was reviewed (design review rows 27 to 37), but is not
+  built.
+- `top_perf_transpose`: a transposed fetch costs one cycle more than a plain
+  one over a whole contraction. Its plan has one more `LOOP` ahead of the
+  `CONTRACT`, and the contraction itself takes the same cycles.
 - `top_perf_stride`, `umem_offset_sim`: bank-conflict stalls exceed 3% at
-  some strides when both fetch ports take a new block every cycle, now mostly
-  at strides above 16 and in transposed fetches. Every data check passes.
-  Deepening the issue stage's step queue from 16 to 32 lowered the transposed
-  worst case from 16.6% to 9.0% in a trial and is the next step.
-- `top_perf_vector_adamw`: AdamW takes 1.197 times its port-bound count at the
-  top level against 1.05, while the unit test with an ideal port meets it.
-  The in-place writes of the weight and moments wait for queued reads of the
-  same bank row, which loads of later beats keep filling.
+  plain strides 31 and 33 and transposed strides 2, 17, 31 and 33 when both
+  fetch ports take a new block every cycle. Deepening the fetch-ahead to 32
+  steps cleared the other transposed strides. Every data check passes.
 
 Other open points:
 
-- Timing: the full-size top has negative setup slack at the slow corner on
-  the raw netlist. The worst paths (about -2.35 ns) run from the unified
-  memory's write-ready outputs, which are combinational from the bank
-  arbitration, into the DMA engine and the accumulation memory's writeback.
-  The engine's MAC stage 3 (-336 ps), the FP32 adder's first stage (-133 ps),
-  the sequencer's decode-to-scoreboard path (-294 ps), the register block's
-  64-bit counters (-220 ps) and the vector unit's divide/square-root digit
-  path (-132 ps alone, -634 ps in the unit) also miss. The full-size run has
-  not been repeated with the vector unit connected.
-- `make pnr` routes the four-engine build with no DRC violation after the
-  register-file macros are nudged onto the routing tracks, but hold misses at
-  the fast corner by 54.9 ps on about ten output ports, because the ports'
-  virtual clock keeps a fixed latency that the fast corner's clock tree does
-  not reach. The layout was made from the RTL at the start of the
-  unified-memory and vector-unit work and has not been repeated. No
-  equivalence check of a routed netlist and no gate-level test has been run.
-- `make formal` is outside CI. Run in parts on this tree: `fifo`, `rr_arb`,
-  `dma_read_ids` and `dnet_route` pass unbounded, `rnet_lanes` passes bounded
-  at 18 cycles (at 16 lanes the network takes 16 cycles, so a reduction taken
-  in the first cycle out of reset comes out in cycle 17), `acc_requests`
-  passes bounded at 18 cycles in 565 s (a drain reaches writeback 8 cycles
-  after its update and lands 2 cycles later), and `umem_requests` passed
-  bounded at 28 cycles with two banks in 1,358 s on the unified memory before
-  its last vector-port change, which has not been proved since.
-  `dma_read_return` is undecided. Every reduction-network and
-  accumulation-memory proof property also runs in their unit tests through
-  bound checkers. The vector unit has no proof yet.
-- `make coverage` is outside CI and was not run on this tree; the last run,
-  before the vector unit, counted 99.1% of lines and 99.6% of branches over
-  every Verilator test. The test plan's cover points are not written yet.
-- The vector unit has no mutant rows yet. Five drawn lines were tried on a
-  copy: one did not build, one hung the unit test past the wall-clock limit
-  because the testbench did not stop on a hung command (it now does), and one
-  (the reset value of a register that every command start reloads) survives
-  as equivalent, which the mutant proof set-up cannot show, while both
-  waivers are taken. The rows join the table with a proof method for that
-  case.
+- Timing: the full-size top still has negative setup slack at the slow
+  corner on the path report (-889 ps in the vector unit's divide/square-root
+  digit step, -767 ps inside the unified memory, -178 ps in the engine,
+  -26 ps in the DMA engine). The cross-unit path from the unified memory's
+  write ready, which set the worst slack before (-2,348 ps), is gone because
+  every ready of the unified memory now comes from a register. Synthesis sizes
+  its cells to its own layout estimate, which misses by 122 ps, so the path
+  report and the estimate differ by several hundred picoseconds.
+- The unified memory is 678,952 cells, above the aim of well under 500,000.
+  The changes that would cut its lane and bank multiplexers each cost fetch
+  throughput in the cycle model.
+- Layout: with the vector unit in, the four-engine build is 1,050,144 cells,
+  and the layout run of this tree ran out of memory in global placement on
+  this machine. The layout figures above are from the RTL at the start of
+  the unified-memory and vector-unit work. The constraints now time the ports
+  from the clock's arrival at the output registers, which cleared the fast
+  corner's hold on a small test block but is not yet shown on the block
+  itself. The equivalence check of the routed netlist gave no answer on the
+  whole four-engine design (it passed on the register block alone), so it
+  has to be run unit by unit.
+- `make coverage` misses three cover points, all of them aborts at the top
+  level: no four-engine Verilator case aborts with bursts or accumulations
+  in flight. The stimulus each needs is in `dv/cover/README.rst`. The run
+  took 50 minutes on a loaded machine, mostly compiling coverage builds, so it
+  is outside CI. The full-size top does not compile in Verilator within the
+  time limit, so the figures cover the unit builds and the four-engine top.
+- Proofs: `dma_read_return` is proved on a build with 4 IDs and 8 landing
+  slots, and the full size is checked only by the simulation assertions. The
+  vector-unit proofs are bounded at 25 and 11 cycles, which reach a one-beat
+  command's first writes but not long commands, and the read wait bound of
+  the vector port is proved for writes only. `umem_requests` at 23 cycles
+  covers the fetch bound (16 cycles) but not the writeback, DMA (22) or
+  vector (58) bounds, which only the simulation assertions check.
 - The counters are read in the performance tests, but exact counts for known
   conflict and DMA patterns are not checked.
-- CI (`.ci/run`) took 1,680 seconds in a fresh clone on eight cores: 158
-  tests passed, 5 failed for their listed reasons, and the mutant table
-  gave 25 kills and 4 survivors, two proved equivalent and two waived. That
-  is well over the 10-minute aim, mostly the full-size top-level tests in
-  the simulator, and a machine with two cores will take several times
-  longer.
 - Known weaknesses: store bandwidth drops to 16 B a cycle for rows of 512 B
   because write bursts never span rows. Scoreboard entries are freed in
   order. One vector command runs at a time, so each pays 45 to 72 cycles of
   fill and drain. Fetch-block reuse in the unified memory stops after any
-  write. A sequencer stop and `CTRL` clear zero the count of command-fetch
-  beats still in flight, so software should wait for `STATUS.IDLE` before
-  enabling again. Operand extents decide `VECTOR` overlap, so interleaved
-  disjoint operands are refused.
+  write. Operand extents decide `VECTOR` overlap, so interleaved disjoint
+  operands are refused. A vector read that is not the port's oldest can be
+  passed by as many writes as the port's eight tags allow.
