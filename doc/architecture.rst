@@ -64,7 +64,11 @@ Sequencer
 ``fnp_cmd`` fetches up to four commands per AXI burst through the DMA's read
 path and keeps them in a small buffer, which decode reads through two output
 registers. Commands still returning at a CTRL clear or a ``RING_TAIL`` write
-are counted as stale and dropped when they arrive. The decoder applies ``LOOP``,
+are counted as stale and dropped when they arrive. The count is in whole
+commands, so a command whose first beat has arrived and whose second is
+still on its way is dropped as a whole. An abort zeroes the count of
+commands in flight, because the DMA engine discards their read data under
+abort. The decoder applies ``LOOP``,
 ``PARAM`` and ``CONFIG`` to its own state and gives every ``CONTRACT`` a full
 copy of its loop nest and resolved formats, so a later ``LOOP`` never reaches
 back into a command already decoded. An illegal command is marked and moves
@@ -73,8 +77,11 @@ on in index order.
 The scoreboard keeps eight commands. Each entry holds up to four read and
 three write regions (a ``CONTRACT`` uses two of each, a DMA command one of
 each). A new entry compares its regions with the older unretired entries in
-the cycle after its allocation, and the head issues when none of them
-conflicts. Commands retire out of order on completion pulses from the DMA engine
+the cycle after its allocation, and it cannot issue before that compare is
+registered. The entries taken into the compare are those live and not
+retiring in the allocation cycle, and a retirement in the compare cycle is
+masked out of the result, so no dependency outlives its retirement. The head
+issues when none of its dependencies is left. Commands retire out of order on completion pulses from the DMA engine
 and the accumulation memory, each tagged with the scoreboard entry.
 
 A contraction is expanded by a six-level loop counter. Each level keeps
@@ -246,16 +253,20 @@ DMA write      2     none         buffer    none
 Three wait bounds are RTL assertions, and the request proof checks the
 second with two banks:
 
-* A word that is a candidate at its bank and holds its lanes is granted
-  within six cycles (``NUM_PORTS``), because the round robin can serve the
-  five other requesters first when both fetch heads tie in age. A fetch head
-  that the age rule holds back is not covered by this bound but by the next.
-* The oldest request of a read port finishes within ``6 * WORDS + 8``
-  cycles of becoming the oldest, because its words are at their queue heads
-  and always hold their lanes.
-* A write request is accepted within ``6 * WORDS + 8`` cycles of reaching
-  the buffer. A vector write can first wait for the vector reads of its rows
-  ahead of it, which the second bound covers.
+* A port's place at a bank is granted within six cycles (``NUM_PORTS``) of
+  holding a candidate there, because the round robin can serve the five
+  other requesters first when both fetch heads tie in age. A fetch head that
+  the age rule holds back is not covered by this bound but by the next, and
+  neither is a vector read head that is not its port's oldest request, since
+  the vector port's place goes to a write word first.
+* The oldest request of a read port, the vector port included, finishes
+  within ``6 * WORDS + 8`` cycles of becoming the oldest, because its words
+  are at their queue heads, always hold their lanes and, at the vector port,
+  go ahead of every write word.
+* A writeback or DMA write request is accepted within ``6 * WORDS + 8``
+  cycles of reaching the head of its buffer. A vector write first waits for
+  a tag and for the reads ahead of it, so its bound is the second one, from
+  the cycle it becomes the vector port's oldest request.
 
 Budget
 ~~~~~~

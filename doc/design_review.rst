@@ -5,7 +5,9 @@ The architecture plan was reviewed against the requirements before design
 work, and read a second time later. The reworked unified memory and the
 vector unit were reviewed the same way before their RTL was taken in
 (rows 18 to 26), and so was the engine-tiling plan before its RTL
-(rows 27 to 37). Each row below is a fault that was shown with a concrete
+(rows 27 to 37). The registered unified-memory readies, the write buffers,
+the vector-write order, the deeper fetch-ahead and the split counters were
+reviewed after their RTL was written (rows 38 to 44). Each row below is a fault that was shown with a concrete
 case, the fix now in the specification (for rows 27 to 37, in the plan of
 the architecture document's section "Engine tiling (next revision)"), and
 the test or run that covers it. Tests of the engine tiling that do not
@@ -206,3 +208,38 @@ listed in the known issues of the README.
      - low
      - Output lanes up to ``LANES >> (g + G)``, the lane offset checked against the last lane of the last segment, log2 ``LANES`` in every route and reduction rule, the cost table recomputed (about 290,000 cells, 288 Kbit), and the model counts only the drained rows of the last part.
      - planned ``top_illegal_codes`` cases at the new limits, ``python3 dv/model/fnp_tiling.py --check``
+   * - 38
+     - A counter's low half wraps, the carry reaches the high half two cycles later, and a LO read in between copies the old high half, so software reads 2^32 too little. A clear in that cycle could leave the carry behind.
+     - medium
+     - The shadow takes the high half plus the pending carry, so the pair is the value of the same cycle, and a clear also clears the carry register. The RTL was built this way; the review read only the documents.
+     - ``csr_sim`` (the atomic read started in four cycles around a wrap, one of them with the carry pending)
+   * - 39
+     - A vector write enters the buffer behind eight outstanding reads, waits for a tag and then for each read that becomes the oldest, so the stated bound from reaching the buffer does not hold for it.
+     - medium
+     - Bounds restated: writeback and DMA writes are accepted within ``6 * WORDS + 8`` cycles of reaching the head of their buffer, and a vector write falls under the oldest-request bound from the cycle it becomes the vector port's oldest request, when it goes ahead of every read head.
+     - ``umem_sim``, ``umem4_sim`` (``a_request_bound`` of the write ports and ``a_head_bound`` of the read ports, the vector port included), ``top_perf_vector_adamw``
+   * - 40
+     - With writes going first at the vector port's place in a bank, a vector read head that is not the oldest can wait behind a run of write words longer than six cycles, which the text's candidate bound promised.
+     - medium
+     - The six-cycle bound is stated for a port's place at a bank, which is what the RTL asserts, and exempts vector read heads that are not the oldest request. The oldest-request bound covers them.
+     - ``umem_sim``, ``umem4_sim`` (``a_head_wait_bound`` per port, ``a_head_bound``)
+   * - 41
+     - The scoreboard compares a new entry in the cycle after its allocation. Read literally, the head could issue before the compare is registered, and a retirement in the compare cycle could set a dependency that is never cleared.
+     - medium
+     - An entry cannot issue while its compare is pending, the compare takes only the entries live and not retiring in the allocation cycle, and a retirement in the compare cycle is masked out. The RTL was built this way, and the text now says so.
+     - ``a_retire_issued`` and the scoreboard assertions in every ``cmd`` test; a directed case with a retirement in the compare cycle is not written yet
+   * - 42
+     - An abort with command fetches in flight: the DMA engine discards their beats, and a count of commands in flight that only a clear turns stale would drop the first commands after the restart or keep the sequencer from going idle.
+     - medium
+     - An abort zeroes the counts of commands in flight and of stale commands. The RTL was built this way, and the text now says so.
+     - ``top_abort_traffic`` (abort and restart with the commands already fetched); a directed abort with command fetches in flight followed by a restart is not written yet
+   * - 43
+     - The unified memory misses the clock by 394 ps with an ideal clock, from a fetch queue head through the lane choice and bank arbitration into the access register, while the text called the unit timed.
+     - medium
+     - None yet. The miss is listed in the README with its path; registering the lane choice a cycle ahead for the entry behind each queue head is the next step.
+     - ``make synth SYNTH_TOPS=fnp_umem``, ``make synth``
+   * - 44
+     - A clear arrives between the two beats of one command. Counted in beats, the first beat would stay in the buffer and pair with a refetched command.
+     - low
+     - The count is in whole commands: a command whose second beat is still on its way is counted as stale and dropped as a whole. The text now says so.
+     - ``cmd_stop_clear_sim``, ``cmd_stop_clear_vlt`` (stop, clear and re-enable with bursts in flight); a clear between the two beats of one command is not directed yet
