@@ -134,19 +134,20 @@ figures.
 | Line and branch coverage over 50 Verilator tests, and the test plan's cover points | 99.2% of lines, 99.5% of branches, 74 of 77 cover points | 90% each, every cover point | `make coverage` |
 | Proofs | every proof passes, see below | every proof decided | `make formal` |
 
-The proofs, each run with `make formal-NAME` on this tree:
+The proofs, from one `make formal` run on this tree with eight proofs at a
+time, which took 571 s in all:
 
 | Proof | Kind | Time |
 |---|---|---|
-| `fifo`, `rr_arb` | unbounded | under 5 s |
-| `dma_read_ids` | unbounded, full size | 9 s |
-| `dma_read_return` | unbounded, 4 IDs and 8 landing slots | 87 s |
-| `dnet_route` | unbounded, 16 lanes | 745 s |
-| `rnet_lanes` | bounded, 18 cycles | 185 s |
-| `acc_requests` | bounded, 18 cycles | 519 s |
-| `umem_requests` | bounded, 23 cycles, two banks | 1,334 s |
-| `vpu_port` | bounded, 25 cycles, 8 lanes | 302 s |
-| `vpu_load` | bounded, 11 cycles, 4 slots | 19 s |
+| `fifo`, `rr_arb` | unbounded | 2 s each |
+| `dma_read_ids` | unbounded, full size | 5 s |
+| `dma_read_return` | unbounded, 4 IDs and 8 landing slots | 45 s |
+| `dnet_route` | unbounded, 16 lanes | 182 s |
+| `rnet_lanes` | bounded, 18 cycles | 167 s |
+| `acc_requests` | bounded, 18 cycles | 145 s |
+| `umem_requests` | bounded, 23 cycles, two banks | 571 s |
+| `vpu_port` | bounded, 25 cycles, 8 lanes | 344 s |
+| `vpu_load` | bounded, 11 cycles, 4 slots | 18 s |
 
 ## Known issues
 
