@@ -135,7 +135,7 @@ figures.
 | Proofs | every proof passes, see below | every proof decided | `make formal` |
 
 The proofs, from one `make formal` run on this tree with eight proofs at a
-time, which took 571 s in all:
+time, in which the longest proof took 571 s:
 
 | Proof | Kind | Time |
 |---|---|---|
