@@ -126,7 +126,7 @@ a cycle.
 No queue in the memory holds a data word. Read requests leave only addresses
 and tags in the bank queues, and the bank's read port writes each word
 straight into the block assembly of its requester. A write request waits in
-a two-entry buffer of its port (``fnp_umem_buffer``), and each bank takes a
+a two-entry buffer of its port (an ``fnp_fifo``), and each bank takes a
 word from the buffer in the cycle it grants it. Every ready that leaves the
 unit comes from a register, so no path runs from the bank arbitration into
 another unit.

@@ -308,7 +308,13 @@ module fnp_umem #(
   assign port_wdata[PORT_FB] = '0;
 
   // Writeback buffer, word k at the first address plus k
-  fnp_umem_buffer #(
+  // The fill level is not needed beside valid and ready
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] wb_buffer_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  fnp_fifo #(
+      .DEPTH(2),
       .WIDTH(WB_BUFFER_W)
   ) u_wb_buffer (
       .i_clk  (i_clk),
@@ -319,7 +325,7 @@ module fnp_umem #(
       .o_valid(wb_buffer_valid),
       .i_ready(wb_buffer_ready),
       .o_data (wb_buffer),
-      .i_abort(i_abort)
+      .o_count(wb_buffer_count)
   );
 
   assign {wb_buffer_addr, wb_buffer_en, wb_buffer_data} = wb_buffer;
@@ -390,7 +396,13 @@ module fnp_umem #(
   assign port_wdata[PORT_DR] = '0;
 
   // DMA write buffer
-  fnp_umem_buffer #(
+  // The fill level is not needed beside valid and ready
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] dw_buffer_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  fnp_fifo #(
+      .DEPTH(2),
       .WIDTH(DW_BUFFER_W)
   ) u_dw_buffer (
       .i_clk  (i_clk),
@@ -401,7 +413,7 @@ module fnp_umem #(
       .o_valid(dw_buffer_valid),
       .i_ready(dw_buffer_ready),
       .o_data (dw_buffer),
-      .i_abort(i_abort)
+      .o_count(dw_buffer_count)
   );
 
   assign {dw_buffer_addr, dw_buffer_en, dw_buffer_data} = dw_buffer;
@@ -431,7 +443,13 @@ module fnp_umem #(
   // Vector unit buffer. Reads and writes share one tag ring, and a write word
   // waits while a read of this port for the same bank row is pending or
   // queued.
-  fnp_umem_buffer #(
+  // The fill level is not needed beside valid and ready
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] vp_buffer_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  fnp_fifo #(
+      .DEPTH(2),
       .WIDTH(VP_BUFFER_W)
   ) u_vp_buffer (
       .i_clk  (i_clk),
@@ -442,7 +460,7 @@ module fnp_umem #(
       .o_valid(vp_buffer_valid),
       .i_ready(vp_buffer_ready),
       .o_data (vp_buffer),
-      .i_abort(i_abort)
+      .o_count(vp_buffer_count)
   );
 
   assign {vp_buffer_write, vp_buffer_addr, vp_buffer_en, vp_buffer_data} = vp_buffer;
@@ -636,6 +654,28 @@ module fnp_umem #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (port_grant[PORT_VP] & ~vp_take_write & ~vp_read_req) == '0)
   else $error("fnp_umem: vector slot granted to a read without a head");
+
+  // A requester holds a request until it is taken, except under abort
+  a_wb_request_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && i_wb_valid && !o_wb_ready |=> i_abort || (i_wb_valid && $stable(
+      {i_wb_addr, i_wb_en, i_wb_data}
+  )))
+  else $error("fnp_umem: writeback request dropped or changed before it was taken");
+
+  a_dw_request_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && i_dw_valid && !o_dw_ready |=> i_abort || (i_dw_valid && $stable(
+      {i_dw_addr, i_dw_en, i_dw_data}
+  )))
+  else $error("fnp_umem: DMA write request dropped or changed before it was taken");
+
+  a_vp_request_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && i_vp_valid && !o_vp_ready |=> i_abort || (i_vp_valid && $stable(
+      {i_vp_write, i_vp_addr, i_vp_en, i_vp_data}
+  )))
+  else $error("fnp_umem: vector request dropped or changed before it was taken");
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_vp_check
     a_vp_write_behind_reads :

@@ -1,6 +1,5 @@
 fnp_umem_pkg.sv
 fnp_umem_queue.sv
-fnp_umem_buffer.sv
 fnp_umem_bank.sv
 fnp_umem_assembly.sv
 fnp_umem_read_port.sv

@@ -19,17 +19,17 @@ bmc: depth 23
 bmc: abc bmc3
 
 [script]
-read_slang -DSYNTHESIS -DFNP_RAM_GENERIC --blackboxed-module fnp_ram_1r1w --top fnp_umem_formal fnp_pkg.sv fnp_rr_arb.sv fnp_ram_sp.sv fnp_ram_1r1w.sv fnp_umem_pkg.sv fnp_umem_queue.sv fnp_umem_buffer.sv fnp_umem_bank.sv fnp_umem_assembly.sv fnp_umem_read_port.sv fnp_umem_write_port.sv fnp_umem_fetch_gen.sv fnp_umem.sv fnp_umem_check.sv fnp_umem_formal.sv
+read_slang -DSYNTHESIS -DFNP_RAM_GENERIC --blackboxed-module fnp_ram_1r1w --top fnp_umem_formal fnp_pkg.sv fnp_fifo.sv fnp_rr_arb.sv fnp_ram_sp.sv fnp_ram_1r1w.sv fnp_umem_pkg.sv fnp_umem_queue.sv fnp_umem_bank.sv fnp_umem_assembly.sv fnp_umem_read_port.sv fnp_umem_write_port.sv fnp_umem_fetch_gen.sv fnp_umem.sv fnp_umem_check.sv fnp_umem_formal.sv
 prep -top fnp_umem_formal
 
 [files]
 ../../../rtl/common/fnp_pkg.sv
+../../../rtl/common/fnp_fifo.sv
 ../../../rtl/common/fnp_rr_arb.sv
 ../../../rtl/common/fnp_ram_sp.sv
 ../../../rtl/common/fnp_ram_1r1w.sv
 ../../../rtl/umem/fnp_umem_pkg.sv
 ../../../rtl/umem/fnp_umem_queue.sv
-../../../rtl/umem/fnp_umem_buffer.sv
 ../../../rtl/umem/fnp_umem_bank.sv
 ../../../rtl/umem/fnp_umem_assembly.sv
 ../../../rtl/umem/fnp_umem_read_port.sv
