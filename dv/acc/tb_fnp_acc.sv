@@ -234,12 +234,15 @@ module tb_fnp_acc;
     in_lanes = ~in_lanes;
   endtask
 
-  // Drive one update in the next cycle, waiting for a credit if it drains
+  // Drive one update in the next cycle, waiting for a credit if it drains.
+  // A last update also waits until the previous last update of its tag has
+  // landed, as the issue stage reuses a tag only after its command retired.
   task automatic send(input acc_update_t update, input logic [LANES-1:0][FP32_W-1:0] lanes,
                       input logic [LANES-1:0] present);
     @(negedge clk);
-    while (update.drain && credits == 0) begin
-      credit_waits++;
+    while ((update.drain && credits == 0)
+           || (update.last && landed_seen[update.tag] != landed_expected[update.tag])) begin
+      if (update.drain && credits == 0) credit_waits++;
       in_valid = 1'b0;
       @(negedge clk);
     end
