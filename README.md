@@ -206,6 +206,12 @@ Other open points:
   the vector port is proved for writes only. `umem_requests` at 23 cycles
   covers the fetch bound (16 cycles) but not the writeback, DMA (22) or
   vector (58) bounds, which only the simulation assertions check.
+- CI (`.ci/run`) took 2,785 seconds in a fresh clone on eight cores: 161
+  tests passed, 4 failed for their listed reasons, the mutant table gave 36
+  kills and 3 survivors (one proved by eqy, one by a sequential proof, one
+  waived), and all 10 proofs passed. That is over the half-hour aim, mostly
+  the full-size top-level tests in the simulator, and a machine with two
+  cores will take several times longer.
 - The counters are read in the performance tests, but exact counts for known
   conflict and DMA patterns are not checked.
 - Known weaknesses: store bandwidth drops to 16 B a cycle for rows of 512 B
