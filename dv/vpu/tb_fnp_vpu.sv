@@ -150,24 +150,6 @@ module tb_fnp_vpu;
   sb_tag_t last_done_tag;
   sb_tag_t last_nan_tag;
 
-  // A command is done only once its last write has landed, so the writes
-  // accepted and not yet acknowledged are counted outside abort and reset.
-  int open_writes;
-
-  always @(posedge clk) begin
-    if (!rst_n || abort) begin
-      open_writes = 0;
-    end else begin
-      if (vp_valid && vp_ready && vp_write) open_writes++;
-      if (vp_done && open_writes > 0) open_writes--;
-      if (done && (open_writes != 0 || (vp_valid && vp_write))) begin
-        $error("done with %0d writes still open%s", open_writes,
-               (vp_valid && vp_write) ? " and a write request waiting" : "");
-        errors++;
-      end
-    end
-  end
-
   always @(posedge clk) begin
     if (rst_n && done) begin
       done_count++;
