@@ -18,6 +18,15 @@ CI_TOOLS := $(SIM) $(SYNTH) $(VERILATOR) $(SLANG) $(EQY) $(SBY)
 
 JOBS         ?= $(shell nproc 2>/dev/null || echo 2)
 TEST_TIMEOUT ?= 1800
+
+# A run ends at this many errors, so that a fault repeated every cycle does
+# not fill the disk with its log; the run still fails.
+SIM_ERROR_LIMIT ?= 100
+
+# Verilator's object folder of a test is removed once the test has run
+# (every run rebuilds it); KEEP_OBJ=1 keeps it for debugging.
+KEEP_OBJ ?= 0
+
 TIMESCALE    := 1ns/1ps
 
 # Simulation models of the PDK macros behind the RAM wrappers. Simulation and
@@ -45,7 +54,7 @@ endef
 # $(call sim_test,NAME,FILELIST,TOP,SEED,EXTRA)
 # Four-state simulation with assertions on. EXTRA holds plusargs, -G and
 # +define+ options.
-sim_args = --timescale $(TIMESCALE) -F $(MODELS_F) -F $(abspath $(2)) --top $(3) --seed $(4) $(5)
+sim_args = --timescale $(TIMESCALE) --stop-after-errors $(SIM_ERROR_LIMIT) -F $(MODELS_F) -F $(abspath $(2)) --top $(3) --seed $(4) $(5)
 
 define sim_test
 @rm -rf $(BUILD)/test/$(1); mkdir -p $(BUILD)/test/$(1) $(BUILD)/results; \
@@ -53,7 +62,7 @@ rm -f $(BUILD)/results/$(1).result; cd $(BUILD)/test/$(1); \
 timeout $(TEST_TIMEOUT) $(SIM) sim --status run_status.txt --status-ended \
   $(call sim_args,$(1),$(2),$(3),$(4),$(5)) > sim.log 2>&1; status=$$?; \
 if [ $$status -eq 124 ]; then echo timeout > outcome; \
-elif grep -q '^ran' run_status.txt 2>/dev/null; then echo ran > outcome; \
+elif grep -Eq '^(ran|stopped)' run_status.txt 2>/dev/null; then echo ran > outcome; \
 else echo build > outcome; fi; cd $(ROOT); \
 $(call judge_test,$(1),$(SIM_FAIL_PATTERN))
 endef
@@ -96,7 +105,8 @@ if timeout $(TEST_TIMEOUT) $(VERILATOR) --binary --timing --assert --timescale $
   timeout $(TEST_TIMEOUT) ./obj/V$(3) +verilator+seed+$(4) +verilator+rand+reset+2 \
     $(call VLT_COVERAGE_RUN,$(1)) $(call vlt_run_args,$(5)) >> sim.log 2>&1; status=$$?; \
   if [ $$status -eq 124 ]; then echo timeout > outcome; else echo ran > outcome; fi; \
-else status=$$?; echo build > outcome; fi; cd $(ROOT); \
+else status=$$?; echo build > outcome; fi; \
+if [ "$(KEEP_OBJ)" != 1 ]; then rm -rf obj; fi; cd $(ROOT); \
 $(call judge_test,$(1),$(VLT_FAIL_PATTERN))
 endef
 
