@@ -105,11 +105,17 @@ def run_row(row, root, work, timeout):
             subprocess.run(command, stdout=output, stderr=subprocess.STDOUT, timeout=timeout + 60,
                            env=environment, check=False)
     except subprocess.TimeoutExpired:
+        shutil.rmtree(copy / "build", ignore_errors=True)
         return "timeout", number
     test_folder = copy / "build" / "test" / row["test"]
     result_file = copy / "build" / "results" / f"{row['test']}.result"
     outcome = (test_folder / "outcome").read_text().strip() if (test_folder / "outcome").exists() else ""
     result = result_file.read_text().strip() if result_file.exists() else ""
+    # The copy's build is large and no longer needed: keep the test's log
+    # beside mutant.log and remove the rest.
+    if (test_folder / "sim.log").exists():
+        shutil.copyfile(test_folder / "sim.log", copy / "sim.log")
+    shutil.rmtree(copy / "build", ignore_errors=True)
     if not result:
         return "no result", number
     if outcome == "build":
