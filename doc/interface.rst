@@ -338,28 +338,39 @@ w3      [2:0]    A block rows, log2 (0 to 4)
 w3      [5:3]    B block rows, log2
 w3      [8:6]    A transpose rows, log2 (0 no transpose)
 w3      [11:9]   B transpose rows, log2
-w3      [13:12]  A pattern: 0 identity, 1 broadcast, 2 row multicast,
-                 3 column multicast
-w3      [15:14]  B pattern
+w3      [13:12]  A pattern, low bits: with w3[28], 0 identity, 1 broadcast,
+                 2 row multicast, 3 column multicast, 4 band, 5 grid
+                 (6 and 7 illegal)
+w3      [15:14]  B pattern, low bits, with w3[29]
 w3      [18:16]  A group size, log2
 w3      [21:19]  B group size, log2
 w3      [24:22]  reduction group, log2 of engines (0 to log2 ``NUM_ENGINES``)
 w3      [27:25]  loop depth, 1 to 6 levels
+w3      [28]     A pattern, bit 2
+w3      [29]     B pattern, bit 2
 w4      [6:0]    A route offset
 w4      [14:8]   B route offset
 w4      [24:16]  accumulation row
 w4      [28:25]  lane offset (accumulation banks)
 w5      [15:0]   drain address (words)
-w5      [31:16]  drain row pitch (words, OS)
+w5      [31:16]  drain row pitch (words)
 w6      [4:0]    A valid rows (1 to 16)
 w6      [12:5]   A valid columns (1 to ``128 >> A block rows log2``)
 w6      [17:13]  B valid rows
 w6      [25:18]  B valid columns
-w7      [7:0]    output lanes, 1 to ``LANES >> reduction group log2``
+w6      [28:26]  A skip size, log2 (band and grid)
+w6      [31:29]  B skip size, log2
+w7      [7:0]    output lanes of one drain segment, 1 to
+                 ``LANES >> (g + G)``
 w7      [9:8]    slot base
 w7      [11:10]  A hold-entry base
 w7      [13:12]  B hold-entry base
 w7      [15:14]  PE index base
+w7      [18:16]  reduction lanes ``g``, log2 (0: the engine group of
+                 w3[24:22])
+w7      [21:19]  reduction position ``p``, the lowest lane bit of the group
+w7      [22]     PAIR, pair fold in the extra reduction stage
+w7      [25:23]  drain segments ``G``, log2
 w8-w15  all      regions R0, R1, W0, W1
 ======= ======== ========================================================
 
@@ -369,12 +380,25 @@ precision class whose ``PREC`` field supplies it (4 activation, 5 weight,
 resolve to BF16, the accumulation format to FP32, and, when DRAIN is set, the
 drain format to BF16 or FP32. Anything else is illegal.
 
+The reduction of a command sums ``2^g`` lanes. With w7[18:16] at 0, ``g`` is
+the engine group w3[24:22] and ``p`` is 2 (the group is whole engines, as in
+earlier revisions). Otherwise ``g`` is w7[18:16] and ``p`` is w7[21:19]. A
+command that leaves every field of w3[29:28], w6[31:26] and w7[25:16] at 0
+keeps the meaning it had before these fields existed.
+
 Other illegal contractions: mode 3, preload in OS, a depth of 0 or above 6, a
 block rows log2 above 4, a transpose rows log2 above log2 ``LANES``, a group
-size log2 above log2 ``LANES``, a reduction group above log2 ``NUM_ENGINES``,
-valid rows or columns of 0 or above their full value, output lanes of 0 or
-above their full value, a lane offset that puts the last output lane beyond
-``LANES``, and write regions that overlap the command's read regions.
+size log2 above log2 ``LANES``, pattern 6 or 7, a band or grid route whose
+group size plus skip size log2 is above log2 ``LANES``, a reduction group
+w3[24:22] above log2 ``NUM_ENGINES``, both w3[24:22] and w7[18:16] set, a
+``p + g`` above log2 ``LANES``, a ``p`` other than 0, 2 or
+``log2 LANES - g`` when w7[18:16] is set, valid rows or columns of 0 or above
+their full value, output lanes of 0 or above ``LANES >> (g + G)``, a lane
+offset that puts the last lane written,
+``8 * lane_offset + (2^G - 1) * (LANES >> (g + G)) + out_lanes - 1``, beyond
+``LANES - 1``, a drain segment that is not whole words or drain segments
+that overlap (see Accumulation), a PAIR that breaks the rules under
+Reduction, and write regions that overlap the command's read regions.
 
 The contraction itself is defined under Contraction.
 
@@ -576,6 +600,15 @@ Routing. Output lane ``o`` of an operand receives the held lane ``T(q(o))``:
   copies one group of ``G = 2^group_log2`` consecutive lanes into every group,
 * ``q(o) = (o & ~(G - 1)) | (offset & (G - 1))`` for column multicast, which
   gives every lane of a group the same lane of that group,
+* ``q(o) = (o & ~M) | (offset & M)`` with ``M = (2^S - 1) * G`` for band,
+  which gives every lane the offset's bits in the ``S = skip_log2`` bits
+  above the low ``group_log2`` bits and keeps the other bits of ``o``,
+* ``q(o) = (offset & H) | ((o >> (group_log2 + S)) * G) | (o & (G - 1))``
+  with ``H`` the top ``S`` bits of the lane index for grid, which drops the
+  ``S`` bits of ``o`` above its low ``group_log2`` bits and moves the bits
+  above them down (for example with ``G = 4`` and ``S = 3``, lane
+  ``32 r + 4 c + i`` receives lane ``4 r + i``, so eight consecutive engines
+  get the same four values),
 * ``T(p)`` is ``p`` when transpose rows log2 ``t`` is 0, and otherwise the
   lane ``r * C + c`` where ``p = c * R + r``, ``R = 2^t`` and ``C = LANES / R``
   (the lanes seen as an R x C matrix, transposed).
@@ -614,14 +647,31 @@ Preload steps give no update.
 Reduction
 ~~~~~~~~~
 
-With a reduction group of ``2^g`` engines, engines ``e = 2^g * k + r`` for
-``r`` from 0 to ``2^g - 1`` are summed into output lane ``4k + j`` (for lane
-``j`` of each engine). The sum is formed by ``g`` folds. Lane ``x`` of an
-engine is written ``(r, k, j)``, with ``r`` in the top bits. Each fold adds
-the lower half to the upper half, lower plus upper, with the highest bit of
-``r`` first. For ``g = 2`` the sum is ``(e0 + e2) + (e1 + e3)``, where ``eN``
-is the lane of engine ``4k + N``. The reduced vector has ``LANES / 2^g``
-lanes.
+A reduction sums groups of ``2^g`` lanes. The members of a group differ in
+the bits ``[p, p + g)`` of the lane index (the field ``r``) and agree in the
+others. The lane ``x`` is written ``(r, h, l)`` with ``h`` the bits above the
+field and ``l`` the ``p`` bits below it, and the group sum goes to output lane
+``h * 2^p + l``. The sum is formed by ``g`` folds. Each fold adds the lower
+half to the upper half, lower plus upper, with the highest bit of ``r``
+first. For ``g = 2`` the sum is ``(x0 + x2) + (x1 + x3)``, where ``xN`` is the
+member with ``r = N``. The reduced vector has ``LANES / 2^g`` lanes. The
+engine group of earlier revisions is ``p = 2``: engines
+``e = 2^g * k + r`` are summed into output lane ``4k + j``. With ``p`` at
+``log2 LANES - g`` the two halves of the lane index are summed as they lie,
+and with ``p = 0`` the lanes of one engine (``g`` of 1 or 2) or more are
+summed.
+
+With PAIR, which is legal in WS and IS only, the two updates of a pair are
+summed once more in the extra stage. In OS a step ends four updates, one per
+PE row, so a stage that holds one update could not pair them. The pair is formed by the two indices of loop level 0, which must
+have a trip count of 2, neither PE_REDUCE nor ACC_REDUCE, no output-lanes
+tail, and accumulation row, lane offset and drain address increments of 0,
+and the command must have ``g`` of at least 1. The reduced lanes of the update
+with index 0 are held, and those of index 1 are added to them lane by lane,
+earlier plus later, with one rounding and the present-bit rules of an add.
+Only the sum goes on, with the row, ``acc_first``, ``acc_last`` and drain
+address of the later update. Updates of other commands pass the stage
+unchanged, and abort drops a held half.
 
 Accumulation
 ~~~~~~~~~~~~
@@ -631,10 +681,21 @@ An update writes reduced lane ``x`` (for ``x`` below the output lanes) to lane
 when ``acc_first`` holds and ACCUMULATE is 0, and accumulate
 (``RN(old + new)``) otherwise. An absent lane leaves the element unchanged.
 
+With ``2^G`` drain segments the reduced vector is cut into segments of
+``W = LANES >> (g + G)`` lanes, and the update writes lane
+``8 * lane_offset + s * W + x`` for every segment ``s`` and every ``x``
+below the output lanes.
+
 When DRAIN is set and ``acc_last`` holds, the row is drained after the
-update: lanes ``8 * lane_offset`` to ``8 * lane_offset + out_lanes - 1`` are
-converted to the drain format and written as consecutive values from the
-drain address (8 BF16 or 4 FP32 values a word). The present lanes of a drain
+update. Segment ``s`` holds lanes ``8 * lane_offset + s * W`` to
+``8 * lane_offset + s * W + out_lanes - 1``, converted to the drain format and
+written as consecutive values from the drain address plus ``s`` times the
+segment spacing (8 BF16 or 4 FP32 values a word). The spacing is
+``PE_DIM * pitch`` in OS and ``pitch`` in WS and IS, where pitch is the drain
+row pitch. With ``G`` above 0 a segment must be whole words (``out_lanes`` a
+multiple of 8 for BF16 and 4 for FP32, and ``W`` as well), and the segments
+must not overlap: the spacing is at least the words of one segment, and the
+last segment ends within the 2^16 words of the address space. The present lanes of a drain
 are those of the update that triggers it. A word is written only when it
 holds at least one present lane, and its other positions are written as
 ``+0``. A drain with no present lane writes nothing. A drained NaN sets ``STATUS.NAN_SEEN`` and
@@ -923,7 +984,8 @@ cmd to ce                     valid        ``ce_ctl_t``, ``DNET_LATENCY`` after 
                                            operand step
 ce to rnet                    valid        4 FP32 lanes, present bits, ``acc_update_t``
 rnet to acc                   valid        reduced lanes, present bits, ``acc_update_t``
-acc to umem, writeback        valid/ready  up to 32 words, address, word enables
+acc to umem, writeback        valid/ready  up to 32 words, an address per word,
+                                           word enables
 acc to cmd                    pulses       landed with tag, NaN with tag, credit return
 cmd to vpu                    valid/ready  ``vpu_cmd_t``, the vector queue
 vpu to cmd                    pulses       done with tag, NaN with tag

@@ -23,7 +23,7 @@ package fnp_pkg;
   localparam int unsigned WB_MAX_WORDS = 32;
   localparam int unsigned DMA_PORT_WORDS = 2;
   localparam int unsigned STAGE_DEPTH = 32;
-  localparam int unsigned WB_ENTRIES = 32;
+  localparam int unsigned WB_ENTRIES = 64;
   localparam int unsigned VPU_PORT_WORDS = 8;
 
   // Accumulation memory
@@ -147,18 +147,24 @@ package fnp_pkg;
     MODE_RSVD = 2'd3
   } mode_e;
 
-  typedef enum logic [1:0] {
-    ROUTE_IDENTITY  = 2'd0,
-    ROUTE_BROADCAST = 2'd1,
-    ROUTE_ROW_MCAST = 2'd2,
-    ROUTE_COL_MCAST = 2'd3
+  // Codes 6 and 7 are illegal in a command
+  typedef enum logic [2:0] {
+    ROUTE_IDENTITY  = 3'd0,
+    ROUTE_BROADCAST = 3'd1,
+    ROUTE_ROW_MCAST = 3'd2,
+    ROUTE_COL_MCAST = 3'd3,
+    ROUTE_BAND      = 3'd4,
+    ROUTE_GRID      = 3'd5
   } pattern_e;
 
+  localparam int unsigned LOG2_FIELD_W = 3;
+
   typedef struct packed {
-    logic [2:0] transpose_log2;
-    pattern_e   pattern;
-    logic [2:0] group_log2;
-    lane_idx_t  offset;
+    logic [LOG2_FIELD_W-1:0] transpose_log2;
+    pattern_e pattern;
+    logic [LOG2_FIELD_W-1:0] group_log2;
+    logic [LOG2_FIELD_W-1:0] skip_log2;
+    lane_idx_t offset;
   } route_t;
 
   localparam int unsigned ROWS_LOG2_W = 3;
@@ -188,7 +194,11 @@ package fnp_pkg;
     ACC_NONE       = 2'd3
   } acc_op_e;
 
-  // Accumulation-memory update descriptor, carried as sideband beside the partial sums
+  // Accumulation-memory update descriptor, carried as sideband beside the
+  // partial sums. A reduction sums 2^reduce_log2 lanes whose index bits are
+  // [reduce_pos, reduce_pos + reduce_log2) of the lane index. A drained row
+  // is 2^segments_log2 segments, segment s written from
+  // drain_addr + s * segment_stride.
   typedef struct packed {
     acc_row_t row;
     acc_op_e op;
@@ -196,7 +206,12 @@ package fnp_pkg;
     logic drain_fp32;
     umem_addr_t drain_addr;
     logic [ACC_BANK_IDX_W-1:0] lane_offset;
-    logic [2:0] reduce_log2;
+    logic [LOG2_FIELD_W-1:0] reduce_log2;
+    logic [LOG2_FIELD_W-1:0] reduce_pos;
+    logic pair;
+    logic pair_second;
+    logic [LOG2_FIELD_W-1:0] segments_log2;
+    umem_addr_t segment_stride;
     logic [LANE_IDX_W:0] out_lanes;
     sb_tag_t tag;
     logic last;
