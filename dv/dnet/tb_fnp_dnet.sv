@@ -6,7 +6,9 @@
 // arrays kept in a queue.
 module tb_fnp_dnet #(
     parameter int LANES = 128,
-    parameter int RANDOM_STEPS = 20000
+    parameter int RANDOM_STEPS = 20000,
+    // Offsets of each band and grid shape at full size, where all would take long
+    parameter int SHAPE_OFFSETS = 16
 );
   import fnp_pkg::*;
 
@@ -73,18 +75,43 @@ module tb_fnp_dnet #(
     if (errors <= 20) $display("ERROR at cycle %0d: %s", cycle, message);
   endfunction
 
-  // q(o) of the four patterns
+  // q(o) of the six patterns
   function automatic int q_of(int o, route_t route);
     int group;
+    int skip;
+    int band_mask;
+    int top_mask;
     int offset;
-    group  = 1 << route.group_log2;
+    int grid;
+    group = 1 << route.group_log2;
+    skip = int'(route.skip_log2);
+    band_mask = ((1 << skip) - 1) * group;
+    top_mask = ((1 << skip) - 1) << (LANE_BITS - skip);
     offset = int'(route.offset) % LANES;
+    grid = (offset & top_mask) | ((o >> (int'(route.group_log2) + skip)) * group) |
+        (o & (group - 1));
     case (route.pattern)
       ROUTE_IDENTITY: return o;
       ROUTE_BROADCAST: return offset;
       ROUTE_ROW_MCAST: return (offset & ~(group - 1)) | (o & (group - 1));
-      default: return (o & ~(group - 1)) | (offset & (group - 1));
+      ROUTE_COL_MCAST: return (o & ~(group - 1)) | (offset & (group - 1));
+      ROUTE_BAND: return (o & ~band_mask) | (offset & band_mask);
+      default: return grid;
     endcase
+  endfunction
+
+  // A legal route of any pattern. Skip sizes of the first four patterns are ignored.
+  function automatic route_t random_route();
+    route_t route;
+    route.pattern = pattern_e'($urandom_range(int'(ROUTE_GRID)));
+    route.group_log2 = 3'($urandom_range(LANE_BITS));
+    route.skip_log2 = 3'($urandom_range(7));
+    if (route.pattern inside {ROUTE_BAND, ROUTE_GRID}) begin
+      route.skip_log2 = 3'($urandom_range(LANE_BITS - int'(route.group_log2)));
+    end
+    route.transpose_log2 = 3'($urandom_range(LANE_BITS));
+    route.offset = lane_idx_t'($urandom());
+    return route;
   endfunction
 
   // T(p): p = c * R + r goes to lane r * C + c
@@ -221,10 +248,70 @@ module tb_fnp_dnet #(
             s.route.pattern = pattern_e'(pattern);
             s.route.group_log2 = 3'(group_log2);
             s.route.transpose_log2 = 3'(transpose_log2);
+            s.route.skip_log2 = 3'($urandom_range(7));
             s.route.offset = lane_idx_t'(offset);
             s.entry = 2'($urandom_range(3));
             s.install = ($urandom_range(7) == 0);
             cycle_drive(staged.size() < STAGE_DEPTH - 1, 1'b1, s, 1'b0);
+          end
+        end
+      end
+    end
+  endtask
+
+  // Band and grid: every group and skip size with L + S <= log2 LANES, every
+  // transpose, and every offset at 16 lanes. At full size the offsets are
+  // 0, all ones and random ones.
+  task automatic band_grid_routes();
+    operand_step_t s;
+    int offsets;
+    offsets = (LANES <= SHAPE_OFFSETS) ? LANES : SHAPE_OFFSETS;
+    for (int pattern = int'(ROUTE_BAND); pattern <= int'(ROUTE_GRID); pattern++) begin
+      for (int group_log2 = 0; group_log2 <= LANE_BITS; group_log2++) begin
+        for (int skip_log2 = 0; group_log2 + skip_log2 <= LANE_BITS; skip_log2++) begin
+          for (int transpose_log2 = 0; transpose_log2 <= LANE_BITS; transpose_log2++) begin
+            for (int index = 0; index < offsets; index++) begin
+              int offset;
+              if (LANES <= SHAPE_OFFSETS) offset = index;
+              else if (index == 0) offset = 0;
+              else if (index == 1) offset = LANES - 1;
+              else offset = $urandom_range(LANES - 1);
+              s = random_shape(s);
+              s.route.pattern = pattern_e'(pattern);
+              s.route.group_log2 = 3'(group_log2);
+              s.route.skip_log2 = 3'(skip_log2);
+              s.route.transpose_log2 = 3'(transpose_log2);
+              s.route.offset = lane_idx_t'(offset);
+              s.entry = 2'($urandom_range(3));
+              s.install = ($urandom_range(7) == 0);
+              cycle_drive(staged.size() < STAGE_DEPTH - 1, 1'b1, s, 1'b0);
+            end
+          end
+        end
+      end
+    end
+  endtask
+
+  // The grid example of the specification, which checks the reference
+  // itself: with G = 4 and S = 3, lane 32 r + 4 c + i receives lane 4 r + i
+  // (S = 1 at 16 lanes).
+  task automatic reference_example();
+    route_t route;
+    int skip_log2;
+    skip_log2 = (LANE_BITS > 5) ? 3 : 1;
+    route = '0;
+    route.pattern = ROUTE_GRID;
+    route.group_log2 = 3'd2;
+    route.skip_log2 = 3'(skip_log2);
+    for (int r = 0; r < (LANES >> (2 + skip_log2)); r++) begin
+      for (int c = 0; c < (1 << skip_log2); c++) begin
+        for (int i = 0; i < 4; i++) begin
+          int lane;
+          int source;
+          lane   = (r << (2 + skip_log2)) + 4 * c + i;
+          source = q_of(lane, route);
+          if (source != 4 * r + i) begin
+            fail($sformatf("reference grid: lane %0d from %0d", lane, source));
           end
         end
       end
@@ -255,10 +342,7 @@ module tb_fnp_dnet #(
     operand_step_t s;
     for (int index = 0; index < RANDOM_STEPS; index++) begin
       s = random_shape(s);
-      s.route.pattern = pattern_e'($urandom_range(3));
-      s.route.group_log2 = 3'($urandom_range(LANE_BITS));
-      s.route.transpose_log2 = 3'($urandom_range(LANE_BITS));
-      s.route.offset = lane_idx_t'($urandom());
+      s.route = random_route();
       s.entry = 2'($urandom_range(3));
       s.install = ($urandom_range(3) == 0);
       cycle_drive($urandom_range(2) != 0 && staged.size() < STAGE_DEPTH - 1, $urandom_range(3) != 0,
@@ -280,8 +364,11 @@ module tb_fnp_dnet #(
     @(negedge clk);
     rst_n = 1'b1;
 
+    reference_example();
     exhaustive_routes();
     $display("routes: %0d steps checked", checked);
+    band_grid_routes();
+    $display("band and grid routes: %0d steps checked", checked);
     exhaustive_masks();
     $display("masks: %0d steps checked", checked);
     hold_sequences();

@@ -1,10 +1,11 @@
 // Routing pipeline of a distribution network: transpose, butterfly, mask
 //
-// Output lane o receives source lane T(q(o)). Each bit of q(o) is either
-// the same bit of o or a bit of the route offset, so butterfly stage k only
-// swaps lane o with lane o ^ 2^k when bit k is taken from the offset and
-// differs from it. The present bit of a source lane comes from its place in
-// the block and travels with the lane. Three register stages.
+// Output lane o receives source lane T(q(o)). Butterfly stage k decides on
+// the lane x it outputs whether x takes its partner x ^ 2^k. Bit k of q(o) is
+// a bit of the offset, the same bit of o, or (grid) bit k + S of o, and the
+// stage bits are decoded from the pattern in the transpose cycle and carried
+// with the data. The present bit of a source lane comes from its place in the
+// block and travels with the lane. Three register stages.
 module fnp_dnet_route #(
     parameter int LANES = 128
 ) (
@@ -27,10 +28,13 @@ module fnp_dnet_route #(
 
   localparam int LANE_BITS = $clog2(LANES);
   localparam int BLOCK_ROWS_LOG2_MAX = LANE_BITS - 3;
+  localparam int TRANSPOSE_CHOICES = 1 << LOG2_FIELD_W;
   // Butterfly stages in the cycle after the transpose, highest stride first
   localparam int EARLY_STAGES = LANE_BITS / 2;
 
   typedef logic [LANE_BITS-1:0] lane_t;
+  // Grid copies by stage: bit [k][s - 1] set when stage k copies output bit k + s
+  typedef logic [LANE_BITS-1:0][LANE_BITS-2:0] copy_select_t;
 
   typedef struct packed {
     logic [BF16_W-1:0] value;
@@ -42,22 +46,27 @@ module fnp_dnet_route #(
   logic [LANES-1:0] source_present;
 
   // Transpose of the lanes viewed as 2^t rows
-  logic [2:0] transpose_log2;
   lane_data_t [LANES-1:0] transposed;
 
-  // Offset bits that replace lane bits
+  // Stage bits. Bit k of take_if_clear (take_if_set) is the stage bit of
+  // the lanes whose bit k is 0 (1), where the offset gives the source bit.
   lane_t fixed_mask;
   lane_t offset;
+  lane_t take_if_clear;
+  lane_t take_if_set;
+  copy_select_t copy_select;
 
   // Stage registers
   logic transposed_valid_r;
   lane_data_t [LANES-1:0] transposed_r;
-  lane_t fixed_mask_r;
-  lane_t offset_r;
+  lane_t take_if_clear_r;
+  lane_t take_if_set_r;
+  copy_select_t copy_select_r;
   logic early_valid_r;
   lane_data_t [LANES-1:0] early_r;
-  lane_t fixed_mask_early_r;
-  lane_t offset_early_r;
+  lane_t take_if_clear_early_r;
+  lane_t take_if_set_early_r;
+  copy_select_t copy_select_early_r;
   logic out_valid_r;
   lane_data_t [LANES-1:0] out_r;
 
@@ -80,38 +89,60 @@ module fnp_dnet_route #(
     end
   end
 
-  // Transpose layer: lane p = c * R + r takes source lane r * C + c
-  assign transpose_log2 = (int'(i_route.transpose_log2) > LANE_BITS) ?
-      3'(LANE_BITS) : i_route.transpose_log2;
-
+  // Transpose layer: lane p = c * R + r takes source lane r * C + c. Every
+  // code of the field has a candidate, so that the select stays inside the
+  // array in builds below 128 lanes. Codes above log2 LANES are illegal and
+  // act as log2 LANES.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_transpose
-    lane_data_t [LANE_BITS:0] candidate;
+    lane_data_t [TRANSPOSE_CHOICES-1:0] candidate;
 
-    for (genvar rows_log2 = 0; rows_log2 <= LANE_BITS; rows_log2++) begin : g_shape
-      localparam int ROW = lane & ((1 << rows_log2) - 1);
-      localparam int COLUMN = lane >> rows_log2;
-      localparam int SOURCE = (ROW << (LANE_BITS - rows_log2)) | COLUMN;
-      assign candidate[rows_log2].value   = i_lanes[SOURCE];
-      assign candidate[rows_log2].present = source_present[SOURCE];
+    for (genvar code = 0; code < TRANSPOSE_CHOICES; code++) begin : g_shape
+      localparam int ROWS_LOG2 = (code > LANE_BITS) ? LANE_BITS : code;
+      localparam int ROW = lane & ((1 << ROWS_LOG2) - 1);
+      localparam int COLUMN = lane >> ROWS_LOG2;
+      localparam int SOURCE = (ROW << (LANE_BITS - ROWS_LOG2)) | COLUMN;
+      assign candidate[code].value   = i_lanes[SOURCE];
+      assign candidate[code].present = source_present[SOURCE];
     end
 
-    assign transposed[lane] = candidate[transpose_log2];
+    assign transposed[lane] = candidate[i_route.transpose_log2];
   end
 
-  // Pattern to fixed bits
+  // Pattern to stage bits. Band takes the S offset bits above the low L
+  // bits, grid takes the top S offset bits and copies output bit k + S into
+  // bit k between them.
   always_comb begin
     lane_t group_mask;
+    lane_t skip_mask;
+    lane_t top_mask;
+    lane_t copy_mask;
     group_mask = (int'(i_route.group_log2) >= LANE_BITS) ? '1 :
         lane_t'((1 << i_route.group_log2) - 1);
+    skip_mask = (int'(i_route.skip_log2) >= LANE_BITS) ? '1 : lane_t'((1 << i_route.skip_log2) - 1);
+    top_mask = ~(lane_t'('1) >> i_route.skip_log2);
+    copy_mask = '0;
     case (i_route.pattern)
       ROUTE_BROADCAST: fixed_mask = '1;
       ROUTE_ROW_MCAST: fixed_mask = ~group_mask;
       ROUTE_COL_MCAST: fixed_mask = group_mask;
+      ROUTE_BAND:      fixed_mask = skip_mask << i_route.group_log2;
+      ROUTE_GRID: begin
+        fixed_mask = top_mask;
+        copy_mask  = ~top_mask & ~group_mask;
+      end
       default:         fixed_mask = '0;
     endcase
+    for (int stage_bit = 0; stage_bit < LANE_BITS; stage_bit++) begin
+      for (int distance = 1; distance < LANE_BITS; distance++) begin
+        copy_select[stage_bit][distance-1] = copy_mask[stage_bit]
+            && (int'(i_route.skip_log2) == distance) && (stage_bit + distance < LANE_BITS);
+      end
+    end
   end
 
   assign offset = lane_t'(i_route.offset);
+  assign take_if_clear = fixed_mask & offset;
+  assign take_if_set = fixed_mask & ~offset;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -127,9 +158,23 @@ module fnp_dnet_route #(
 
   always_ff @(posedge i_clk) begin
     transposed_r <= transposed;
-    fixed_mask_r <= fixed_mask;
-    offset_r     <= offset;
+    take_if_clear_r <= take_if_clear;
+    take_if_set_r <= take_if_set;
+    copy_select_r <= copy_select;
   end
+
+  // Stage bit of a lane. Along the path of output lane o, the lane bits from
+  // the stage's own bit up are still those of o, so a copy of output bit
+  // k + s compares two constant bits of the lane position.
+  function automatic logic take_partner(int lane, int stage_bit, lane_t take_clear, lane_t take_set,
+                                        copy_select_t copy);
+    logic [LANE_BITS-2:0] differs;
+    for (int distance = 1; distance < LANE_BITS; distance++) begin
+      differs[distance-1] = (lane[stage_bit] != lane[stage_bit+distance]);
+    end
+    return (lane[stage_bit] ? take_set[stage_bit] : take_clear[stage_bit])
+        || ((copy[stage_bit] & differs) != '0);
+  endfunction
 
   // Butterfly, highest stride first. The stages of each cycle are one
   // sequential block, because stages chained through one array by continuous
@@ -142,7 +187,7 @@ module fnp_dnet_route #(
       int stage_bit;
       stage_bit = LANE_BITS - 1 - stage;
       for (int lane = 0; lane < LANES; lane++) begin
-        if (fixed_mask_r[stage_bit] && (offset_r[stage_bit] != lane[stage_bit])) begin
+        if (take_partner(lane, stage_bit, take_if_clear_r, take_if_set_r, copy_select_r)) begin
           stage_out[lane] = stage_in[lane^(1<<stage_bit)];
         end else begin
           stage_out[lane] = stage_in[lane];
@@ -154,9 +199,10 @@ module fnp_dnet_route #(
   end
 
   always_ff @(posedge i_clk) begin
-    early_r            <= early_out;
-    fixed_mask_early_r <= fixed_mask_r;
-    offset_early_r     <= offset_r;
+    early_r               <= early_out;
+    take_if_clear_early_r <= take_if_clear_r;
+    take_if_set_early_r   <= take_if_set_r;
+    copy_select_early_r   <= copy_select_r;
   end
 
   // Lower strides
@@ -168,7 +214,9 @@ module fnp_dnet_route #(
       int stage_bit;
       stage_bit = LANE_BITS - 1 - stage;
       for (int lane = 0; lane < LANES; lane++) begin
-        if (fixed_mask_early_r[stage_bit] && (offset_early_r[stage_bit] != lane[stage_bit])) begin
+        if (take_partner(
+                lane, stage_bit, take_if_clear_early_r, take_if_set_early_r, copy_select_early_r
+            )) begin
           stage_out[lane] = stage_in[lane^(1<<stage_bit)];
         end else begin
           stage_out[lane] = stage_in[lane];
@@ -200,6 +248,13 @@ module fnp_dnet_route #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_valid |-> (o_lanes[0] == '0 || o_present[0]))
   else $error("fnp_dnet_route: absent lane 0 carries data");
+
+  a_route_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid |-> int'(i_route.pattern) <= int'(ROUTE_GRID)
+      && (!(i_route.pattern inside {ROUTE_BAND, ROUTE_GRID})
+          || int'(i_route.group_log2) + int'(i_route.skip_log2) <= LANE_BITS))
+  else $error("fnp_dnet_route: step with an illegal pattern or skip size");
 
   a_route_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown(

@@ -44,40 +44,71 @@ module fnp_dnet_route_check #(
     cols_valid_r <= {cols_valid_r[STAGES-2:0], i_cols_valid};
   end
 
-  // Only legal steps are compared: shapes, groups and transposes within the lanes
+  // Only legal steps are compared: known patterns, and shapes, groups, skips
+  // and transposes within the lanes
   logic legal;
-  assign legal = int'(route_r[STAGES-1].group_log2) <= LANE_BITS
+  assign legal = int'(route_r[STAGES-1].pattern) <= int'(ROUTE_GRID)
+      && int'(route_r[STAGES-1].group_log2) <= LANE_BITS
       && int'(route_r[STAGES-1].transpose_log2) <= LANE_BITS
-      && int'(rows_log2_r[STAGES-1]) <= LANE_BITS - 3;
+      && int'(rows_log2_r[STAGES-1]) <= LANE_BITS - 3
+      && (!(route_r[STAGES-1].pattern inside {ROUTE_BAND, ROUTE_GRID})
+          || int'(route_r[STAGES-1].group_log2) + int'(route_r[STAGES-1].skip_log2) <= LANE_BITS);
 
-  // src(o) = T(q(o)) as the specification writes it
+  // src(o) = T(q(o)) as the specification writes it, in lane-index width
+  // with shifts for the powers of two, which keeps the proof small
+  typedef logic [LANE_BITS-1:0] lane_t;
+
   logic [LANES-1:0][BF16_W-1:0] expected_lanes;
   logic [LANES-1:0] expected_present;
 
   always_comb begin
     route_t route;
-    int group;
-    int offset;
-    int rows;
-    int row_lanes;
+    int group_log2;
+    int skip_log2;
+    int transpose_log2;
+    int column_bits;
+    lane_t group_mask;
+    lane_t band_mask;
+    lane_t top_mask;
+    lane_t offset;
     route = route_r[STAGES-1];
-    group = 1 << route.group_log2;
-    offset = int'(route.offset) & (LANES - 1);
-    rows = 1 << route.transpose_log2;
-    row_lanes = LANES >> rows_log2_r[STAGES-1];
+    group_log2 = int'(route.group_log2);
+    skip_log2 = int'(route.skip_log2);
+    transpose_log2 = int'(route.transpose_log2);
+    column_bits = LANE_BITS - int'(rows_log2_r[STAGES-1]);
+    group_mask = lane_t'((1 << group_log2) - 1);
+    band_mask = lane_t'(((1 << skip_log2) - 1) << group_log2);
+    top_mask = lane_t'(((1 << skip_log2) - 1) << (LANE_BITS - skip_log2));
+    offset = lane_t'(route.offset);
     for (int o = 0; o < LANES; o++) begin
-      int q;
-      int source;
+      lane_t lane;
+      lane_t q;
+      lane_t source;
+      lane_t row;
+      lane_t column;
+      lane = lane_t'(o);
       case (route.pattern)
-        ROUTE_IDENTITY:  q = o;
+        ROUTE_IDENTITY:  q = lane;
         ROUTE_BROADCAST: q = offset;
-        ROUTE_ROW_MCAST: q = (offset & ~(group - 1)) | (o & (group - 1));
-        default:         q = (o & ~(group - 1)) | (offset & (group - 1));
+        ROUTE_ROW_MCAST: q = (offset & ~group_mask) | (lane & group_mask);
+        ROUTE_COL_MCAST: q = (lane & ~group_mask) | (offset & group_mask);
+        ROUTE_BAND:      q = (lane & ~band_mask) | (offset & band_mask);
+        default: begin
+          q = (offset & top_mask) | ((lane >> (group_log2 + skip_log2)) << group_log2)
+              | (lane & group_mask);
+        end
       endcase
-      source = (route.transpose_log2 == 0) ? q :
-          (q & (rows - 1)) * (LANES / rows) + (q >> route.transpose_log2);
-      expected_present[o] = (source / row_lanes) < int'(rows_valid_r[STAGES-1])
-          && (source % row_lanes) < int'(cols_valid_r[STAGES-1]);
+      // Lane c * R + r of the transposed R x C view is source lane r * C + c
+      if (transpose_log2 == 0) begin
+        source = q;
+      end else begin
+        source = ((q & lane_t'((1 << transpose_log2) - 1)) << (LANE_BITS - transpose_log2))
+            | (q >> transpose_log2);
+      end
+      row = source >> column_bits;
+      column = source & lane_t'((1 << column_bits) - 1);
+      expected_present[o] = int'(row) < int'(rows_valid_r[STAGES-1])
+          && int'(column) < int'(cols_valid_r[STAGES-1]);
       expected_lanes[o] = expected_present[o] ? lanes_r[STAGES-1][source] : '0;
     end
   end
