@@ -8,6 +8,7 @@ module tb_fnp_rnet;
 
   logic clk;
   logic rst_n;
+  logic abort;
   logic in_valid;
   logic [LANES-1:0][FP32_W-1:0] in_lanes;
   logic [LANES-1:0] in_present;
@@ -22,6 +23,7 @@ module tb_fnp_rnet;
   ) u_dut (
       .i_clk    (clk),
       .i_rst_n  (rst_n),
+      .i_abort  (abort),
       .i_valid  (in_valid),
       .i_lanes  (in_lanes),
       .i_present(in_present),
@@ -81,72 +83,59 @@ module tb_fnp_rnet;
           || (expected.present[lane] && out_lanes[lane] !== expected.lanes[lane])) begin
         errors++;
         if (errors <= 20) begin
-          $error("reduction %0d (g %0d) lane %0d: expected %b:%h, seen %b:%h", expected.index,
-                 expected.update.reduce_log2, lane, expected.present[lane], expected.lanes[lane],
+          $error("reduction %0d (p %0d g %0d pair %b) lane %0d: expected %b:%h, seen %b:%h",
+                 expected.index, expected.update.reduce_pos, expected.update.reduce_log2,
+                 expected.update.pair, lane, expected.present[lane], expected.lanes[lane],
                  out_present[lane], out_lanes[lane]);
         end
       end
     end
   endtask
 
-  // Lane routing, as in the formal harness: an output lane is present exactly
-  // when a present partial-sum lane of its group is
-  function automatic logic [LANES-1:0] reached(input logic [LANES-1:0] present,
-                                               input logic [2:0] group_log2);
-    logic [LANES-1:0] result;
-    result = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (present[lane]) begin
-        result[(((lane>>2)>>group_log2)<<2)|(lane&3)] = 1'b1;
-      end
-    end
-    return result;
-  endfunction
-
-  logic [LANES-1:0] sent_present[LATENCY];
-  logic [2:0] sent_group[LATENCY];
-
-  always_ff @(posedge clk) begin
-    sent_present[0] <= in_present;
-    sent_group[0]   <= in_update.reduce_log2;
-    for (int depth = 1; depth < LATENCY; depth++) begin
-      sent_present[depth] <= sent_present[depth-1];
-      sent_group[depth]   <= sent_group[depth-1];
-    end
-  end
-
-  a_lanes_reach_one_output :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_present == reached(
-      sent_present[LATENCY-1], sent_group[LATENCY-1]
-  ))
-  else
-    $error(
-        "output presence %b, the partial-sum lanes reach %b",
-        out_present,
-        reached(
-            sent_present[LATENCY-1], sent_group[LATENCY-1]
-        )
-    );
-
   int file;
   int fields;
   int index;
   int group_log2;
-  logic [63:0] update_bits;
+  int group_pos;
+  int pair;
+  int second;
+  int halves;
+  string word;
   logic [31:0] present_word;
   logic [31:0] value_word;
   string path;
   reduction_t next;
+  acc_update_t held_update;
+
+  // Descriptor with random fields around the reduction fields
+  function automatic acc_update_t random_update();
+    logic [$bits(acc_update_t)-1:0] bits;
+    for (int bit_index = 0; bit_index < $bits(acc_update_t); bit_index++) begin
+      bits[bit_index] = 1'($urandom_range(1));
+    end
+    return acc_update_t'(bits);
+  endfunction
+
+  task automatic idle_and_check(input int cycles);
+    in_valid = 1'b0;
+    repeat (cycles) begin
+      @(negedge clk);
+      check_outputs();
+    end
+  endtask
 
   initial begin
     errors = 0;
     checked = 0;
     index = 0;
+    halves = 0;
     rst_n = 1'b0;
+    abort = 1'b0;
     in_valid = 1'b0;
     in_lanes = '0;
     in_present = '0;
     in_update = '0;
+    held_update = '0;
 
     if (!$value$plusargs("cases=%s", path)) begin
       $fatal(1, "TEST FAILED: no +cases=FILE given");
@@ -162,6 +151,7 @@ module tb_fnp_rnet;
     forever begin
       @(negedge clk);
       check_outputs();
+      abort = 1'b0;
 
       // Every seventh reduction follows an idle cycle
       if (index % 7 == 6 && in_valid) begin
@@ -170,14 +160,39 @@ module tb_fnp_rnet;
         continue;
       end
 
-      fields = $fscanf(file, "%d %h\n", group_log2, update_bits);
-      if (fields != 2) begin
+      fields = $fscanf(file, "%s", word);
+      if (fields != 1) begin
         break;
+      end
+
+      // Abort once the pipeline has emptied, so that a held half is dropped
+      if (word == "abort") begin
+        idle_and_check(LATENCY + 1);
+        abort = 1'b1;
+        continue;
+      end
+      if (word != "reduce") begin
+        $fatal(1, "TEST FAILED: unknown record '%s' in the case file", word);
+      end
+
+      fields = $fscanf(file, "%d %d %d %d", group_log2, group_pos, pair, second);
+      if (fields != 4) begin
+        $fatal(1, "TEST FAILED: case file cut short at reduction %0d", index);
+      end
+      in_update = random_update();
+      in_update.reduce_log2 = LOG2_FIELD_W'(group_log2);
+      in_update.reduce_pos = LOG2_FIELD_W'(group_pos);
+      in_update.pair = pair[0];
+      in_update.pair_second = second[0];
+      if (pair != 0 && second != 0) begin
+        in_update.row = held_update.row;
+        in_update.lane_offset = held_update.lane_offset;
+        in_update.tag = held_update.tag;
+      end else if (pair != 0) begin
+        held_update = in_update;
       end
       next.index = index;
       next.issue_cycle = edges;
-      in_update = acc_update_t'(update_bits[$bits(acc_update_t)-1:0]);
-      in_update.reduce_log2 = 3'(group_log2);
       next.update = in_update;
       for (int lane = 0; lane < LANES; lane++) begin
         fields = $fscanf(file, "%h %h", present_word, value_word);
@@ -192,23 +207,24 @@ module tb_fnp_rnet;
         next.present[lane] = present_word[0];
         next.lanes[lane]   = value_word;
       end
-      pending.push_back(next);
+      if (pair != 0 && second == 0) begin
+        halves++;
+      end else begin
+        pending.push_back(next);
+      end
       in_valid = 1'b1;
       index++;
     end
 
-    in_valid = 1'b0;
-    repeat (LATENCY + 2) begin
-      @(negedge clk);
-      check_outputs();
-    end
+    idle_and_check(LATENCY + 2);
     $fclose(file);
-    if (pending.size() != 0 || checked != index || index < 100) begin
+    if (pending.size() != 0 || checked + halves != index || checked < 100 || halves < 10) begin
       errors++;
-      $error("read %0d reductions, checked %0d, %0d never returned", index, checked,
-             pending.size());
+      $error("read %0d reductions with %0d first halves, checked %0d, %0d never returned", index,
+             halves, checked, pending.size());
     end
-    $display("fnp_rnet: %0d reductions of %0d lanes checked", checked, LANES);
+    $display("fnp_rnet: %0d reductions of %0d lanes checked, beside %0d first halves of pairs",
+             checked, LANES, halves);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

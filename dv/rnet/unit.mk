@@ -1,4 +1,5 @@
-# fnp_rnet: SoftFloat reductions at 8 and 16 lanes and at full size
+# fnp_rnet: SoftFloat reductions at 8 and 16 lanes and at full size, for every
+# legal (p, g), with PAIR sequences, unpaired updates between the halves and aborts
 
 RNET_BUILD := $(BUILD)/rnet
 RNET_SEED  := 3
@@ -34,5 +35,6 @@ test-rnet128_sim: rnet-cases
 test-rnet128_vlt: rnet-cases
 	$(call vlt_test,rnet128_vlt,dv/rnet/tb_fnp_rnet.f,tb_fnp_rnet,$(RNET_SEED),$(RNET_CHECKS) -GLANES=128 +cases=$(RNET_BUILD)/cases128.txt)
 
-# Proof that every partial-sum lane reaches exactly one output (16 lanes)
+# Proof that every partial-sum lane reaches exactly one output (16 lanes, every
+# legal (p, g) and PAIR)
 FORMAL += rnet_lanes

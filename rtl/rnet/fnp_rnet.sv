@@ -1,13 +1,13 @@
 // Reduction network between the engines and the accumulation memory
 //
-// A registered transpose layer first moves lane j of engine e = 2^g * k + r
-// to lane (r, k, j), with r in the top bits, so that every fold adds engines
-// of one group. The log2(LANES) butterfly stages follow with strides LANES/2
-// down to 1, folding the upper half onto the lower half, and the group sums
-// land on the low LANES >> g lanes. Only the strides above 2 can fold, since
-// lower strides would add lanes of one engine, so the stride-2 and stride-1
-// stages and the extra stage of the log2(N)+1 network are register delays
-// that keep every reduction at rnet_latency(LANES) cycles.
+// A registered transpose layer moves the group field, lane bits
+// [reduce_pos, reduce_pos + reduce_log2), to the top of the lane index and
+// the other bits down in their order. The log2(LANES) fold stages follow with
+// strides LANES/2 down to 1, each adding the upper half onto the lower half
+// when reduce_log2 reaches its level, so the group sums land on the low
+// LANES >> reduce_log2 lanes and the add order depends on reduce_log2 alone.
+// The extra stage adds the two halves of a PAIR, and every result leaves
+// rnet_latency(LANES) cycles after its partial sums.
 module fnp_rnet
   import fnp_pkg::*;
 #(
@@ -15,6 +15,7 @@ module fnp_rnet
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_abort,
 
     input logic                                i_valid,
     input logic        [LANES-1:0][FP32_W-1:0] i_lanes,
@@ -28,40 +29,82 @@ module fnp_rnet
 );
 
   localparam int LANE_BITS = $clog2(LANES);
-  localparam int ENGINE_BITS = LANE_BITS - 2;
-  localparam int STAGES = LANE_BITS + 1;
+  localparam int FOLD_STAGES = LANE_BITS;
+  localparam int STAGES = FOLD_STAGES + 1;
   localparam int LATENCY = rnet_latency(LANES);
-  localparam int REDUCE_W = $bits(i_update.reduce_log2);
+  localparam int LOG2_W = $bits(i_update.reduce_log2);
 
-  // Source lane of transposed lane p for a group of 2^g engines
-  function automatic int transpose_source(input int p, input int g);
-    int lane_in_engine;
-    int group_member;
-    int group_index;
-    lane_in_engine = p % 4;
-    group_member = p >> (LANE_BITS - g);
-    group_index = (p >> 2) % (1 << (ENGINE_BITS - g));
-    return 4 * ((group_index << g) | group_member) + lane_in_engine;
+  // Positions that need a transpose. A field that ends at the top bit needs
+  // none, so p = 2 is only listed for groups that end below it.
+  localparam int POS_LOW = 0;
+  localparam int POS_ENGINE = 2;
+  localparam int ROUTES = 2 * LANE_BITS;
+  localparam int ROUTE_STRAIGHT = 0;
+
+  function automatic int route_pos(input int route);
+    return (route < LANE_BITS) ? POS_LOW : POS_ENGINE;
+  endfunction
+
+  function automatic int route_group(input int route);
+    return (route < LANE_BITS) ? route : route - LANE_BITS;
+  endfunction
+
+  function automatic bit route_used(input int route);
+    int group_log2;
+    group_log2 = route_group(route);
+    return group_log2 >= 1 && route_pos(route) + group_log2 < LANE_BITS;
+  endfunction
+
+  // Source of transposed lane t: the top g bits of t are the field r, the
+  // low p bits the bits l below it and the rest the bits h above it
+  function automatic int transpose_source(input int lane, input int pos, input int group_log2);
+    int field;
+    int rest;
+    int below;
+    int above;
+    field = lane >> (LANE_BITS - group_log2);
+    rest  = lane % (1 << (LANE_BITS - group_log2));
+    below = rest % (1 << pos);
+    above = rest >> pos;
+    return (above << (pos + group_log2)) | (field << pos) | below;
   endfunction
 
   // -----------------------------------------------------------------------
-  // Transpose layer
+  // Transpose select
 
-  logic [REDUCE_W-1:0] group_log2;
+  logic [ROUTES-1:0] route_select;
+
+  always_comb begin
+    logic group_match;
+    logic pos_match;
+    route_select = '0;
+    for (int route = 1; route < ROUTES; route++) begin
+      group_match = i_update.reduce_log2 == LOG2_W'(route_group(route));
+      pos_match = i_update.reduce_pos == LOG2_W'(route_pos(route));
+      route_select[route] = route_used(route) && group_match && pos_match;
+    end
+    route_select[ROUTE_STRAIGHT] = route_select[ROUTES-1:1] == '0;
+  end
+
+  // Transpose layer, one AND-OR multiplexer per lane
   logic [LANES-1:0][FP32_W-1:0] transposed;
   logic [LANES-1:0] transposed_present;
 
-  assign group_log2 = (int'(i_update.reduce_log2) > ENGINE_BITS) ? REDUCE_W'(ENGINE_BITS)
-                                                                  : i_update.reduce_log2;
-
   always_comb begin
-    transposed = i_lanes;
-    transposed_present = i_present;
-    for (int g = 1; g <= ENGINE_BITS; g++) begin
-      if (int'(group_log2) == g) begin
-        for (int p = 0; p < LANES; p++) begin
-          transposed[p] = i_lanes[transpose_source(p, g)];
-          transposed_present[p] = i_present[transpose_source(p, g)];
+    int source;
+    source = 0;
+    transposed = '0;
+    transposed_present = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (route_select[ROUTE_STRAIGHT]) begin
+        transposed[lane] = i_lanes[lane];
+        transposed_present[lane] = i_present[lane];
+      end
+      for (int route = 1; route < ROUTES; route++) begin
+        if (route_used(route) && route_select[route]) begin
+          source = transpose_source(lane, route_pos(route), route_group(route));
+          transposed[lane] = transposed[lane] | i_lanes[source];
+          transposed_present[lane] = transposed_present[lane] | i_present[source];
         end
       end
     end
@@ -98,16 +141,13 @@ module fnp_rnet
   assign stage_update[0]  = transpose_update_r;
 
   // -----------------------------------------------------------------------
-  // Butterfly stages, highest stride first
+  // Fold stages, highest stride first
 
-  for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage
-    localparam int STRIDE = (stage < LANE_BITS) ? (LANES >> (stage + 1)) : 1;
-    localparam int FOLD_LEVEL = (stage < ENGINE_BITS) ? stage + 1 : 0;
-
+  for (genvar stage = 0; stage < FOLD_STAGES; stage++) begin : g_stage
     fnp_rnet_stage #(
         .LANES     (LANES),
-        .STRIDE    (STRIDE),
-        .FOLD_LEVEL(FOLD_LEVEL)
+        .STRIDE    (LANES >> (stage + 1)),
+        .FOLD_LEVEL(stage + 1)
     ) u_stage (
         .i_clk    (i_clk),
         .i_rst_n  (i_rst_n),
@@ -122,6 +162,25 @@ module fnp_rnet
     );
   end
 
+  // -----------------------------------------------------------------------
+  // Pair stage
+
+  fnp_rnet_pair #(
+      .LANES(LANES)
+  ) u_pair (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_abort  (i_abort),
+      .i_valid  (stage_valid[FOLD_STAGES]),
+      .i_lanes  (stage_lanes[FOLD_STAGES]),
+      .i_present(stage_present[FOLD_STAGES]),
+      .i_update (stage_update[FOLD_STAGES]),
+      .o_valid  (stage_valid[STAGES]),
+      .o_lanes  (stage_lanes[STAGES]),
+      .o_present(stage_present[STAGES]),
+      .o_update (stage_update[STAGES])
+  );
+
   assign o_valid   = stage_valid[STAGES];
   assign o_lanes   = stage_lanes[STAGES];
   assign o_present = stage_present[STAGES];
@@ -135,8 +194,13 @@ module fnp_rnet
     end
   end
 
+  // The first half of a pair gives no result of its own
+  logic result_due;
+
+  assign result_due = i_valid && !(i_update.pair && !i_update.pair_second);
+
   a_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##LATENCY o_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) result_due |-> ##LATENCY o_valid)
   else $error("fnp_rnet: result missing rnet_latency cycles after its partial sums");
 
   // Descriptor of each reduction in flight, for the sideband check
@@ -147,7 +211,7 @@ module fnp_rnet
     if (!i_rst_n) begin
       check_valid_r <= '0;
     end else begin
-      check_valid_r <= {check_valid_r[LATENCY-2:0], i_valid};
+      check_valid_r <= {check_valid_r[LATENCY-2:0], result_due};
     end
     check_update_r[0] <= i_update;
     for (int depth = 1; depth < LATENCY; depth++) begin
@@ -169,9 +233,26 @@ module fnp_rnet
       o_valid |-> (o_present >> (LANES >> o_update.reduce_log2)) == '0)
   else $error("fnp_rnet: a lane above the reduced vector is present");
 
+  a_group_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid |-> int'(i_update.reduce_log2) + int'(i_update.reduce_pos) <= LANE_BITS
+      && (i_update.reduce_log2 == '0 || i_update.reduce_pos == LOG2_W'(POS_LOW)
+          || i_update.reduce_pos == LOG2_W'(POS_ENGINE)
+          || int'(i_update.reduce_log2) + int'(i_update.reduce_pos) == LANE_BITS))
+  else
+    $error(
+        "fnp_rnet: reduction position %0d and group %0d are not legal",
+        i_update.reduce_pos,
+        i_update.reduce_log2
+    );
+
+  a_route_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> $onehot(route_select))
+  else $error("fnp_rnet: transpose select not one-hot");
+
   a_valid_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid))
-  else $error("fnp_rnet: i_valid unknown");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_valid, i_abort}))
+  else $error("fnp_rnet: i_valid or i_abort unknown");
 `endif
 
 endmodule

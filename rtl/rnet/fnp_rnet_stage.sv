@@ -4,8 +4,9 @@
 // reduce_log2 reaches FOLD_LEVEL the pair is added, lower plus upper, into
 // lane p and the upper lane leaves absent. Otherwise the adder sees the upper
 // operand as absent and returns the lower lane bit for bit, so both cases
-// take the same time. A stage built with FOLD_LEVEL = 0 never adds and is a
-// plain register delay.
+// take the same time. The transpose in front has put the group field on the
+// top lane bits, so the stage with stride LANES >> k folds for groups of 2^k
+// lanes or more. A stage built with FOLD_LEVEL = 0 never adds.
 module fnp_rnet_stage
   import fnp_pkg::*;
 #(
@@ -29,7 +30,6 @@ module fnp_rnet_stage
 
   localparam bit CAN_FOLD = FOLD_LEVEL > 0;
   localparam int ADDERS = CAN_FOLD ? STRIDE : 0;
-  localparam int REDUCE_W = $bits(i_update.reduce_log2);
 
   logic fold;
 
@@ -114,10 +114,10 @@ module fnp_rnet_stage
   // Checks
   a_fold_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid |-> REDUCE_W'(i_update.reduce_log2) <= REDUCE_W'($clog2(
+      i_valid |-> int'(i_update.reduce_log2) <= $clog2(
       LANES
-  ) - 2))
-  else $error("fnp_rnet_stage: reduce_log2 %0d above the engine count", i_update.reduce_log2);
+  ))
+  else $error("fnp_rnet_stage: reduce_log2 %0d above log2 of the lane count", i_update.reduce_log2);
 `endif
 
 endmodule

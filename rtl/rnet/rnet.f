@@ -1,3 +1,4 @@
 fnp_fp32_add.sv
 fnp_rnet_stage.sv
+fnp_rnet_pair.sv
 fnp_rnet.sv

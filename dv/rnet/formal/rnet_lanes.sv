@@ -1,93 +1,166 @@
 // Every partial-sum lane of the 16-lane reduction network reaches exactly one output
-module rnet_lanes (
-    input logic i_clk,
-    input logic i_valid
-);
+module rnet_lanes
   import fnp_pkg::*;
+#(
+    parameter int LANES = 16
+) (
+    input logic                                i_clk,
+    input logic                                i_abort,
+    input logic                                i_valid,
+    input logic        [LANES-1:0][FP32_W-1:0] i_lanes,
+    input logic        [LANES-1:0]             i_present,
+    input acc_update_t                         i_update
+);
 
-  localparam int LANES = 16;
-  localparam int LANE_BITS = 4;
-  localparam int ENGINE_BITS = LANE_BITS - 2;
+  localparam int LANE_BITS = $clog2(LANES);
+  localparam int LATENCY = rnet_latency(LANES);
+  localparam int PAIR_AT = LATENCY - 1 - FADD_LATENCY;
 
-  // Lane x of engine e = 2^g * k + r goes to output lane 4k + (x mod 4)
-  function automatic logic [LANE_BITS-1:0] reduced_lane(input logic [LANE_BITS-1:0] lane,
-                                                        input logic [2:0] group_log2);
-    return LANE_BITS'(((lane >> 2) >> group_log2) << 2) | (lane & LANE_BITS'(3));
+  typedef logic [LANE_BITS-1:0] lane_t;
+
+  // Lane (h, r, l) of the group at [p, p + g) goes to output lane h * 2^p + l
+  function automatic lane_t reduced_lane(input lane_t lane, input logic [LOG2_FIELD_W-1:0] pos,
+                                         input logic [LOG2_FIELD_W-1:0] group_log2);
+    lane_t low_mask;
+    low_mask = lane_t'((1 << pos) - 1);
+    return lane_t'(((lane >> (pos + group_log2)) << pos) | (lane & low_mask));
   endfunction
-
-  // Inputs are fixed for the whole trace, the valid pattern is free. A
-  // register that only reloads itself starts anywhere and keeps its value.
-  logic [LANE_BITS-1:0] source;
-  logic [FP32_W-1:0] value;
-  logic [LANES-1:0][FP32_W-1:0] other_lanes;
-  logic [LANES-1:0] any_present;
-  logic single;
-  acc_update_t update;
-
-  always_ff @(posedge i_clk) begin
-    source <= source;
-    value <= value;
-    other_lanes <= other_lanes;
-    any_present <= any_present;
-    single <= single;
-    update <= update;
-  end
 
   logic rst_n = 1'b0;
   always_ff @(posedge i_clk) rst_n <= 1'b1;
 
-  logic [LANES-1:0][FP32_W-1:0] lanes;
-  logic [LANES-1:0] present;
   logic out_valid;
   logic [LANES-1:0][FP32_W-1:0] out_lanes;
   logic [LANES-1:0] out_present;
   acc_update_t out_update;
-  logic [LANE_BITS-1:0] target;
-  logic [LANES-1:0] reached;
-
-  always_comb begin
-    lanes = other_lanes;
-    lanes[source] = value;
-    present = single ? LANES'(1) << source : any_present;
-  end
 
   fnp_rnet #(
       .LANES(LANES)
   ) u_dut (
       .i_clk    (i_clk),
       .i_rst_n  (rst_n),
+      .i_abort  (i_abort),
       .i_valid  (i_valid),
-      .i_lanes  (lanes),
-      .i_present(present),
-      .i_update (update),
+      .i_lanes  (i_lanes),
+      .i_present(i_present),
+      .i_update (i_update),
       .o_valid  (out_valid),
       .o_lanes  (out_lanes),
       .o_present(out_present),
       .o_update (out_update)
   );
 
-  assign target = reduced_lane(source, update.reduce_log2);
+  // Legal groups, as the sequencer gives them
+  logic [LOG2_FIELD_W:0] group_end;
 
-  // Output lanes that some present input lane reaches
+  assign group_end = {1'b0, i_update.reduce_pos} + {1'b0, i_update.reduce_log2};
+
   always_comb begin
-    reached = '0;
+    assume (group_end <= (LOG2_FIELD_W + 1)'(LANE_BITS));
+    assume (i_update.reduce_log2 == '0 || i_update.reduce_pos == LOG2_FIELD_W'(0)
+            || i_update.reduce_pos == LOG2_FIELD_W'(2)
+            || group_end == (LOG2_FIELD_W + 1)'(LANE_BITS));
+    assume (!i_update.pair || i_update.reduce_log2 != '0);
+  end
+
+  // Record of one reduction, as in fnp_rnet_lanes_check
+  typedef struct packed {
+    logic valid;
+    logic first;
+    logic second;
+    logic [LANES-1:0] reached;
+    logic [1:0] count;
+    lane_t target;
+    logic [FP32_W-1:0] value;
+    acc_update_t update;
+  } record_t;
+
+  function automatic record_t merge(input record_t later, input record_t earlier);
+    record_t result;
+    result = later;
+    result.reached = later.reached | earlier.reached;
+    result.count = (int'(later.count) + int'(earlier.count) >= 2) ? 2'd2 : later.count + earlier.count;
+    if (later.count == '0) begin
+      result.target = earlier.target;
+      result.value  = earlier.value;
+    end
+    return result;
+  endfunction
+
+  record_t entry;
+
+  always_comb begin
+    entry = '0;
+    entry.valid = i_valid;
+    entry.first = i_update.pair && !i_update.pair_second;
+    entry.second = i_update.pair && i_update.pair_second;
+    entry.update = i_update;
     for (int lane = 0; lane < LANES; lane++) begin
-      if (present[lane]) begin
-        reached[reduced_lane(LANE_BITS'(lane), update.reduce_log2)] = 1'b1;
+      if (i_present[lane]) begin
+        entry.reached[reduced_lane(lane_t'(lane), i_update.reduce_pos, i_update.reduce_log2)] =
+            1'b1;
+        entry.count = (entry.count == '0) ? 2'd1 : 2'd2;
+        entry.target = reduced_lane(lane_t'(lane), i_update.reduce_pos, i_update.reduce_log2);
+        entry.value = i_lanes[lane];
       end
     end
   end
 
-  always_comb begin
-    assume (int'(update.reduce_log2) <= ENGINE_BITS);
+  record_t record_r[LATENCY];
+  record_t held_r;
+  logic held_valid_r;
+  logic at_pair_first;
+  logic at_pair_second;
+
+  assign at_pair_first  = record_r[PAIR_AT].valid && record_r[PAIR_AT].first;
+  assign at_pair_second = record_r[PAIR_AT].valid && record_r[PAIR_AT].second;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      held_valid_r <= 1'b0;
+    end else if (i_abort) begin
+      held_valid_r <= 1'b0;
+    end else if (at_pair_first) begin
+      held_valid_r <= 1'b1;
+    end else if (at_pair_second) begin
+      held_valid_r <= 1'b0;
+    end
+    if (at_pair_first) begin
+      held_r <= record_r[PAIR_AT];
+    end
   end
 
   always_ff @(posedge i_clk) begin
-    if (rst_n && out_valid) begin
-      a_presence : assert (out_present == reached);
-      a_update : assert (out_update == update);
-      if (single) begin
-        a_single_value : assert (out_lanes[target] == value);
+    record_r[0] <= entry;
+    for (int depth = 1; depth < LATENCY; depth++) begin
+      record_r[depth] <= record_r[depth-1];
+    end
+    if (at_pair_first) begin
+      record_r[PAIR_AT+1].valid <= 1'b0;
+    end
+    if (at_pair_second && held_valid_r) begin
+      record_r[PAIR_AT+1] <= merge(record_r[PAIR_AT], held_r);
+    end
+    if (!rst_n) begin
+      for (int depth = 0; depth < LATENCY; depth++) begin
+        record_r[depth].valid <= 1'b0;
+      end
+    end
+  end
+
+  record_t due;
+
+  assign due = record_r[LATENCY-1];
+
+  always_ff @(posedge i_clk) begin
+    if (rst_n) begin
+      a_valid : assert (out_valid == due.valid);
+      if (out_valid) begin
+        a_presence : assert (out_present == due.reached);
+        a_update : assert (out_update == due.update);
+        if (due.count == 2'd1) begin
+          a_single_value : assert (out_lanes[due.target] == due.value);
+        end
       end
     end
   end
