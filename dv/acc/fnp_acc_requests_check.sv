@@ -31,7 +31,20 @@ module fnp_acc_requests_check
 
   localparam int TAGS = 1 << SB_TAG_W;
 
-  // A drain writes back only if a present lane falls inside its output lanes
+  // Lane x of each drain segment of LANES >> (g + G) lanes, x below the
+  // output lanes, within the reduced vector
+  function automatic logic kept(input int lane);
+    int width_log2;
+    int vector_log2;
+    width_log2  = $clog2(LANES) - int'(i_update.reduce_log2) - int'(i_update.segments_log2);
+    vector_log2 = $clog2(LANES) - int'(i_update.reduce_log2);
+    if (width_log2 < 0) width_log2 = 0;
+    if (vector_log2 < 0) vector_log2 = 0;
+    return ((lane & ((1 << width_log2) - 1)) < int'(i_update.out_lanes))
+        && ((lane >> vector_log2) == 0);
+  endfunction
+
+  // A drain writes back only if a present lane falls inside its segments
   logic any_present;
   logic drain_in;
   logic last_in;
@@ -40,7 +53,7 @@ module fnp_acc_requests_check
   always_comb begin
     any_present = 1'b0;
     for (int lane = 0; lane < LANES; lane++) begin
-      any_present = any_present || (i_present[lane] && lane < int'(i_update.out_lanes));
+      any_present = any_present || (i_present[lane] && kept(lane));
     end
   end
 

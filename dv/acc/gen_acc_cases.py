@@ -3,9 +3,9 @@
 
 Each update is two lines: its fields (with the cycles since the previous
 update) and its reduced lanes as present/value pairs. A draining update is
-followed by its expected block (address, word enables, NaN flag and tag, then
-every word), any other update by a line "N". A block with no word enabled is
-not written at all. A line "A n" asks the testbench for an abort with n scratch
+followed by its expected block (word enables, NaN flag and tag, then the
+address of every word, then every word), any other update by a line "N". A
+block with no word enabled is not written at all. A line "A n" asks the testbench for an abort with n scratch
 updates in flight; scratch rows are never checked afterwards.
 """
 
@@ -22,6 +22,7 @@ OVERWRITE, ACCUMULATE, DRAIN_ONLY, NONE = 0, 1, 2, 3
 LANES_PER_BANK = 8
 TAGS = 8
 UPDATE_GAP = 3
+ADDRESS_SPACE = 1 << 16
 
 
 def to_float32(bits):
@@ -58,15 +59,32 @@ class AccModel:
         self.lanes = lanes
         self.rows = [[0] * lanes for _ in range(rows)]
 
+    def segment_lanes(self, upd):
+        """Reduced lanes the update writes: x of every segment, x below the output lanes."""
+        width = self.lanes >> (upd["reduce_log2"] + upd["segments_log2"])
+        return [s * width + x for s in range(1 << upd["segments_log2"]) for x in range(upd["out_lanes"])]
+
+    def word_addresses(self, upd):
+        """Address of every block word: segment s from drain_addr + s * segment_stride."""
+        per_word = 4 if upd["fp32"] else 8
+        words = self.lanes // 4
+        if upd["segments_log2"] == 0:
+            return [(upd["drain_addr"] + k) % ADDRESS_SPACE for k in range(words)]
+        width = self.lanes >> (upd["reduce_log2"] + upd["segments_log2"])
+        segment_words = max(width // per_word, 1)
+        return [(upd["drain_addr"] + (k // segment_words) * upd["segment_stride"] + k % segment_words)
+                % ADDRESS_SPACE for k in range(words)]
+
     def update(self, upd, values):
         row = self.rows[upd["row"]]
         base = LANES_PER_BANK * upd["lane_offset"]
+        kept = self.segment_lanes(upd)
         if upd["op"] in (OVERWRITE, ACCUMULATE):
-            for x in range(upd["out_lanes"]):
-                present, value = values[x]
-                if not present or base + x >= self.lanes:
+            for y in kept:
+                present, value = values[y]
+                if not present or base + y >= self.lanes:
                     continue
-                row[base + x] = value if upd["op"] == OVERWRITE else fp32_add(row[base + x], value)
+                row[base + y] = value if upd["op"] == OVERWRITE else fp32_add(row[base + y], value)
         if not upd["drain"]:
             return None
         per_word = 4 if upd["fp32"] else 8
@@ -75,19 +93,20 @@ class AccModel:
         enables = 0
         nan = 0
         # A drain writes the lanes present in the update that triggers it
-        for x in range(upd["out_lanes"]):
-            if not values[x][0]:
+        for y in kept:
+            if not values[y][0]:
                 continue
-            value = row[base + x]
+            value = row[base + y]
             nan |= is_nan32(value)
             if upd["fp32"]:
                 converted, width = (CANONICAL_NAN if is_nan32(value) else value), 32
             else:
                 converted, width = to_bf16(value), 16
-            word, position = divmod(x, per_word)
+            word, position = divmod(y, per_word)
             data[word] |= converted << (width * position)
             enables |= 1 << word
-        return {"addr": upd["drain_addr"], "en": enables, "nan": nan, "tag": upd["tag"], "data": data}
+        return {"addr": self.word_addresses(upd), "en": enables, "nan": nan, "tag": upd["tag"],
+                "data": data}
 
 
 class Stream:
@@ -100,7 +119,9 @@ class Stream:
         self.row_time = {}
         self.tag = 0
         self.lines = []
-        self.counts = {"updates": 0, "drains": 0, "lasts": 0, "gap3": 0, "gap4": 0}
+        self.counts = {"updates": 0, "drains": 0, "lasts": 0, "gap3": 0, "gap4": 0,
+                       "segmented": 0}
+        self.lane_log2 = lanes.bit_length() - 1
 
     def emit(self, upd, values, delay):
         self.time += delay
@@ -116,12 +137,16 @@ class Stream:
         expected = self.model.update(upd, values)
         self.lines.append(
             f"U {delay} {upd['row']} {upd['op']} {upd['drain']} {upd['fp32']} {upd['drain_addr']:04x} "
-            f"{upd['lane_offset']} {upd['out_lanes']} {upd['tag']} {upd['last']}")
+            f"{upd['lane_offset']} {upd['out_lanes']} {upd['tag']} {upd['last']} "
+            f"{upd['reduce_log2']} {upd['segments_log2']} {upd['segment_stride']:04x}")
         self.lines.append(" ".join(f"{p} {v:08x}" for p, v in values))
         if expected is not None:
-            self.lines.append(f"D {expected['addr']:04x} {expected['en']:x} {expected['nan']} {expected['tag']}")
+            self.lines.append(f"D {expected['en']:x} {expected['nan']} {expected['tag']}")
+            self.lines.append(" ".join(f"{a:04x}" for a in expected["addr"]))
             self.lines.append(" ".join(f"{w:032x}" for w in expected["data"]))
             self.counts["drains"] += 1
+            if upd["segments_log2"]:
+                self.counts["segmented"] += 1
         else:
             self.lines.append("N")
         self.counts["updates"] += 1
@@ -142,30 +167,63 @@ class Stream:
             return rng.choice((0, SIGN, 0x7F7FFFFF, 0xFF7FFFFF))
         return f32(rng.getrandbits(1), 127 + int(rng.gauss(0, 8)), rng.getrandbits(23))
 
+    def shape(self, fp32):
+        """Reduction and segments: g, G, and the lanes of one segment. Segments
+        of a draining update are whole words."""
+        rng = self.rng
+        per_word_log2 = 2 if fp32 else 3
+        reduce_log2 = rng.choice((0, 0, rng.randrange(self.lane_log2 + 1)))
+        segments_log2 = 0
+        room = self.lane_log2 - reduce_log2 - per_word_log2
+        if room > 0 and rng.random() < 0.6:
+            segments_log2 = rng.randint(1, min(room, 3))
+        return reduce_log2, segments_log2, self.lanes >> (reduce_log2 + segments_log2)
+
     def update_fields(self, row, op, drain):
         rng = self.rng
-        banks = self.lanes // LANES_PER_BANK
-        lane_offset = rng.choice((0, 0, rng.randrange(banks)))
-        room = self.lanes - LANES_PER_BANK * lane_offset
-        out_lanes = rng.choice((room, rng.randrange(1, room + 1), rng.randrange(1, min(room, 9) + 1)))
-        return {"row": row, "op": op, "drain": drain, "fp32": rng.getrandbits(1),
-                "drain_addr": rng.getrandbits(16), "lane_offset": lane_offset,
-                "out_lanes": out_lanes, "tag": self.tag, "last": 0}
+        fp32 = rng.getrandbits(1)
+        reduce_log2, segments_log2, width = self.shape(fp32)
+        per_word = 4 if fp32 else 8
+        segments = 1 << segments_log2
+        if segments_log2:
+            out_lanes = per_word * rng.choice((width // per_word, 1, rng.randint(1, width // per_word)))
+        else:
+            out_lanes = rng.choice((width, rng.randrange(1, width + 1), rng.randrange(1, min(width, 9) + 1)))
+        # Lane offsets that keep the last lane written inside the row
+        last_offset = (self.lanes - (segments - 1) * width - out_lanes) // LANES_PER_BANK
+        lane_offset = rng.choice((0, 0, last_offset, rng.randint(0, last_offset)))
+        segment_words = max(width // per_word, 1)
+        banks = 32
+        stride = rng.choice((segment_words, banks * rng.randint(1, 8), segment_words + rng.randrange(4 * banks),
+                             rng.randint(segment_words, 4096)))
+        span = (segments - 1) * stride + segment_words
+        if segments_log2:
+            drain_addr = rng.randrange(ADDRESS_SPACE - span + 1)
+        else:
+            drain_addr = rng.getrandbits(16)
+            stride = rng.getrandbits(16)
+        return {"row": row, "op": op, "drain": drain, "fp32": fp32,
+                "drain_addr": drain_addr, "lane_offset": lane_offset,
+                "out_lanes": out_lanes, "tag": self.tag, "last": 0,
+                "reduce_log2": reduce_log2, "segments_log2": segments_log2, "segment_stride": stride}
 
     def values(self, upd, absent_rate):
         base = LANES_PER_BANK * upd["lane_offset"]
         row = self.model.rows[upd["row"]]
         result = []
+        # Lanes past the reduced vector are absent, as the reduction network gives them
+        reduced = self.lanes >> upd["reduce_log2"]
         for x in range(self.lanes):
             old = row[base + x] if base + x < self.lanes else None
-            present = 0 if self.rng.random() < absent_rate else 1
+            present = 0 if x >= reduced or self.rng.random() < absent_rate else 1
             result.append((present, self.value(old)))
         return result
 
     def initialize(self):
         for row in range(self.check_rows):
             upd = {"row": row, "op": OVERWRITE, "drain": 0, "fp32": 0, "drain_addr": 0, "lane_offset": 0,
-                   "out_lanes": self.lanes, "tag": self.tag, "last": 0}
+                   "out_lanes": self.lanes, "tag": self.tag, "last": 0, "reduce_log2": 0, "segments_log2": 0,
+                   "segment_stride": 0}
             values = [(1, self.value(None)) for _ in range(self.lanes)]
             self.emit(upd, values, 1)
 
@@ -192,7 +250,8 @@ class Stream:
     def final_drains(self):
         for row in range(self.check_rows):
             upd = {"row": row, "op": DRAIN_ONLY, "drain": 1, "fp32": 1, "drain_addr": 0x100 * row,
-                   "lane_offset": 0, "out_lanes": self.lanes, "tag": self.tag, "last": int(row == self.check_rows - 1)}
+                   "lane_offset": 0, "out_lanes": self.lanes, "tag": self.tag, "last": int(row == self.check_rows - 1),
+                   "reduce_log2": 0, "segments_log2": 0, "segment_stride": 0}
             delay = 1
             previous = self.row_time.get(row)
             if previous is not None and self.time + delay - previous < UPDATE_GAP:
@@ -224,8 +283,8 @@ def main():
     with open(args.out, "w", encoding="ascii") as out:
         out.write("\n".join(stream.lines) + "\n")
     counts = stream.counts
-    print(f"{counts['updates']} updates ({counts['drains']} drains, {counts['lasts']} last, "
-          f"{counts['gap3']} at gap 3, {counts['gap4']} at gap 4) written to {args.out}")
+    print(f"{counts['updates']} updates ({counts['drains']} drains, {counts['segmented']} of them in segments, "
+          f"{counts['lasts']} last, {counts['gap3']} at gap 3, {counts['gap4']} at gap 4) written to {args.out}")
     return 0
 
 

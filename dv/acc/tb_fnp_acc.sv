@@ -18,7 +18,7 @@ module tb_fnp_acc;
   logic [LANES-1:0] in_present;
   acc_update_t in_update;
   logic wb_valid;
-  umem_addr_t wb_addr;
+  umem_addr_t [WB_WORDS-1:0] wb_addr;
   logic [WB_WORDS-1:0] wb_en;
   logic [WB_WORDS-1:0][UMEM_WORD_W-1:0] wb_data;
   logic wb_ready;
@@ -67,7 +67,7 @@ module tb_fnp_acc;
     bit scratch;
     int index;
     int tag;
-    umem_addr_t addr;
+    umem_addr_t [WB_WORDS-1:0] addr;
     logic [WB_WORDS-1:0] en;
     logic [WB_WORDS-1:0][UMEM_WORD_W-1:0] data;
   } block_t;
@@ -83,10 +83,29 @@ module tb_fnp_acc;
   int credit_waits;
   int errors;
   int checked_blocks;
+  int segmented_blocks[4];
+  int same_bank_blocks;
   int scratch_blocks;
   int nan_reports;
   bit scratch_mode;
   int ready_percent;
+
+  // Two enabled words of one writeback on one bank of the full-size memory
+  function automatic bit shares_bank(input umem_addr_t [WB_WORDS-1:0] addr,
+                                     input logic [WB_WORDS-1:0] en);
+    for (int first = 0; first < WB_WORDS; first++) begin
+      for (int second = first + 1; second < WB_WORDS; second++) begin
+        if (en[first] && en[second] && fnp_umem_pkg::bank_of(
+                addr[first], fnp_umem_pkg::HASH_BANK_BITS, fnp_umem_pkg::HASH_ROW_BITS
+            ) == fnp_umem_pkg::bank_of(
+                addr[second], fnp_umem_pkg::HASH_BANK_BITS, fnp_umem_pkg::HASH_ROW_BITS
+            )) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
 
   task automatic fail(input string message);
     errors++;
@@ -119,7 +138,7 @@ module tb_fnp_acc;
       if (expected_blocks.size() == 0) begin
         done_tags.push_back(0);
         undone[0]++;
-        fail($sformatf("writeback at %h with no drain expected", wb_addr));
+        fail($sformatf("writeback at %h with no drain expected", wb_addr[0]));
       end else begin
         block = expected_blocks.pop_front();
         done_tags.push_back(block.tag);
@@ -128,17 +147,23 @@ module tb_fnp_acc;
           scratch_blocks++;
         end else begin
           checked_blocks++;
-          if (wb_addr !== block.addr || wb_en !== block.en) begin
+          if (shares_bank(wb_addr, wb_en)) begin
+            same_bank_blocks++;
+          end
+          if (wb_en !== block.en) begin
             fail($sformatf(
-                 "drain of update %0d: address %h enables %b, expected %h %b",
-                 block.index,
-                 wb_addr,
-                 wb_en,
-                 block.addr,
-                 block.en
-                 ));
+                 "drain of update %0d: enables %b, expected %b", block.index, wb_en, block.en));
           end
           for (int word = 0; word < WB_WORDS; word++) begin
+            if (block.en[word] && wb_addr[word] !== block.addr[word]) begin
+              fail($sformatf(
+                   "drain of update %0d word %0d: address %h, expected %h",
+                   block.index,
+                   word,
+                   wb_addr[word],
+                   block.addr[word]
+                   ));
+            end
             if (block.en[word] && wb_data[word] !== block.data[word]) begin
               fail($sformatf(
                    "drain of update %0d word %0d: %h, expected %h",
@@ -291,7 +316,9 @@ module tb_fnp_acc;
       update = acc_update_t'($bits(acc_update_t)'({$urandom, $urandom}));
       update.row = acc_row_t'(ACC_ROWS / 2 + index % (ACC_ROWS / 2));
       update.lane_offset = '0;
-      update.out_lanes = (LANE_IDX_W + 1)'(LANES);
+      update.reduce_log2 = '0;
+      update.segments_log2 = LOG2_FIELD_W'($urandom_range(1));
+      update.out_lanes = (LANE_IDX_W + 1)'(LANES >> update.segments_log2);
       update.last = 1'b0;
       for (int lane = 0; lane < LANES; lane++) begin
         lanes[lane]   = $urandom;
@@ -348,11 +375,14 @@ module tb_fnp_acc;
   int tag;
   int last;
   int nan_flag;
+  int reduce_log2;
+  int segments_log2;
   int abort_count;
   int aborts;
   logic [31:0] present_word;
   logic [31:0] value_word;
   logic [15:0] addr_word;
+  logic [15:0] stride_word;
   logic [63:0] en_word;
   logic [127:0] data_word;
   string kind;
@@ -370,6 +400,8 @@ module tb_fnp_acc;
   initial begin
     errors = 0;
     checked_blocks = 0;
+    segmented_blocks = '{default: 0};
+    same_bank_blocks = 0;
     scratch_blocks = 0;
     nan_reports = 0;
     credits = WB_ENTRIES;
@@ -422,7 +454,7 @@ module tb_fnp_acc;
       end
       fields = $fscanf(
           file,
-          "%d %d %d %d %d %h %d %d %d %d",
+          "%d %d %d %d %d %h %d %d %d %d %d %d %h",
           delay,
           row,
           op,
@@ -432,9 +464,12 @@ module tb_fnp_acc;
           lane_offset,
           out_lanes,
           tag,
-          last
+          last,
+          reduce_log2,
+          segments_log2,
+          stride_word
       );
-      if (fields != 10) begin
+      if (fields != 13) begin
         $fatal(1, "TEST FAILED: bad update line at update %0d", index);
       end
       update = '0;
@@ -444,7 +479,13 @@ module tb_fnp_acc;
       update.drain_fp32 = 1'(fp32);
       update.drain_addr = addr_word;
       update.lane_offset = ACC_BANK_IDX_W'(lane_offset);
-      update.reduce_log2 = 3'($urandom_range(7));
+      update.reduce_log2 = LOG2_FIELD_W'(reduce_log2);
+      update.segments_log2 = LOG2_FIELD_W'(segments_log2);
+      update.segment_stride = stride_word;
+      // Fields that only the reduction network reads
+      update.reduce_pos = LOG2_FIELD_W'($urandom_range(7));
+      update.pair = 1'($urandom_range(1));
+      update.pair_second = 1'($urandom_range(1));
       update.out_lanes = (LANE_IDX_W + 1)'(out_lanes);
       update.tag = sb_tag_t'(tag);
       update.last = 1'(last);
@@ -455,12 +496,15 @@ module tb_fnp_acc;
       end
       fields = $fscanf(file, "%s", kind);
       if (kind == "D") begin
-        fields = $fscanf(file, "%h %h %d %d", addr_word, en_word, nan_flag, tag);
+        fields = $fscanf(file, "%h %d %d", en_word, nan_flag, tag);
         block.scratch = 1'b0;
         block.index = index;
         block.tag = tag;
-        block.addr = addr_word;
         block.en = en_word[WB_WORDS-1:0];
+        for (int word = 0; word < WB_WORDS; word++) begin
+          fields = $fscanf(file, "%h", addr_word);
+          block.addr[word] = addr_word;
+        end
         for (int word = 0; word < WB_WORDS; word++) begin
           fields = $fscanf(file, "%h", data_word);
           block.data[word] = data_word;
@@ -479,6 +523,7 @@ module tb_fnp_acc;
       if (kind == "D" && block.en != '0) begin
         expected_blocks.push_back(block);
         writebacks_expected++;
+        segmented_blocks[segments_log2>3?3 : segments_log2]++;
         if (nan_flag != 0) begin
           expected_nan_tags.push_back(tag);
         end
@@ -511,6 +556,13 @@ module tb_fnp_acc;
         "fnp_acc: %0d updates, %0d writebacks checked, %0d scratch, %0d NaN reports, %0d aborts",
         index, checked_blocks, scratch_blocks, nan_reports, aborts);
     $display("fnp_acc: %0d cycles waited for a writeback credit", credit_waits);
+    $display(
+        "fnp_acc: writebacks by segments 1, 2, 4, 8: %0d %0d %0d %0d, %0d with two words on one bank",
+        segmented_blocks[0], segmented_blocks[1], segmented_blocks[2], segmented_blocks[3],
+        same_bank_blocks);
+    if (LANES >= 16 && (segmented_blocks[1] == 0 || same_bank_blocks == 0)) begin
+      fail("no segmented writeback, or none with two words on one bank");
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -1,6 +1,15 @@
-// Cover points of the accumulation memory input
+// Cover points of the accumulation memory input and writeback
 module fnp_cover_acc #(
-    parameter int LANES = 128
+    parameter int LANES = 128,
+    parameter int WB_WORDS = LANES / 4,
+    parameter int BANK_BITS = 5,
+    parameter int ROW_BITS = 11,
+    // Row bits folded into each bank bit, bank bit 0 in the low ROW_BITS. The
+    // default is the matrix of the full-size bank map, because these modules
+    // import no package.
+    parameter logic [BANK_BITS*ROW_BITS-1:0] BANK_HASH = {
+      11'h3c0, 11'h4c0, 11'h559, 11'h572, 11'h7de
+    }
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -10,7 +19,13 @@ module fnp_cover_acc #(
     input logic [      1:0] i_op,
     input logic             i_drain,
     input logic             i_drain_fp32,
-    input logic [      7:0] i_out_lanes
+    input logic [      7:0] i_out_lanes,
+    input logic [      2:0] i_segments_log2 = '0,
+
+    input logic                      i_wb_valid = 1'b0,
+    input logic                      i_wb_ready = 1'b0,
+    input logic [WB_WORDS-1:0][15:0] i_wb_addr = '0,
+    input logic [WB_WORDS-1:0]       i_wb_en = '0
 );
 
   localparam logic [1:0] OP_OVERWRITE = 2'd0;
@@ -52,5 +67,47 @@ module fnp_cover_acc #(
   // Padded lanes next to present ones in one update
   cover_padded_update_lanes :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && padded);
+
+  // Drain segments
+  cover_drain_segments_2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_drain && i_segments_log2 == 3'd1 && i_present != '0);
+
+  cover_drain_segments_4 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_drain && i_segments_log2 == 3'd2 && i_present != '0);
+
+  cover_drain_segments_8 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_drain && i_segments_log2 == 3'd3 && i_present != '0);
+
+  // Two enabled words of one accepted writeback on one unified-memory bank
+  function automatic logic [BANK_BITS-1:0] bank_of(input logic [15:0] addr);
+    logic [ROW_BITS-1:0] row;
+    row = ROW_BITS'(addr >> BANK_BITS);
+    for (int bit_index = 0; bit_index < BANK_BITS; bit_index++) begin
+      bank_of[bit_index] = addr[bit_index] ^ (^(row & BANK_HASH[bit_index*ROW_BITS+:ROW_BITS]));
+    end
+  endfunction
+
+  logic wb_same_bank;
+
+  always_comb begin
+    wb_same_bank = 1'b0;
+    for (int first = 0; first < WB_WORDS; first++) begin
+      for (int second = first + 1; second < WB_WORDS; second++) begin
+        if (i_wb_en[first] && i_wb_en[second] && bank_of(
+                i_wb_addr[first]
+            ) == bank_of(
+                i_wb_addr[second]
+            )) begin
+          wb_same_bank = 1'b1;
+        end
+      end
+    end
+  end
+
+  cover_writeback_same_bank :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_valid && i_wb_ready && wb_same_bank);
 
 endmodule

@@ -72,7 +72,7 @@ module tb_fnp_umem #(
   logic fb_conflict;
   logic fb_dma_loss;
   logic wb_valid;
-  addr_t wb_addr;
+  addr_t [WBW-1:0] wb_addr;
   logic [WBW-1:0] wb_en;
   word_t [WBW-1:0] wb_data;
   logic wb_ready;
@@ -405,6 +405,48 @@ module tb_fnp_umem #(
     return addr_t'(low + ($urandom() % (size - span)));
   endfunction
 
+  // Writeback addresses as a drain gives them: 2^G segments of whole words,
+  // segment s from base + s * stride. A stride that is a multiple of the
+  // bank count often puts words of one request on the same bank.
+  function automatic addr_t [WBW-1:0] segment_addr();
+    addr_t [WBW-1:0] addr;
+    int segments_log2;
+    int segment_words;
+    int stride;
+    addr_t base;
+    segments_log2 = $urandom_range(BANK_LOG2 < 3 ? BANK_LOG2 : 3);
+    segment_words = WBW >> segments_log2;
+    case ($urandom_range(
+        2
+    ))
+      0: stride = segment_words;
+      1: stride = NUM_BANKS * $urandom_range(1, 4);
+      default: stride = segment_words + $urandom_range(3 * NUM_BANKS);
+    endcase
+    if (stride < segment_words) stride = segment_words;
+    base = writer_addr(P_WB, ((1 << segments_log2) - 1) * stride + segment_words);
+    for (int word = 0; word < WBW; word++) begin
+      addr[word] = base + addr_t'((word / segment_words) * stride + word % segment_words);
+    end
+    return addr;
+  endfunction
+
+  // Two enabled words of one request on one bank
+  function automatic bit shares_bank(request_t request);
+    for (int first = 0; first < request.words; first++) begin
+      for (int second = first + 1; second < request.words; second++) begin
+        if (request.en[first] && request.en[second] && fnp_umem_pkg::bank_of(
+                request.addr[first], BANK_LOG2, $clog2(BANK_WORDS)
+            ) == fnp_umem_pkg::bank_of(
+                request.addr[second], BANK_LOG2, $clog2(BANK_WORDS)
+            )) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // Reads anywhere in the written half, sometimes through the aliased upper bits
   function automatic addr_t read_addr();
     addr_t addr;
@@ -497,6 +539,7 @@ module tb_fnp_umem #(
   // write counts as in flight from the cycle it is first presented.
   bit write_presented[NUM_PORTS];
   bit wb_preload;
+  int wb_same_bank;
   int preload_next;
 
   always @(posedge clk) begin
@@ -513,12 +556,13 @@ module tb_fnp_umem #(
         request.write = 1'b1;
         request.words = WBW;
         for (int word = 0; word < WBW; word++) begin
-          request.addr[word] = wb_addr + addr_t'(word);
+          request.addr[word] = wb_addr[word];
           request.en[word]   = wb_en[word];
           request.data[word] = wb_data[word];
         end
         accept_request(P_WB, request);
         write_presented[P_WB] = 1'b1;
+        if (shares_bank(request)) wb_same_bank++;
       end
       if (wb_valid && wb_ready) begin
         write_presented[P_WB] = 1'b0;
@@ -527,20 +571,22 @@ module tb_fnp_umem #(
         if (directed[P_WB].size() != 0) begin
           request = directed[P_WB].pop_front();
           wb_valid <= 1'b1;
-          wb_addr  <= request.addr[0];
           for (int word = 0; word < WBW; word++) begin
+            wb_addr[word] <= request.addr[word];
             wb_en[word]   <= request.en[word];
             wb_data[word] <= request.data[word];
           end
         end else begin
           if (wb_preload) begin
             wb_valid <= preload_next < MEM_WORDS;
-            wb_addr <= addr_t'(preload_next);
+            for (int word = 0; word < WBW; word++) begin
+              wb_addr[word] <= addr_t'(preload_next + word);
+            end
             wb_en <= '1;
             preload_next = preload_next + WBW;
           end else begin
             wb_valid <= want(mode[P_WB]);
-            wb_addr  <= writer_addr(P_WB, WBW);
+            wb_addr  <= segment_addr();
             for (int word = 0; word < WBW; word++) begin
               wb_en[word] <= $urandom_range(3) != 0;
             end
@@ -731,6 +777,31 @@ module tb_fnp_umem #(
       end
     end
     read_back(base, WBW);
+  endtask
+
+  // Directed: a writeback whose words all fall on one bank, highest word
+  // first in address order, then read back
+  task automatic directed_same_bank();
+    request_t request;
+    addr_t candidate;
+    logic [fnp_umem_pkg::HASH_BANK_BITS-1:0] target;
+    int found;
+    set_modes(MODE_IDLE);
+    drain(2000);
+    candidate = addr_t'(MEM_WORDS / 8 + 3);
+    target = fnp_umem_pkg::bank_of(candidate, BANK_LOG2, $clog2(BANK_WORDS));
+    request = make_request(1'b1, WBW, candidate, word_t'(64'h5a5a_0000_1234_0000));
+    found = 0;
+    while (found < WBW) begin
+      if (fnp_umem_pkg::bank_of(candidate, BANK_LOG2, $clog2(BANK_WORDS)) == target) begin
+        request.addr[WBW-1-found] = candidate;
+        found++;
+      end
+      candidate++;
+    end
+    directed[P_WB].push_back(request);
+    run_directed(2000);
+    read_back(request.addr[WBW-1], int'(request.addr[0]) - int'(request.addr[WBW-1]) + 1);
   endtask
 
   // Read latency of an idle memory, request to data
@@ -1010,6 +1081,7 @@ module tb_fnp_umem #(
       generation[index] = 0;
     end
     errors = 0;
+    wb_same_bank = 0;
     abort = 1'b0;
     abort_seen = 1'b0;
     sweep_on = 1'b0;
@@ -1062,6 +1134,7 @@ module tb_fnp_umem #(
     end
 
     directed_enables();
+    directed_same_bank();
     directed_vector_order();
     directed_abort();
     directed_reuse_abort();
@@ -1074,6 +1147,10 @@ module tb_fnp_umem #(
 
     if (!$value$plusargs("min_words=%d", min_words)) begin
       min_words = 1000;
+    end
+    $display("%0d writeback requests with two words on one bank", wb_same_bank);
+    if (wb_same_bank == 0) begin
+      fail("no writeback request put two words on one bank");
     end
     $display("%0d words checked in all, %0d errors", checked_words, errors);
     if (errors == 0 && checked_words >= min_words) begin

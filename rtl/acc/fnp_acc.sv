@@ -8,7 +8,9 @@
 // bit. The new row is written FADD_LATENCY cycles later and forwarded to
 // later updates of the row until the write lands, so updates of one row need
 // only ACC_UPDATE_GAP cycles between them. A draining update passes the new
-// row through fnp_acc_drain to the writeback buffer.
+// row through fnp_acc_drain to the writeback buffer. The lanes an update
+// keeps, those below its output lanes in each drain segment, are masked as
+// the update is registered.
 module fnp_acc
   import fnp_pkg::*;
 #(
@@ -26,12 +28,12 @@ module fnp_acc
     input acc_update_t                         i_update,
 
     // Writeback to the unified memory
-    output logic                                       o_wb_valid,
-    output umem_addr_t                                 o_wb_addr,
-    output logic       [WB_WORDS-1:0]                  o_wb_en,
-    output logic       [WB_WORDS-1:0][UMEM_WORD_W-1:0] o_wb_data,
-    input  logic                                       i_wb_ready,
-    input  logic                                       i_wb_done,
+    output logic                                 o_wb_valid,
+    output logic [WB_WORDS-1:0][UMEM_ADDR_W-1:0] o_wb_addr,
+    output logic [WB_WORDS-1:0]                  o_wb_en,
+    output logic [WB_WORDS-1:0][UMEM_WORD_W-1:0] o_wb_data,
+    input  logic                                 i_wb_ready,
+    input  logic                                 i_wb_done,
 
     // Completion to the issue stage
     output logic    o_landed,
@@ -46,6 +48,7 @@ module fnp_acc
 
   localparam int BANKS = LANES / ACC_LANES_PER_BANK;
   localparam int BANK_W = ACC_LANES_PER_BANK * FP32_W;
+  localparam int LANE_LOG2 = $clog2(LANES);
   localparam int ROW_ADDR_W = $clog2(ACC_ROWS);
   localparam int SIDEBAND_DEPTH = FADD_LATENCY;
 
@@ -53,6 +56,23 @@ module fnp_acc
 
   function automatic logic writes_row(input acc_op_e op);
     return (op == ACC_OVERWRITE) || (op == ACC_ACCUMULATE);
+  endfunction
+
+  // Reduced lanes that an update keeps: lane x of each segment of
+  // LANES >> (g + G) lanes, for x below the output lanes
+  function automatic logic [LANES-1:0] segment_keep(input logic [LOG2_FIELD_W-1:0] reduce_log2,
+                                                    input logic [LOG2_FIELD_W-1:0] segments_log2,
+                                                    input logic [LANE_IDX_W:0] out_lanes);
+    int width_log2;
+    int vector_log2;
+    width_log2  = LANE_LOG2 - int'(reduce_log2) - int'(segments_log2);
+    vector_log2 = LANE_LOG2 - int'(reduce_log2);
+    if (width_log2 < 0) width_log2 = 0;
+    if (vector_log2 < 0) vector_log2 = 0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      segment_keep[lane] = ((lane & ((1 << width_log2) - 1)) < int'(out_lanes))
+          && ((lane >> vector_log2) == 0);
+    end
   endfunction
 
   // -----------------------------------------------------------------------
@@ -85,9 +105,11 @@ module fnp_acc
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
-      in_lanes_r   <= i_lanes;
-      in_present_r <= i_present;
-      in_update_r  <= i_update;
+      in_lanes_r <= i_lanes;
+      in_present_r <= i_present & segment_keep(
+          i_update.reduce_log2, i_update.segments_log2, i_update.out_lanes
+      );
+      in_update_r <= i_update;
     end
   end
 
@@ -103,7 +125,7 @@ module fnp_acc
   assign in_row = in_update_r.row[ROW_ADDR_W-1:0];
 
   // Reduced lane x lands on row lane 8 * lane_offset + x. Lanes past the
-  // output lanes or past the row are dropped.
+  // row are dropped.
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
       for (int lane = 0; lane < ACC_LANES_PER_BANK; lane++) begin
@@ -115,9 +137,7 @@ module fnp_acc
           for (int lane = 0; lane < ACC_LANES_PER_BANK; lane++) begin
             placed[bank*ACC_LANES_PER_BANK+lane] = in_lanes_r[(bank-offset)*ACC_LANES_PER_BANK+lane];
             placed_present[bank*ACC_LANES_PER_BANK+lane] =
-                in_present_r[(bank-offset)*ACC_LANES_PER_BANK+lane]
-                && ((bank - offset) * ACC_LANES_PER_BANK + lane < int'(in_update_r.out_lanes))
-                && writes_row(in_update_r.op);
+                in_present_r[(bank-offset)*ACC_LANES_PER_BANK+lane] && writes_row(in_update_r.op);
           end
         end
       end
@@ -131,11 +151,7 @@ module fnp_acc
   end
 
   // A drain writes the lanes that are present in the update that triggers it
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      drain_present[lane] = in_present_r[lane] && (lane < int'(in_update_r.out_lanes));
-    end
-  end
+  assign drain_present = in_present_r;
 
   logic s1_valid_r;
   acc_update_t s1_update_r;
@@ -190,7 +206,8 @@ module fnp_acc
   // Update sideband beside the adders
 
   logic s4_valid;
-  // The operation and reduce_log2 are spent before the write stage
+  // The operation, reduction position and pair flags are spent before the
+  // write stage
   /* verilator lint_off UNUSEDSIGNAL */
   acc_update_t s4_update;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -323,32 +340,36 @@ module fnp_acc
 
   logic drain_push;
   sb_tag_t drain_push_tag;
-  umem_addr_t drain_push_addr;
+  logic [WB_WORDS-1:0][UMEM_ADDR_W-1:0] drain_push_addr;
   logic [WB_WORDS-1:0] drain_push_en;
   logic [WB_WORDS-1:0][UMEM_WORD_W-1:0] drain_push_data;
   logic drain_busy;
 
   fnp_acc_drain #(
-      .LANES(LANES)
+      .LANES   (LANES),
+      .WB_WORDS(WB_WORDS)
   ) u_drain (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_valid      (drain_valid),
-      .i_row        (result),
-      .i_present    (side_drain_present_r[SIDEBAND_DEPTH-1]),
-      .i_lane_offset(s4_update.lane_offset),
-      .i_fp32       (s4_update.drain_fp32),
-      .i_addr       (s4_update.drain_addr),
-      .i_tag        (s4_update.tag),
-      .i_abort      (i_abort),
-      .o_valid      (drain_push),
-      .o_addr       (drain_push_addr),
-      .o_en         (drain_push_en),
-      .o_data       (drain_push_data),
-      .o_tag        (drain_push_tag),
-      .o_nan        (o_nan),
-      .o_nan_tag    (o_nan_tag),
-      .o_busy       (drain_busy)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_valid         (drain_valid),
+      .i_row           (result),
+      .i_present       (side_drain_present_r[SIDEBAND_DEPTH-1]),
+      .i_lane_offset   (s4_update.lane_offset),
+      .i_fp32          (s4_update.drain_fp32),
+      .i_addr          (s4_update.drain_addr),
+      .i_reduce_log2   (s4_update.reduce_log2),
+      .i_segments_log2 (s4_update.segments_log2),
+      .i_segment_stride(s4_update.segment_stride),
+      .i_tag           (s4_update.tag),
+      .i_abort         (i_abort),
+      .o_valid         (drain_push),
+      .o_addr          (drain_push_addr),
+      .o_en            (drain_push_en),
+      .o_data          (drain_push_data),
+      .o_tag           (drain_push_tag),
+      .o_nan           (o_nan),
+      .o_nan_tag       (o_nan_tag),
+      .o_busy          (drain_busy)
   );
 
   logic wb_empty;
@@ -429,15 +450,43 @@ module fnp_acc
       && forward_last))
   else $error("fnp_acc: two unlanded writes of row %0d", s1_row);
 
+  // Last lane written: 8 * lane_offset + (2^G - 1) * W + out_lanes - 1
+  function automatic int last_lane(
+      input logic [ACC_BANK_IDX_W-1:0] lane_offset, input logic [LOG2_FIELD_W-1:0] reduce_log2,
+      input logic [LOG2_FIELD_W-1:0] segments_log2, input logic [LANE_IDX_W:0] out_lanes);
+    int width_log2;
+    width_log2 = LANE_LOG2 - int'(reduce_log2) - int'(segments_log2);
+    return int'(lane_offset) * ACC_LANES_PER_BANK + ((1 << int'(segments_log2)) - 1) * (1 << width_log2)
+        + int'(out_lanes) - 1;
+  endfunction
+
+  a_segments_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && (writes_row(
+      i_update.op
+  ) || i_update.drain) |-> int'(i_update.reduce_log2) + int'(i_update.segments_log2) <= LANE_LOG2)
+  else
+    $error(
+        "fnp_acc: %0d segments of a %0d-lane reduction",
+        1 << i_update.segments_log2,
+        1 << i_update.reduce_log2
+    );
+
+  int in_last_lane;
+
+  assign in_last_lane = last_lane(
+      i_update.lane_offset, i_update.reduce_log2, i_update.segments_log2, i_update.out_lanes
+  );
+
   a_lanes_fit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && (writes_row(
       i_update.op
-  ) || i_update.drain) |->
-      int'(i_update.lane_offset) * ACC_LANES_PER_BANK + int'(i_update.out_lanes) <= LANES)
+  ) || i_update.drain) && int'(i_update.reduce_log2) + int'(i_update.segments_log2) <=
+      LANE_LOG2 |-> in_last_lane < LANES)
   else
     $error(
-        "fnp_acc: lane offset %0d and %0d output lanes run past the row",
+        "fnp_acc: lane offset %0d, %0d segments and %0d output lanes run past the row",
         i_update.lane_offset,
+        1 << i_update.segments_log2,
         i_update.out_lanes
     );
 

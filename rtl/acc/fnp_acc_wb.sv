@@ -1,6 +1,7 @@
 // Writeback buffer of the accumulation memory, credits and landed reports
 //
-// Drained blocks wait in a FIFO of WB_ENTRIES blocks for the unified memory.
+// Drained blocks, with the address of every word, wait in a FIFO of
+// WB_ENTRIES blocks for the unified memory.
 // An accepted block moves to a small FIFO of tags that i_wb_done retires in
 // order, and its entry and credit are free only then, so the issue stage can
 // never overfill the two FIFOs together. A tag has landed once its last
@@ -15,11 +16,11 @@ module fnp_acc_wb
     input logic i_rst_n,
 
     // Drained blocks
-    input logic                                       i_push,
-    input umem_addr_t                                 i_push_addr,
-    input logic       [WB_WORDS-1:0]                  i_push_en,
-    input logic       [WB_WORDS-1:0][UMEM_WORD_W-1:0] i_push_data,
-    input sb_tag_t                                    i_push_tag,
+    input logic                                    i_push,
+    input logic    [WB_WORDS-1:0][UMEM_ADDR_W-1:0] i_push_addr,
+    input logic    [WB_WORDS-1:0]                  i_push_en,
+    input logic    [WB_WORDS-1:0][UMEM_WORD_W-1:0] i_push_data,
+    input sb_tag_t                                 i_push_tag,
 
     // Update at the write stage
     input logic    i_drain,
@@ -27,12 +28,12 @@ module fnp_acc_wb
     input sb_tag_t i_tag,
 
     // Unified memory
-    output logic                                       o_wb_valid,
-    output umem_addr_t                                 o_wb_addr,
-    output logic       [WB_WORDS-1:0]                  o_wb_en,
-    output logic       [WB_WORDS-1:0][UMEM_WORD_W-1:0] o_wb_data,
-    input  logic                                       i_wb_ready,
-    input  logic                                       i_wb_done,
+    output logic                                 o_wb_valid,
+    output logic [WB_WORDS-1:0][UMEM_ADDR_W-1:0] o_wb_addr,
+    output logic [WB_WORDS-1:0]                  o_wb_en,
+    output logic [WB_WORDS-1:0][UMEM_WORD_W-1:0] o_wb_data,
+    input  logic                                 i_wb_ready,
+    input  logic                                 i_wb_done,
 
     output logic    o_landed,
     output sb_tag_t o_landed_tag,
@@ -46,7 +47,7 @@ module fnp_acc_wb
   localparam int TAGS = 1 << SB_TAG_W;
 
   typedef struct packed {
-    umem_addr_t addr;
+    logic [WB_WORDS-1:0][UMEM_ADDR_W-1:0] addr;
     logic [WB_WORDS-1:0] en;
     logic [WB_WORDS-1:0][UMEM_WORD_W-1:0] data;
     sb_tag_t tag;

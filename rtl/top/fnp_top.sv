@@ -396,7 +396,7 @@ module fnp_top
 
   // Unified memory
   logic wb_valid;
-  umem_addr_t wb_addr;
+  logic [WB_WORDS_P-1:0][UMEM_ADDR_W-1:0] wb_addr;
   logic [WB_WORDS_P-1:0] wb_en;
   logic [WB_WORDS_P-1:0][UMEM_WORD_W-1:0] wb_data;
   logic wb_ready;
@@ -562,6 +562,7 @@ module fnp_top
   ) u_rnet (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
+      .i_abort  (abort),
       .i_valid  (engine_valid[0]),
       .i_lanes  (engine_sum),
       .i_present(engine_present),

@@ -50,12 +50,12 @@ module fnp_umem #(
     output logic                                                            o_fb_dma_loss,
 
     // Writeback
-    input  logic                                                      i_wb_valid,
-    input  logic [fnp_pkg::UMEM_ADDR_W-1:0]                           i_wb_addr,
-    input  logic [           NUM_BANKS-1:0]                           i_wb_en,
-    input  logic [           NUM_BANKS-1:0][fnp_pkg::UMEM_WORD_W-1:0] i_wb_data,
-    output logic                                                      o_wb_ready,
-    output logic                                                      o_wb_done,
+    input  logic                                           i_wb_valid,
+    input  logic [NUM_BANKS-1:0][fnp_pkg::UMEM_ADDR_W-1:0] i_wb_addr,
+    input  logic [NUM_BANKS-1:0]                           i_wb_en,
+    input  logic [NUM_BANKS-1:0][fnp_pkg::UMEM_WORD_W-1:0] i_wb_data,
+    output logic                                           o_wb_ready,
+    output logic                                           o_wb_done,
 
     // Vector unit
     input  logic                                                         i_vp_valid,
@@ -132,17 +132,15 @@ module fnp_umem #(
   logic fb_gen_ready;
   logic [BLOCK_WORDS_P-1:0][UMEM_ADDR_W-1:0] fb_gen_addr;
 
-  logic [WB_WORDS_P-1:0][UMEM_ADDR_W-1:0] wb_addr;
-
   // Write buffers
-  localparam int WB_BUFFER_W = UMEM_ADDR_W + WB_WORDS_P * (1 + UMEM_WORD_W);
+  localparam int WB_BUFFER_W = WB_WORDS_P * (UMEM_ADDR_W + 1 + UMEM_WORD_W);
   localparam int DW_BUFFER_W = DMA_PORT_WORDS * (UMEM_ADDR_W + 1 + UMEM_WORD_W);
   localparam int VP_BUFFER_W = 1 + VPU_PORT_WORDS * (UMEM_ADDR_W + 1 + UMEM_WORD_W);
 
-  logic wb_buffer_valid;
+  logic wb_out_valid;
   logic wb_buffer_ready;
-  logic [WB_BUFFER_W-1:0] wb_buffer;
-  logic [UMEM_ADDR_W-1:0] wb_buffer_addr;
+  logic [WB_BUFFER_W-1:0] wb_out;
+  logic [WB_WORDS_P-1:0][UMEM_ADDR_W-1:0] wb_buffer_addr;
   logic [WB_WORDS_P-1:0] wb_buffer_en;
   logic [WB_WORDS_P-1:0][UMEM_WORD_W-1:0] wb_buffer_data;
 
@@ -307,32 +305,47 @@ module fnp_umem #(
   assign port_wdata[PORT_FA] = '0;
   assign port_wdata[PORT_FB] = '0;
 
-  // Writeback buffer, word k at the first address plus k
-  // The fill level is not needed beside valid and ready
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [1:0] wb_buffer_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Writeback buffer, a two-entry FIFO in two named registers, because the
+  // request is too wide for a flop array. The late grants only move the read
+  // pointer and the count, and never the enables of the wide data registers.
+  // Words of one request can share a bank, and the port writes them one
+  // after another.
+  logic [WB_BUFFER_W-1:0] wb_slot0_r;
+  logic [WB_BUFFER_W-1:0] wb_slot1_r;
+  logic wb_write_ptr_r;
+  logic wb_read_ptr_r;
+  logic [1:0] wb_count_r;
+  logic wb_push;
+  logic wb_pop;
 
-  fnp_fifo #(
-      .DEPTH(2),
-      .WIDTH(WB_BUFFER_W)
-  ) u_wb_buffer (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_wb_valid),
-      .o_ready(o_wb_ready),
-      .i_data ({i_wb_addr, i_wb_en, i_wb_data}),
-      .o_valid(wb_buffer_valid),
-      .i_ready(wb_buffer_ready),
-      .o_data (wb_buffer),
-      .o_count(wb_buffer_count)
-  );
+  assign o_wb_ready = wb_count_r != 2'd2;
+  assign wb_out_valid = wb_count_r != 2'd0;
+  assign wb_out = wb_read_ptr_r ? wb_slot1_r : wb_slot0_r;
+  assign wb_push = i_wb_valid && o_wb_ready;
+  assign wb_pop = wb_out_valid && wb_buffer_ready;
 
-  assign {wb_buffer_addr, wb_buffer_en, wb_buffer_data} = wb_buffer;
-
-  for (genvar word = 0; word < WB_WORDS_P; word++) begin : g_wb_addr
-    assign wb_addr[word] = wb_buffer_addr + UMEM_ADDR_W'(word);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wb_write_ptr_r <= 1'b0;
+      wb_read_ptr_r <= 1'b0;
+      wb_count_r <= 2'd0;
+    end else begin
+      wb_write_ptr_r <= wb_write_ptr_r ^ wb_push;
+      wb_read_ptr_r <= wb_read_ptr_r ^ wb_pop;
+      wb_count_r <= wb_count_r + 2'(wb_push) - 2'(wb_pop);
+    end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (wb_push && !wb_write_ptr_r) begin
+      wb_slot0_r <= {i_wb_addr, i_wb_en, i_wb_data};
+    end
+    if (wb_push && wb_write_ptr_r) begin
+      wb_slot1_r <= {i_wb_addr, i_wb_en, i_wb_data};
+    end
+  end
+
+  assign {wb_buffer_addr, wb_buffer_en, wb_buffer_data} = wb_out;
 
   fnp_umem_write_port #(
       .NUM_BANKS (NUM_BANKS),
@@ -341,9 +354,9 @@ module fnp_umem #(
   ) u_wb_port (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_valid     (wb_buffer_valid),
+      .i_valid     (wb_out_valid),
       .o_ready     (wb_buffer_ready),
-      .i_addr      (wb_addr),
+      .i_addr      (wb_buffer_addr),
       .i_en        (wb_buffer_en),
       .i_data      (wb_buffer_data),
       .o_done      (o_wb_done),
@@ -662,6 +675,22 @@ module fnp_umem #(
       {i_wb_addr, i_wb_en, i_wb_data}
   )))
   else $error("fnp_umem: writeback request dropped or changed before it was taken");
+
+  a_wb_count_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_count_r <= 2'd2)
+  else $error("fnp_umem: writeback buffer count %0d past two entries", wb_count_r);
+
+  a_wb_pointers_track :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (wb_write_ptr_r ^ wb_read_ptr_r) == wb_count_r[0])
+  else $error("fnp_umem: writeback buffer pointers disagree with the count");
+
+  a_wb_buffer_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wb_out_valid && !wb_buffer_ready |=> wb_out_valid && $stable(
+      wb_out
+  ))
+  else $error("fnp_umem: writeback buffer changed before the port took it");
 
   a_dw_request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

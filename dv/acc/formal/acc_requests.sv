@@ -25,7 +25,7 @@ module acc_requests (
   always_ff @(posedge i_clk) rst_n <= 1'b1;
 
   logic wb_valid;
-  umem_addr_t wb_addr;
+  logic [WB_WORDS-1:0][UMEM_ADDR_W-1:0] wb_addr;
   logic [WB_WORDS-1:0] wb_en;
   logic [WB_WORDS-1:0][UMEM_WORD_W-1:0] wb_data;
   logic landed;
@@ -75,10 +75,24 @@ module acc_requests (
   logic last_in;
   logic any_present;
 
+  // Lane x of each drain segment of LANES >> (g + G) lanes, x below the
+  // output lanes, within the reduced vector
+  function automatic logic kept(input int lane);
+    int width_log2;
+    int vector_log2;
+    width_log2  = $clog2(LANES) - int'(i_update.reduce_log2) - int'(i_update.segments_log2);
+    vector_log2 = $clog2(LANES) - int'(i_update.reduce_log2);
+    if (width_log2 < 0) width_log2 = 0;
+    if (vector_log2 < 0) vector_log2 = 0;
+    return ((lane & ((1 << width_log2) - 1)) < int'(i_update.out_lanes))
+        && ((lane >> vector_log2) == 0);
+  endfunction
+
+
   always_comb begin
     any_present = 1'b0;
     for (int lane = 0; lane < LANES; lane++) begin
-      any_present = any_present || (i_present[lane] && lane < int'(i_update.out_lanes));
+      any_present = any_present || (i_present[lane] && kept(lane));
     end
   end
 
@@ -121,7 +135,10 @@ module acc_requests (
   always_comb begin
     if (rst_n) begin
       assume (int'(i_update.row) < ACC_ROWS);
-      assume (int'(i_update.lane_offset) * 8 + int'(i_update.out_lanes) <= LANES);
+      assume (int'(i_update.reduce_log2) + int'(i_update.segments_log2) <= $clog2(LANES));
+      assume (int'(i_update.lane_offset) * 8 + ((1 << i_update.segments_log2) - 1)
+              * (LANES >> (i_update.reduce_log2 + i_update.segments_log2))
+              + int'(i_update.out_lanes) <= LANES);
       assume (i_update.out_lanes != '0);
       assume (!(i_valid && recent_valid[0] && recent_row[0] == i_update.row));
       assume (!(i_valid && recent_valid[1] && recent_row[1] == i_update.row));

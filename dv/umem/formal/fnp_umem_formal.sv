@@ -3,27 +3,27 @@ module fnp_umem_formal (
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                                                                     i_dw_valid,
-    input logic                [                     1:0][fnp_pkg::UMEM_ADDR_W-1:0] i_dw_addr,
-    input logic                [                     1:0]                           i_dw_en,
-    input logic                [                     1:0][fnp_pkg::UMEM_WORD_W-1:0] i_dw_data,
-    input logic                                                                     i_dr_valid,
-    input logic                [                     1:0][fnp_pkg::UMEM_ADDR_W-1:0] i_dr_addr,
-    input logic                [                     1:0]                           i_dr_en,
-    input logic                                                                     i_fa_valid,
-    input fnp_pkg::fetch_req_t                                                      i_fa_req,
-    input logic                                                                     i_fb_valid,
-    input fnp_pkg::fetch_req_t                                                      i_fb_req,
-    input logic                                                                     i_wb_valid,
-    input logic                [fnp_pkg::UMEM_ADDR_W-1:0]                           i_wb_addr,
-    input logic                [                     1:0]                           i_wb_en,
-    input logic                [                     1:0][fnp_pkg::UMEM_WORD_W-1:0] i_wb_data,
-    input logic                                                                     i_vp_valid,
-    input logic                                                                     i_vp_write,
-    input logic                [                     7:0][fnp_pkg::UMEM_ADDR_W-1:0] i_vp_addr,
-    input logic                [                     7:0]                           i_vp_en,
-    input logic                [                     7:0][fnp_pkg::UMEM_WORD_W-1:0] i_vp_data,
-    input logic                                                                     i_abort
+    input logic                                                i_dw_valid,
+    input logic                [1:0][fnp_pkg::UMEM_ADDR_W-1:0] i_dw_addr,
+    input logic                [1:0]                           i_dw_en,
+    input logic                [1:0][fnp_pkg::UMEM_WORD_W-1:0] i_dw_data,
+    input logic                                                i_dr_valid,
+    input logic                [1:0][fnp_pkg::UMEM_ADDR_W-1:0] i_dr_addr,
+    input logic                [1:0]                           i_dr_en,
+    input logic                                                i_fa_valid,
+    input fnp_pkg::fetch_req_t                                 i_fa_req,
+    input logic                                                i_fb_valid,
+    input fnp_pkg::fetch_req_t                                 i_fb_req,
+    input logic                                                i_wb_valid,
+    input logic                [1:0][fnp_pkg::UMEM_ADDR_W-1:0] i_wb_addr,
+    input logic                [1:0]                           i_wb_en,
+    input logic                [1:0][fnp_pkg::UMEM_WORD_W-1:0] i_wb_data,
+    input logic                                                i_vp_valid,
+    input logic                                                i_vp_write,
+    input logic                [7:0][fnp_pkg::UMEM_ADDR_W-1:0] i_vp_addr,
+    input logic                [7:0]                           i_vp_en,
+    input logic                [7:0][fnp_pkg::UMEM_WORD_W-1:0] i_vp_data,
+    input logic                                                i_abort
 );
 
   localparam int NUM_BANKS = 2;
@@ -68,7 +68,7 @@ module fnp_umem_formal (
   logic [1:0] dr_en_r;
   fnp_pkg::fetch_req_t fa_req_r;
   fnp_pkg::fetch_req_t fb_req_r;
-  logic [fnp_pkg::UMEM_ADDR_W-1:0] wb_addr_r;
+  logic [1:0][fnp_pkg::UMEM_ADDR_W-1:0] wb_addr_r;
   logic [1:0] wb_en_r;
   logic vp_write_r;
   logic [7:0][fnp_pkg::UMEM_ADDR_W-1:0] vp_addr_r;
