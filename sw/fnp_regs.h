@@ -97,6 +97,8 @@
 #define FNP_ROUTE_BROADCAST     1u
 #define FNP_ROUTE_ROW_MCAST     2u
 #define FNP_ROUTE_COL_MCAST     3u
+#define FNP_ROUTE_BAND          4u
+#define FNP_ROUTE_GRID          5u
 
 /* Operand format fields: a format, or a precision class */
 #define FNP_FMT_BF16            0u

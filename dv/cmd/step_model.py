@@ -3,8 +3,10 @@
 
 Writes one case file for the fnp_cmd testbench: the ring image, the ring head,
 and per command the expected steps and the expected block fetches of each
-operand. Steps follow the sections Contraction, Steps and Operands of the
-specification, and nothing here is taken from the RTL.
+operand. Steps follow the sections Contraction, Steps, Operands and Reduction
+of the specification, and nothing here is taken from the RTL. With --fields it
+writes directed CONTRACTs and the error code that the CONTRACT field rules give
+each of them instead.
 """
 
 import argparse
@@ -12,6 +14,7 @@ import itertools
 import random
 
 ACC_ROWS = 512
+ERR_ILLEGAL_FIELD = 3
 HOLD_ENTRIES = 4
 
 OP_LOOP = 1
@@ -51,6 +54,7 @@ def loop_command(level, lvl):
 
 
 def contract_command(c):
+    assert 0 <= c["drain_pitch"] < (1 << 16) and 0 <= c["lane_offset"] < 16
     w = [0] * 16
     w[0] = (OP_CONTRACT | (c["mode"] << 12) | (c["kind"] << 16) | (c["accumulate"] << 17)
             | (c["drain"] << 18) | (c["a_fmt"] << 19) | (c["b_fmt"] << 22)
@@ -58,15 +62,80 @@ def contract_command(c):
     w[1] = c["a_addr"] | (c["b_addr"] << 16)
     w[2] = c["a_stride"] | (c["b_stride"] << 16)
     w[3] = (c["a_rows_log2"] | (c["b_rows_log2"] << 3) | (c["a_transpose"] << 6)
-            | (c["b_transpose"] << 9) | (c["a_pattern"] << 12) | (c["b_pattern"] << 14)
-            | (c["a_group"] << 16) | (c["b_group"] << 19) | (c["reduce"] << 22)
-            | (c["depth"] << 25))
+            | (c["b_transpose"] << 9) | ((c["a_pattern"] & 3) << 12)
+            | ((c["b_pattern"] & 3) << 14) | (c["a_group"] << 16) | (c["b_group"] << 19)
+            | (c["reduce"] << 22) | (c["depth"] << 25) | ((c["a_pattern"] >> 2) << 28)
+            | ((c["b_pattern"] >> 2) << 29))
     w[4] = c["a_offset"] | (c["b_offset"] << 8) | (c["row"] << 16) | (c["lane_offset"] << 25)
     w[5] = c["drain_addr"] | (c["drain_pitch"] << 16)
-    w[6] = c["a_rows"] | (c["a_cols"] << 5) | (c["b_rows"] << 13) | (c["b_cols"] << 18)
+    w[6] = (c["a_rows"] | (c["a_cols"] << 5) | (c["b_rows"] << 13) | (c["b_cols"] << 18)
+            | (c.get("a_skip", 0) << 26) | (c.get("b_skip", 0) << 29))
     w[7] = (c["out_lanes"] | (c["slot"] << 8) | (c["a_entry"] << 10) | (c["b_entry"] << 12)
-            | (c["pe_index"] << 14))
+            | (c["pe_index"] << 14) | (c.get("reduce_lanes", 0) << 16)
+            | (c.get("reduce_pos", 0) << 19) | (c.get("pair", 0) << 22)
+            | (c.get("segments", 0) << 23))
+    for word, region in enumerate(c.get("regions", [])):
+        w[8 + word] = region
     return w
+
+
+def reduction(c):
+    """The reduction lanes g and position p that a CONTRACT selects."""
+    if c.get("reduce_lanes", 0) == 0:
+        return c["reduce"], 2
+    return c["reduce_lanes"], c.get("reduce_pos", 0)
+
+
+def segment_stride(c):
+    """Words between drain segments: PE_DIM pitches in OS, one pitch in WS and IS."""
+    return (c["drain_pitch"] * (4 if c["mode"] == 0 else 1)) % (1 << 16)
+
+
+def field_error(c, levels, lanes):
+    """True when a CONTRACT breaks a field rule of the specification (section CONTRACT).
+
+    Covers the rules of the tiling fields and the older ones that they
+    replace or touch: patterns, skips, the reduction, output lanes, the lane
+    offset, drain segments and PAIR. Formats and regions are left valid.
+    """
+    lane_log2 = lanes.bit_length() - 1
+    engine_log2 = lane_log2 - 2
+    for operand in ("a", "b"):
+        pattern = c[f"{operand}_pattern"]
+        if pattern > 5:
+            return True
+        if pattern in (4, 5) and c[f"{operand}_group"] + c.get(f"{operand}_skip", 0) > lane_log2:
+            return True
+    if c["reduce"] > engine_log2:
+        return True
+    if c["reduce"] != 0 and c.get("reduce_lanes", 0) != 0:
+        return True
+    g, p = reduction(c)
+    if c.get("reduce_lanes", 0) != 0:
+        if p + g > lane_log2 or p not in (0, 2, lane_log2 - g):
+            return True
+    segments = c.get("segments", 0)
+    width = lanes >> (g + segments)
+    out = c["out_lanes"]
+    if out == 0 or out > width:
+        return True
+    if 8 * c["lane_offset"] + ((1 << segments) - 1) * width + out - 1 > lanes - 1:
+        return True
+    if c["drain"] and segments > 0:
+        per_word = 4 if c["drain_fmt"] == FMT_FP32 else 8
+        if out % per_word or width % per_word:
+            return True
+        words = out // per_word
+        spacing = c["drain_pitch"] * (4 if c["mode"] == 0 else 1)
+        if spacing < words or ((1 << segments) - 1) * spacing + words > (1 << 16):
+            return True
+    if c.get("pair", 0):
+        lvl = levels[0]
+        if (lvl["trip"] != 2 or lvl["pe_reduce"] or lvl["acc_reduce"] or lvl["out_tail"]
+                or lvl["row"] % ACC_ROWS or lvl["lane_offset"] % (lanes // 8)
+                or lvl["drain"] % (1 << 16) or g < 1 or c["mode"] == 0):
+            return True
+    return False
 
 
 def random_level(rng, lanes, trip_max):
@@ -107,7 +176,7 @@ def random_contract(rng, lanes, depth):
     out_lanes = rng.randint(1, out_full)
     lane_offset = rng.randint(0, (lanes - out_lanes) // 8)
     drain = int(rng.random() < 0.5)
-    return {
+    c = {
         "mode": rng.choice([0, 1, 2]),
         "kind": 0,
         "accumulate": int(rng.random() < 0.5),
@@ -146,6 +215,61 @@ def random_contract(rng, lanes, depth):
         "b_entry": rng.randrange(4),
         "pe_index": rng.randrange(4),
     }
+    if rng.random() < 0.5:
+        tiling_fields(rng, c, lanes)
+    return c
+
+
+def tiling_fields(rng, c, lanes):
+    """Patterns, skips, reduction lanes and drain segments of a legal CONTRACT."""
+    lane_log2 = lanes.bit_length() - 1
+    for operand in ("a", "b"):
+        c[f"{operand}_pattern"] = rng.randrange(6)
+        if c[f"{operand}_pattern"] >= 4:
+            c[f"{operand}_skip"] = rng.randint(0, lane_log2 - c[f"{operand}_group"])
+        else:
+            c[f"{operand}_skip"] = rng.randrange(8)
+    if rng.random() < 0.6:
+        c["reduce"] = 0
+        g = rng.randint(1, lane_log2)
+        c["reduce_lanes"] = g
+        c["reduce_pos"] = rng.choice(sorted({p for p in (0, 2, lane_log2 - g)
+                                              if p + g <= lane_log2}))
+    else:
+        # The position is ignored while the lanes field is 0
+        c["reduce_pos"] = rng.randrange(8)
+    g, _ = reduction(c)
+    segments = rng.randint(0, lane_log2 - g)
+    width = lanes >> (g + segments)
+    per_word = 4 if c["drain_fmt"] == FMT_FP32 else 8
+    if c["drain"] and segments > 0:
+        if width < per_word:
+            segments = 0
+            width = lanes >> g
+        else:
+            c["out_lanes"] = per_word * rng.randint(1, width // per_word)
+            words = c["out_lanes"] // per_word
+            scale = 4 if c["mode"] == 0 else 1
+            most = ((1 << 16) - words) // ((1 << segments) - 1)
+            c["drain_pitch"] = rng.randint(-(-words // scale), most // scale)
+    if not (c["drain"] and segments > 0):
+        c["out_lanes"] = rng.randint(1, width)
+    c["segments"] = segments
+    used = ((1 << segments) - 1) * width + c["out_lanes"]
+    c["lane_offset"] = rng.randint(0, (lanes - used) // 8)
+
+
+def make_pair(rng, c, level, lanes):
+    """Level 0 as a pair: two indices that differ only in their operands."""
+    level.update({"trip": 2, "pe_reduce": 0, "acc_reduce": 0, "out_tail": 0, "row": 0,
+                  "lane_offset": 0, "drain": 0})
+    c["pair"] = 1
+    if reduction(c)[0] == 0:
+        c["reduce"] = rng.randint(1, 2)
+        width = lanes >> (c["reduce"] + c.get("segments", 0))
+        c["out_lanes"] = min(c["out_lanes"], width)
+        used = ((1 << c.get("segments", 0)) - 1) * width + c["out_lanes"]
+        c["lane_offset"] = min(c["lane_offset"], (lanes - used) // 8)
 
 
 # Field name in the CONTRACT and its range
@@ -208,13 +332,20 @@ def expand(c, levels, lanes):
         else:
             op = 1
         last = number == len(vectors) - 1
+        g, p = reduction(c)
+        tiling = [
+            c["a_pattern"], c["a_group"], c.get("a_skip", 0),
+            c["b_pattern"], c["b_group"], c.get("b_skip", 0),
+            g, p, c.get("pair", 0), int(c.get("pair", 0) == 1 and idx[0] == 1),
+            c.get("segments", 0), segment_stride(c),
+        ]
         steps.append([
             install["a"], value["a_entry"], value["a_offset"], extent["a_rows"], extent["a_cols"],
             install["b"], value["b_entry"], value["b_offset"], extent["b_rows"], extent["b_cols"],
             value["slot"], value["pe_index"], int(pe_first), int(pe_last), value["row"], op,
             int(c["drain"] and acc_last and compute), value["drain"], value["lane_offset"],
             extent["out_lanes"], int(last and compute),
-        ])
+        ] + tiling)
     return steps, fetches
 
 
@@ -235,6 +366,125 @@ def dense_nest(rng, lanes, mode):
     return [inner, outer]
 
 
+def plain_level():
+    return {"trip": 1, "pe_reduce": 0, "acc_reduce": 0, "a_addr": 0, "b_addr": 0,
+            "a_offset": 0, "b_offset": 0, "row": 0, "lane_offset": 0, "drain": 0, "slot": 0,
+            "a_entry": 0, "b_entry": 0, "pe_index": 0, "a_rows_tail": 0, "a_cols_tail": 0,
+            "b_rows_tail": 0, "b_cols_tail": 0, "out_tail": 0}
+
+
+def plain_contract():
+    return {
+        "mode": 1, "kind": 0, "accumulate": 0, "drain": 0, "a_fmt": FMT_BF16,
+        "b_fmt": FMT_BF16, "acc_fmt": FMT_FP32, "drain_fmt": FMT_BF16, "a_addr": 0x100,
+        "b_addr": 0x200, "a_stride": 0, "b_stride": 0, "a_rows_log2": 0, "b_rows_log2": 0,
+        "a_transpose": 0, "b_transpose": 0, "a_pattern": 0, "b_pattern": 0, "a_group": 0,
+        "b_group": 0, "reduce": 0, "depth": 1, "a_offset": 0, "b_offset": 0, "row": 0,
+        "lane_offset": 0, "drain_addr": 0x4000, "drain_pitch": 0, "a_rows": 1, "a_cols": 1,
+        "b_rows": 1, "b_cols": 1, "out_lanes": 1, "slot": 0, "a_entry": 0, "b_entry": 0,
+        "pe_index": 0,
+    }
+
+
+def field_cases(lanes):
+    """One CONTRACT per rule of the tiling fields, with its legal neighbour.
+
+    Each case is (name, contract changes, level 0 changes, illegal as meant).
+    The code that the file expects comes from field_error, and the meant
+    outcome only guards the case itself.
+    """
+    lane_log2 = lanes.bit_length() - 1
+    engine_log2 = lane_log2 - 2
+    top = {"reduce_lanes": 1, "reduce_pos": lane_log2 - 1}
+    quarter = lanes // 4
+    fp32_segments = dict(top, drain=1, drain_fmt=FMT_FP32, segments=1)
+    pair = {"pair": 1, "reduce": 1}
+    pair_level = {"trip": 2}
+    return [
+        ("plain", {}, {}, False),
+        ("pattern 6", {"a_pattern": 6}, {}, True),
+        ("pattern 7", {"b_pattern": 7}, {}, True),
+        ("band at the top", {"a_pattern": 4, "a_group": 2, "a_skip": lane_log2 - 2}, {}, False),
+        ("band too wide", {"a_pattern": 4, "a_group": 3, "a_skip": lane_log2 - 2}, {}, True),
+        ("grid at the top", {"b_pattern": 5, "b_group": 2, "b_skip": lane_log2 - 2}, {}, False),
+        ("grid too wide", {"b_pattern": 5, "b_group": lane_log2, "b_skip": 1}, {}, True),
+        ("skip of a multicast", {"a_pattern": 2, "a_group": lane_log2, "a_skip": 7}, {}, False),
+        ("group too large", {"reduce": engine_log2 + 1}, {}, True),
+        ("both reductions", {"reduce": 1, "reduce_lanes": 1}, {}, True),
+        ("position past the lanes", {"reduce_lanes": lane_log2 - 1, "reduce_pos": 2}, {}, True),
+        ("position 1", {"reduce_lanes": 1, "reduce_pos": 1}, {}, True),
+        ("position 0", {"reduce_lanes": 2, "reduce_pos": 0}, {}, False),
+        ("position 2", {"reduce_lanes": 2, "reduce_pos": 2}, {}, False),
+        ("position at the top", top, {}, False),
+        ("position ignored", {"reduce": 1, "reduce_pos": 5}, {}, False),
+        ("every lane", {"reduce_lanes": lane_log2, "reduce_pos": 0}, {}, False),
+        ("lanes past the segment", dict(top, segments=1, out_lanes=quarter + 1), {}, True),
+        ("lanes of a whole segment", dict(top, segments=1, out_lanes=quarter), {}, False),
+        ("output lanes 0", {"out_lanes": 0}, {}, True),
+        ("last segment past the lanes",
+         dict(top, segments=1, out_lanes=quarter, lane_offset=lanes // 16 + 1), {}, True),
+        ("last segment on the last lane",
+         dict(top, segments=1, out_lanes=quarter, lane_offset=lanes // 16), {}, False),
+        ("segment of half a word", dict(fp32_segments, out_lanes=2, drain_pitch=16), {}, True),
+        ("segment of a word", dict(fp32_segments, out_lanes=4, drain_pitch=16), {}, False),
+        ("segment not a BF16 word",
+         dict(fp32_segments, drain_fmt=FMT_BF16, out_lanes=4, drain_pitch=16), {}, True),
+        ("segments on one word", dict(fp32_segments, mode=0, out_lanes=4, drain_pitch=0), {},
+         True),
+        ("segments a word apart", dict(fp32_segments, mode=0, out_lanes=4, drain_pitch=1), {},
+         False),
+        ("segments past the address space",
+         dict(fp32_segments, mode=0, out_lanes=quarter, drain_pitch=1 << 14), {}, True),
+        ("segments within the address space",
+         dict(fp32_segments, mode=0, out_lanes=quarter,
+              drain_pitch=((1 << 16) - quarter // 4) // 4), {}, False),
+        ("segments without a drain", dict(fp32_segments, drain=0, out_lanes=2), {}, False),
+    ] + ([
+        ("segments one word past the address space",
+         dict(fp32_segments, out_lanes=quarter, drain_pitch=(1 << 16) - quarter // 4 + 1), {},
+         True),
+        ("segments to the last word",
+         dict(fp32_segments, out_lanes=quarter, drain_pitch=(1 << 16) - quarter // 4), {},
+         False),
+    ] if quarter > 4 else []) + [
+        ("pair", pair, pair_level, False),
+        ("pair of lanes", {"pair": 1, "reduce_lanes": 1, "reduce_pos": 0}, pair_level, False),
+        ("pair of three", pair, {"trip": 3}, True),
+        ("pair of one", pair, {"trip": 1}, True),
+        ("pair reduced in the PEs", pair, dict(pair_level, pe_reduce=1), True),
+        ("pair reduced in the accumulator", pair, dict(pair_level, acc_reduce=1), True),
+        ("pair with a lanes tail", pair, dict(pair_level, out_tail=1), True),
+        ("pair with a row increment", pair, dict(pair_level, row=1), True),
+        ("pair with a lane-offset increment", pair, dict(pair_level, lane_offset=1), True),
+        ("pair with a drain increment", pair, dict(pair_level, drain=1), True),
+        ("pair without a reduction", {"pair": 1}, pair_level, True),
+        ("pair in OS", dict(pair, mode=0), pair_level, True),
+    ]
+
+
+def write_fields(path, lanes):
+    """Directed CONTRACTs, each behind its own LOOP, and the error code each must give."""
+    ring = []
+    groups = []
+    for name, changes, level_changes, meant in field_cases(lanes):
+        c = plain_contract()
+        c.update(changes)
+        level = plain_level()
+        level.update(level_changes)
+        illegal = field_error(c, [level], lanes)
+        assert illegal == meant, name
+        ring.append(loop_command(0, level))
+        ring.append(contract_command(c))
+        groups.append((len(ring), len(ring) - 1, ERR_ILLEGAL_FIELD if illegal else 0, name))
+    with open(path, "w") as out:
+        out.write(f"H {len(ring)}\n")
+        for slot, words in enumerate(ring):
+            out.write(f"C {slot} {words_to_hex(words)}\n")
+        for head, index, code, name in groups:
+            out.write(f"X {head} {index} {code} {name}\n")
+        out.write("E\n")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True)
@@ -246,7 +496,14 @@ def main():
                         help="back-to-back contractions that should issue a step every cycle")
     parser.add_argument("--mode", type=int, choices=[0, 1, 2],
                         help="dataflow mode of every dense contraction")
+    parser.add_argument("--aligned", action="store_true",
+                        help="dense contractions start at slot 0, so no slot waits at their start")
+    parser.add_argument("--fields", action="store_true",
+                        help="directed CONTRACTs of the field rules and their error codes")
     args = parser.parse_args()
+    if args.fields:
+        write_fields(args.out, args.lanes)
+        return
 
     rng = random.Random(args.seed)
     ring = [[OP_CONFIG, PREC_ACCUM_FP32] + [0] * 14]
@@ -264,6 +521,9 @@ def main():
         c = random_contract(rng, args.lanes, 2)
         c["mode"] = mode
         c["drain"] = 0
+        if args.aligned:
+            c["slot"] = 0
+        assert not field_error(c, levels, args.lanes)
         expected.append(expand(c, [dict(l) for l in levels], args.lanes))
         ring.append(contract_command(c))
     for _ in range(0 if args.dense else args.contracts):
@@ -285,6 +545,10 @@ def main():
         c = random_contract(rng, args.lanes, depth)
         if c["mode"] != 0 and rng.random() < 0.2:
             c["kind"] = 1
+        if rng.random() < 0.2:
+            make_pair(rng, c, levels[0], args.lanes)
+            ring.append(loop_command(0, levels[0]))
+        assert not field_error(c, levels, args.lanes)
         ring.append(contract_command(c))
         expected.append(expand(c, [dict(l) for l in levels], args.lanes))
 

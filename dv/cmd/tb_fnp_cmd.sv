@@ -478,12 +478,17 @@ module tb_fnp_cmd;
   int fetch_slow_after;
   int fetch_slow_latency;
 
+  // Read data stops after this many beats until the count is raised
+  int fetch_beat_limit;
+  int fetch_beats;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       fetch_ready <= 1'b0;
       fetch_data_valid <= 1'b0;
       fetch_queue.delete();
       beat_number = 0;
+      fetch_beats = 0;
     end else begin
       if (fetch_valid && fetch_ready) begin
         fetch_request_s request;
@@ -509,6 +514,8 @@ module tb_fnp_cmd;
         beat_number = 0;
       end else if (fetch_data_valid && !fetch_data_ready) begin
         // hold
+      end else if (fetch_beat_limit >= 0 && fetch_beats >= fetch_beat_limit) begin
+        fetch_data_valid <= 1'b0;
       end else if (fetch_queue.size() != 0 && fetch_queue[0].due <= cycle && $urandom_range(
               3
           ) != 0) begin
@@ -519,6 +526,7 @@ module tb_fnp_cmd;
         fetch_data_resp <= (slot == fetch_error_slot) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
         fetch_data_last <= beat_number == 2 * fetch_queue[0].count - 1;
         beat_number++;
+        fetch_beats++;
         if (beat_number == 2 * fetch_queue[0].count) begin
           beat_number = 0;
           void'(fetch_queue.pop_front());
@@ -541,6 +549,10 @@ module tb_fnp_cmd;
   int dma_latency[int];
   int dma_error_index;
   int dma_latency_max;
+
+  // The oldest pending load retires in the cycle after this index is allocated
+  int retire_on_alloc;
+  int retire_alloc_cycle;
 
   function automatic int pick_due(ref done_s pending[$]);
     for (int item = 0; item < pending.size(); item++) begin
@@ -596,6 +608,12 @@ module tb_fnp_cmd;
 
       load_done   <= 1'b0;
       pick = pick_due(load_pending);
+      if (retire_on_alloc >= 0 && u_dut.u_scoreboard.allocate
+          && int'(u_dut.u_scoreboard.i_item.index) == retire_on_alloc && load_pending.size() != 0)
+      begin
+        pick = 0;
+        retire_alloc_cycle = cycle;
+      end
       if (pick >= 0) begin
         load_done <= 1'b1;
         load_done_tag <= load_pending[pick].tag;
@@ -687,6 +705,10 @@ module tb_fnp_cmd;
   // Operand block responders, blocks in request order
   int block_latency_max;
   bit conflicts_on = 1'b1;
+
+  // Every block after the same latency, so that a step waits for a block
+  // only when the loop expander has fallen behind
+  bit steady_blocks;
   int a_due[$];
   int b_due[$];
   int a_last_due;
@@ -725,8 +747,8 @@ module tb_fnp_cmd;
           void'(expected_fb.pop_front());
         end
       end
-      fetch_a_ready <= $urandom_range(3) != 0;
-      fetch_b_ready <= $urandom_range(3) != 0;
+      fetch_a_ready <= steady_blocks || $urandom_range(3) != 0;
+      fetch_b_ready <= steady_blocks || $urandom_range(3) != 0;
       block_a_valid <= a_due.size() != 0 && a_due[0] <= cycle;
       if (a_due.size() != 0 && a_due[0] <= cycle) void'(a_due.pop_front());
       block_b_valid <= b_due.size() != 0 && b_due[0] <= cycle;
@@ -755,7 +777,9 @@ module tb_fnp_cmd;
   int step_time[$];
   operand_step_t step_a_seen[$];
   operand_step_t step_b_seen[$];
-  int expected_step[$][21];
+  localparam int STEP_FIELDS = 33;
+
+  int expected_step[$][STEP_FIELDS];
   int steps_checked;
   int invalidates;
 
@@ -765,9 +789,11 @@ module tb_fnp_cmd;
   sb_tag_t acc_nan_tag_value;
   sb_tag_t contract_tag_seen[$];
 
-  task automatic arrival(int row, int at);
+  // The first half of a pair stays in the reduction network
+  task automatic arrival(int row, int at, bit held);
     predicted_time.push_back(at - RNET_LATENCY);
     predicted_row.push_back(row);
+    if (held) return;
     if (arrival_used.exists(at)) fail($sformatf("two updates reach the accumulator at %0d", at));
     arrival_used[at] = 1'b1;
     if (row_time.exists(row) && at - row_time[row] < ACC_UPDATE_GAP)
@@ -776,8 +802,8 @@ module tb_fnp_cmd;
   endtask
 
   task automatic check_step(operand_step_t a, operand_step_t b, ce_ctl_t ctl);
-    int seen[21];
-    int want[21];
+    int seen[STEP_FIELDS];
+    int want[STEP_FIELDS];
     seen = '{
         int'(a.install),
         int'(a.entry),
@@ -799,7 +825,19 @@ module tb_fnp_cmd;
         int'(ctl.update.drain_addr),
         int'(ctl.update.lane_offset),
         int'(ctl.update.out_lanes),
-        int'(ctl.update.last)
+        int'(ctl.update.last),
+        int'(a.route.pattern),
+        int'(a.route.group_log2),
+        int'(a.route.skip_log2),
+        int'(b.route.pattern),
+        int'(b.route.group_log2),
+        int'(b.route.skip_log2),
+        int'(ctl.update.reduce_log2),
+        int'(ctl.update.reduce_pos),
+        int'(ctl.update.pair),
+        int'(ctl.update.pair_second),
+        int'(ctl.update.segments_log2),
+        int'(ctl.update.segment_stride)
     };
     if (expected_step.size() == 0) begin
       return;
@@ -879,9 +917,11 @@ module tb_fnp_cmd;
           slot_time[ce_ctl.slot] = cycle;
           if (ce_ctl.last) begin
             automatic int start = max(cycle + CE_OS_DRAIN_DELAY, os_drain_end);
+            automatic bit held = ce_ctl.update.pair && !ce_ctl.update.pair_second;
             for (int row = 0; row < PE_DIM; row++) begin
-              arrival(int'(ce_ctl.update.row) + row & 511, start + row + RNET_LATENCY);
-              if (ce_ctl.update.drain) credit_due.push_back(start + row + RNET_LATENCY + 10);
+              arrival(int'(ce_ctl.update.row) + row & 511, start + row + RNET_LATENCY, held);
+              if (ce_ctl.update.drain && !held)
+                credit_due.push_back(start + row + RNET_LATENCY + 10);
             end
             os_drain_end = start + PE_DIM;
             if (ce_ctl.update.last) begin
@@ -894,8 +934,9 @@ module tb_fnp_cmd;
           end
         end else if (ce_ctl.kind == STEP_COMPUTE) begin
           automatic int at = cycle + CE_CHAIN_LATENCY + RNET_LATENCY;
-          arrival(int'(ce_ctl.update.row), at);
-          if (ce_ctl.update.drain) credit_due.push_back(at + 10 + $urandom_range(20));
+          automatic bit held = ce_ctl.update.pair && !ce_ctl.update.pair_second;
+          arrival(int'(ce_ctl.update.row), at, held);
+          if (ce_ctl.update.drain && !held) credit_due.push_back(at + 10 + $urandom_range(20));
           if (ce_ctl.update.last) begin
             landed_due.push_back(at + 30);
             landed_due_tag.push_back(ce_ctl.update.tag);
@@ -969,6 +1010,31 @@ module tb_fnp_cmd;
     if (waited >= limit) fail("timed out waiting for idle");
   endtask
 
+  // Numbers of an S line, in order
+  task automatic scan_step(string line, output int values[STEP_FIELDS]);
+    int  count;
+    int  value;
+    bit  in_number;
+    byte character;
+    count = 0;
+    value = 0;
+    in_number = 1'b0;
+    foreach (values[field]) values[field] = -1;
+    for (int position = 1; position <= line.len(); position++) begin
+      character = (position < line.len()) ? line.getc(position) : 8'h20;
+      if (character >= 8'h30 && character <= 8'h39) begin
+        value = 10 * value + int'(character) - int'(8'h30);
+        in_number = 1'b1;
+      end else if (in_number) begin
+        if (count < STEP_FIELDS) values[count] = value;
+        count++;
+        value = 0;
+        in_number = 1'b0;
+      end
+    end
+    if (count != STEP_FIELDS) fail($sformatf("step line with %0d fields: %s", count, line));
+  endtask
+
   task automatic load_case(string path);
     int file;
     string line;
@@ -976,7 +1042,7 @@ module tb_fnp_cmd;
     int slot;
     int head;
     logic [511:0] data;
-    int values[21];
+    int values[STEP_FIELDS];
     file = $fopen(path, "r");
     if (file == 0) begin
       fail($sformatf("cannot open case file %s", path));
@@ -993,31 +1059,7 @@ module tb_fnp_cmd;
         void'($sscanf(line, "C %d %h", slot, data));
         ring_mem[slot] = data;
       end else if (kind == "S") begin
-        void'($sscanf(
-            line,
-            "S %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
-            values[0],
-            values[1],
-            values[2],
-            values[3],
-            values[4],
-            values[5],
-            values[6],
-            values[7],
-            values[8],
-            values[9],
-            values[10],
-            values[11],
-            values[12],
-            values[13],
-            values[14],
-            values[15],
-            values[16],
-            values[17],
-            values[18],
-            values[19],
-            values[20]
-        ));
+        scan_step(line, values);
         expected_step.push_back(values);
       end else if (kind == "FA") begin
         void'($sscanf(line, "FA %d", slot));
@@ -1043,8 +1085,16 @@ module tb_fnp_cmd;
   int last_step_cycle;
   int steps_issued;
 
+  // Idle cycles between the last step of a command and the first of the next
+  int boundary_gaps;
+
   always @(posedge clk) begin
     if (rst_n && step_valid) begin
+      if (steps_issued != 0 && invalidate) begin
+        boundary_gaps += cycle - last_step_cycle - 1;
+        if ($test$plusargs("show_gaps") && cycle - last_step_cycle > 1)
+          $display("gap of %0d at %0d", cycle - last_step_cycle - 1, cycle);
+      end
       if (steps_issued == 0) first_step_cycle = cycle;
       last_step_cycle = cycle;
       steps_issued++;
@@ -1055,6 +1105,7 @@ module tb_fnp_cmd;
     string path;
     int total;
     int min_rate;
+    int max_gaps;
     if (!$value$plusargs("cases=%s", path)) begin
       fail("no +cases file");
       return;
@@ -1073,8 +1124,13 @@ module tb_fnp_cmd;
     if (predicted_time.size() != 0)
       fail($sformatf("%0d engine outputs missing", predicted_time.size()));
     if (prec != prec_cfg_t'(8'h40)) fail($sformatf("PREC shows %h after CONFIG", prec));
-    $display("steps checked: %0d of %0d, %0d issued in %0d cycles", steps_checked, total,
-             steps_issued, last_step_cycle - first_step_cycle + 1);
+    $display("steps checked: %0d of %0d, %0d issued in %0d cycles, %0d idle between commands",
+             steps_checked, total, steps_issued, last_step_cycle - first_step_cycle + 1,
+             boundary_gaps);
+    if ($value$plusargs("max_boundary_gaps=%d", max_gaps) && boundary_gaps > max_gaps) begin
+      fail($sformatf(
+           "%0d idle cycles between commands, at most %0d allowed", boundary_gaps, max_gaps));
+    end
     if ($value$plusargs(
             "min_rate=%d", min_rate
         ) && steps_issued * 100 < min_rate * (last_step_cycle - first_step_cycle + 1)) begin
@@ -1255,6 +1311,123 @@ module tb_fnp_cmd;
     if (stopped || err_code != ERR_NONE) fail("error reported after the restart");
     $display("stop_clear: tail %0d and %0d bursts in flight at the clear", tail_at_stop,
              stale_bursts);
+  endtask
+
+  // A load retires in the compare cycle of a store that reads what it writes.
+  // The store must not keep a dependency on it.
+  task automatic test_compare_retire();
+    // The store arrives in a later burst, when the load is already pending
+    dma_latency[0] = 100000;
+    put_dma(0, region(1, 40'h5000, 4), region(2, 40'h800, 4));
+    for (int command = 1; command < 4; command++) put(make_simple(int'(OP_NOP), 0));
+    put_dma(1, region(2, 40'h800, 4), region(1, 40'h6000, 4));
+    put_dma(0, region(1, 40'h7000, 4), region(2, 40'h800, 4));
+    retire_on_alloc    = 4;
+    fetch_slow_after   = 1;
+    fetch_slow_latency = 100;
+    start_ring(16, program_length);
+    wait_idle(2000);
+    if (retire_alloc_cycle < 0) fail("load did not retire at the store's allocation");
+    if (!done_time.exists(0) || done_time[0] != retire_alloc_cycle)
+      fail("load retired outside the compare cycle");
+    for (int index = 4; index < 6; index++) begin
+      if (!issue_time.exists(index) || !done_time.exists(index))
+        fail($sformatf("command %0d did not complete", index));
+    end
+    if (issue_time.exists(4) && issue_time[4] <= retire_alloc_cycle)
+      fail("store issued before the load retired");
+  endtask
+
+  // Abort while bursts of the ring are still on their way. The DMA engine
+  // drops their beats, so after the restart every command from the tail on
+  // must run exactly once and the sequencer must go idle.
+  task automatic test_abort_fetch();
+    int waited;
+    int tail_at_abort;
+    int issued_before;
+    for (int command = 0; command < 12; command++) begin
+      put_dma(0, region(1, 40'(64 * command), 1), region(2, 40'(64 * command), 1));
+    end
+    fetch_slow_after   = 1;
+    fetch_slow_latency = 400;
+    start_ring(64, 12);
+    waited = 0;
+    while (!(done_time.size() >= 4 && fetch_queue.size() != 0) && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (fetch_queue.size() == 0) fail("no burst in flight at the abort");
+    abort_set <= 1'b1;
+    @(posedge clk);
+    abort_set <= 1'b0;
+    waited = 0;
+    while (!abort_done && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!abort_done) fail("abort did not finish");
+    enable <= 1'b0;
+    ctrl_clear <= 1'b1;
+    @(posedge clk);
+    ctrl_clear <= 1'b0;
+    repeat (2) @(posedge clk);
+    tail_at_abort = int'(ring_tail);
+    issued_before = issue_order.size();
+    if (tail_at_abort < 4 || tail_at_abort >= 12)
+      fail($sformatf("tail %0d after the abort", tail_at_abort));
+    fetch_slow_after = -1;
+    enable <= 1'b1;
+    wait_idle(TIMEOUT);
+    for (int index = tail_at_abort; index < 12; index++) begin
+      if (!issue_time.exists(index) || !done_time.exists(index))
+        fail($sformatf("load %0d after the restart did not run", index));
+    end
+    if (issue_order.size() - issued_before != 12 - tail_at_abort)
+      fail($sformatf(
+           "%0d loads after the restart, expected %0d",
+           issue_order.size() - issued_before,
+           12 - tail_at_abort
+           ));
+    if (ring_tail != 12 || stopped || err_code != ERR_NONE)
+      fail($sformatf("tail %0d, ERR_CODE %0d after the restart", ring_tail, err_code));
+    $display("abort_fetch: tail %0d at the abort", tail_at_abort);
+  endtask
+
+  // Clear between the two beats of the first command. Its first beat must
+  // not pair with a beat of the refetched ring.
+  task automatic test_clear_beat();
+    int waited;
+    for (int command = 0; command < 8; command++) begin
+      put_dma(0, region(1, 40'(64 * command), 1), region(2, 40'(64 * command), 1));
+    end
+    fetch_beat_limit = 1;
+    start_ring(64, 8);
+    waited = 0;
+    while (fetch_beats < 1 && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (4) @(posedge clk);
+    if (ring_tail != 0) fail($sformatf("tail %0d after one beat", ring_tail));
+    enable <= 1'b0;
+    ctrl_clear <= 1'b1;
+    @(posedge clk);
+    ctrl_clear <= 1'b0;
+    fetch_beat_limit = -1;
+    while (fetch_queue.size() != 0 && waited < 4000) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (4) @(posedge clk);
+    if (issue_order.size() != 0) fail("a command issued from the cleared burst");
+    enable <= 1'b1;
+    wait_idle(TIMEOUT);
+    for (int index = 0; index < 8; index++) begin
+      if (!issue_time.exists(index) || !done_time.exists(index))
+        fail($sformatf("load %0d did not run", index));
+    end
+    if (ring_tail != 8 || stopped || err_code != ERR_NONE)
+      fail($sformatf("tail %0d, ERR_CODE %0d at the end", ring_tail, err_code));
   endtask
 
   task automatic test_dma_error();
@@ -1519,6 +1692,87 @@ module tb_fnp_cmd;
       if (stopped || err_code != 0 || !idle) fail($sformatf("case %0d: clear left a stop", item));
     end
     if (err_events != cases.size()) fail($sformatf("%0d error events", err_events));
+  endtask
+
+  // Directed CONTRACTs of the field rules, each behind its own LOOP, with
+  // the error code that the model gives. A legal one runs to retirement.
+  typedef struct {
+    int head;
+    int index;
+    int code;
+    string name;
+  } field_case_s;
+
+  task automatic test_fields();
+    string path;
+    string line;
+    string kind;
+    int file;
+    int slot;
+    int waited;
+    logic [511:0] data;
+    field_case_s field_case;
+    field_case_s cases[$];
+    if (!$value$plusargs("cases=%s", path)) begin
+      fail("no +cases file");
+      return;
+    end
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      fail($sformatf("cannot open case file %s", path));
+      return;
+    end
+    while ($fgets(
+        line, file
+    ) != 0) begin
+      void'($sscanf(line, "%s", kind));
+      if (kind == "H") begin
+        void'($sscanf(line, "H %d", program_length));
+      end else if (kind == "C") begin
+        void'($sscanf(line, "C %d %h", slot, data));
+        ring_mem[slot] = data;
+      end else if (kind == "X") begin
+        void'($sscanf(line, "X %d %d %d", field_case.head, field_case.index, field_case.code));
+        field_case.name = line;
+        cases.push_back(field_case);
+      end
+    end
+    $fclose(file);
+    if (cases.size() == 0) fail("case file holds no commands");
+
+    ring_size <= 17'd1024;
+    @(posedge clk);
+    foreach (cases[item]) begin
+      publish(cases[item].head);
+      enable <= 1'b1;
+      repeat (8) @(posedge clk);
+      waited = 0;
+      while (!stopped && !(idle && landed_due.size() == 0) && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (cases[item].code != 0 && (!stopped || err_code != 4'(cases[item].code)
+          || err_index != cmd_index_t'(cases[item].index))) begin
+        fail($sformatf(
+             "%s: stopped %0d, ERR_CODE %0d ERR_INDEX %0d",
+             cases[item].name,
+             stopped,
+             err_code,
+             err_index
+             ));
+      end
+      if (cases[item].code == 0 && (stopped || err_code != 0 || !idle)) begin
+        fail($sformatf(
+             "%s: stopped %0d, ERR_CODE %0d, idle %0d", cases[item].name, stopped, err_code, idle));
+      end
+      enable <= 1'b0;
+      @(posedge clk);
+      ctrl_clear <= 1'b1;
+      @(posedge clk);
+      ctrl_clear <= 1'b0;
+      repeat (4) @(posedge clk);
+    end
+    $display("fields: %0d directed commands", cases.size());
   endtask
 
   // Scoreboard items as decode hands them over, checked by index against the
@@ -1976,6 +2230,9 @@ module tb_fnp_cmd;
     fetch_error_slot = -1;
     fetch_slow_after = -1;
     fetch_slow_latency = 0;
+    fetch_beat_limit = -1;
+    retire_on_alloc = -1;
+    retire_alloc_cycle = -1;
     dma_error_index = -1;
     published = 0;
     fetch_latency_max = 30;
@@ -1991,28 +2248,34 @@ module tb_fnp_cmd;
     program_length = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "steps";
     if ($test$plusargs("late")) block_latency_max = 60;
+    steady_blocks = $test$plusargs("steady");
+    if (steady_blocks) block_latency_max = 0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
     case (test_name)
-      "steps":        test_steps();
-      "order":        test_order();
-      "full":         test_full();
-      "wrap":         test_wrap();
-      "empty":        test_empty();
-      "illegal":      test_illegal();
-      "dma_error":    test_dma_error();
-      "stop_clear":   test_stop_clear();
-      "fetch_error":  test_fetch_error();
-      "barrier":      test_barrier();
-      "abort":        test_abort();
-      "codes":        test_codes();
-      "retail":       test_retail();
-      "stall":        test_stall();
-      "vector":       test_vector();
-      "vector_nan":   test_vector_nan();
-      "vector_abort": test_vector_abort();
-      default:        fail($sformatf("unknown test %s", test_name));
+      "steps":          test_steps();
+      "order":          test_order();
+      "full":           test_full();
+      "wrap":           test_wrap();
+      "empty":          test_empty();
+      "illegal":        test_illegal();
+      "dma_error":      test_dma_error();
+      "stop_clear":     test_stop_clear();
+      "fetch_error":    test_fetch_error();
+      "barrier":        test_barrier();
+      "abort":          test_abort();
+      "codes":          test_codes();
+      "fields":         test_fields();
+      "compare_retire": test_compare_retire();
+      "abort_fetch":    test_abort_fetch();
+      "clear_beat":     test_clear_beat();
+      "retail":         test_retail();
+      "stall":          test_stall();
+      "vector":         test_vector();
+      "vector_nan":     test_vector_nan();
+      "vector_abort":   test_vector_abort();
+      default:          fail($sformatf("unknown test %s", test_name));
     endcase
     repeat (10) @(posedge clk);
     $display("%s: %0d commands issued, %0d retired, at most %0d in flight, %0d barriers",

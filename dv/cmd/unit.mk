@@ -6,11 +6,13 @@ CMD_SEEDS := 1 2 3
 
 # Scenarios that need no case file, and those that also run in Verilator for coverage
 CMD_DIRECTED := order full wrap empty illegal dma_error fetch_error barrier codes retail stall \
-                vector_nan vector_abort stop_clear
-CMD_VLT      := order fetch_error barrier codes retail vector_nan vector_abort stop_clear
+                vector_nan vector_abort stop_clear compare_retire abort_fetch clear_beat
+CMD_VLT      := order fetch_error barrier codes retail vector_nan vector_abort stop_clear \
+                compare_retire abort_fetch clear_beat
 
 CMD_TESTS := $(foreach seed,$(CMD_SEEDS),cmd_steps_$(seed)_sim cmd_steps_late_$(seed)_sim) \
              cmd_steps_small_sim cmd_abort_sim cmd_dense_os_sim cmd_dense_ws_sim \
+             cmd_gapless_os_sim cmd_gapless_ws_sim cmd_fields_sim cmd_fields_small_sim \
              $(addprefix cmd_,$(addsuffix _sim,$(CMD_DIRECTED))) \
              cmd_steps_1_vlt cmd_steps_small_vlt cmd_abort_vlt \
              $(foreach seed,$(CMD_SEEDS),cmd_vector_$(seed)_sim) cmd_vector_order_sim \
@@ -30,6 +32,10 @@ cmd-cases:
 	$(PYTHON) dv/cmd/step_model.py --out $(CMD_BUILD)/steps_small.txt --seed 7 --lanes 16
 	$(PYTHON) dv/cmd/step_model.py --out $(CMD_BUILD)/dense_os.txt --seed 5 --dense --mode 0
 	$(PYTHON) dv/cmd/step_model.py --out $(CMD_BUILD)/dense_ws.txt --seed 6 --dense --mode 1
+	$(PYTHON) dv/cmd/step_model.py --out $(CMD_BUILD)/gapless_os.txt --seed 8 --dense --mode 0 --aligned
+	$(PYTHON) dv/cmd/step_model.py --out $(CMD_BUILD)/gapless_ws.txt --seed 9 --dense --mode 1 --aligned
+	$(PYTHON) dv/cmd/step_model.py --out $(CMD_BUILD)/fields.txt --fields
+	$(PYTHON) dv/cmd/step_model.py --out $(CMD_BUILD)/fields_small.txt --fields --lanes 16
 
 define cmd_steps_rules
 test-cmd_steps_$(1)_sim: cmd-cases
@@ -57,6 +63,20 @@ test-cmd_dense_os_sim: cmd-cases
 
 test-cmd_dense_ws_sim: cmd-cases
 	$(call sim_test,cmd_dense_ws_sim,$(CMD_TB),tb_fnp_cmd,6,+test=steps +min_rate=95 +cases=$(CMD_BUILD)/dense_ws.txt)
+
+# Consecutive contractions whose first step may follow the previous last step
+test-cmd_gapless_os_sim: cmd-cases
+	$(call sim_test,cmd_gapless_os_sim,$(CMD_TB),tb_fnp_cmd,8,+test=steps +steady +max_boundary_gaps=0 +cases=$(CMD_BUILD)/gapless_os.txt)
+
+test-cmd_gapless_ws_sim: cmd-cases
+	$(call sim_test,cmd_gapless_ws_sim,$(CMD_TB),tb_fnp_cmd,9,+test=steps +steady +max_boundary_gaps=0 +cases=$(CMD_BUILD)/gapless_ws.txt)
+
+# One directed CONTRACT per field rule, at the full and the layout size
+test-cmd_fields_sim: cmd-cases
+	$(call sim_test,cmd_fields_sim,$(CMD_TB),tb_fnp_cmd,1,+test=fields +cases=$(CMD_BUILD)/fields.txt)
+
+test-cmd_fields_small_sim: cmd-cases
+	$(call sim_test,cmd_fields_small_sim,$(CMD_TB),tb_fnp_cmd,2,-GNUM_ENGINES=4 +test=fields +cases=$(CMD_BUILD)/fields_small.txt)
 
 # VECTOR decode, illegal codes and regions, and its ordering against other commands
 .PHONY: cmd-vector-cases

@@ -12,8 +12,8 @@ module fnp_cover_scoreboard #(
     // Contraction queue
     input logic       i_contract_go,
     input logic [1:0] i_mode,
-    input logic [1:0] i_a_pattern,
-    input logic [1:0] i_b_pattern,
+    input logic [2:0] i_a_pattern,
+    input logic [2:0] i_b_pattern,
     input logic [2:0] i_a_transpose_log2,
     input logic [2:0] i_b_transpose_log2
 );
@@ -22,15 +22,19 @@ module fnp_cover_scoreboard #(
   localparam logic [1:0] MODE_WS = 2'd1;
   localparam logic [1:0] MODE_IS = 2'd2;
 
-  localparam logic [1:0] PATTERN_IDENTITY = 2'd0;
-  localparam logic [1:0] PATTERN_BROADCAST = 2'd1;
-  localparam logic [1:0] PATTERN_ROW_MULTICAST = 2'd2;
-  localparam logic [1:0] PATTERN_COLUMN_MULTICAST = 2'd3;
+  localparam logic [2:0] PATTERN_IDENTITY = 3'd0;
+  localparam logic [2:0] PATTERN_BROADCAST = 3'd1;
+  localparam logic [2:0] PATTERN_ROW_MULTICAST = 3'd2;
+  localparam logic [2:0] PATTERN_COLUMN_MULTICAST = 3'd3;
+  localparam logic [2:0] PATTERN_BAND = 3'd4;
+  localparam logic [2:0] PATTERN_GRID = 3'd5;
 
   logic identity;
   logic broadcast;
   logic row_multicast;
   logic column_multicast;
+  logic band;
+  logic grid;
   logic transpose;
 
   assign identity = i_a_pattern == PATTERN_IDENTITY || i_b_pattern == PATTERN_IDENTITY;
@@ -39,6 +43,8 @@ module fnp_cover_scoreboard #(
       || i_b_pattern == PATTERN_ROW_MULTICAST;
   assign column_multicast = i_a_pattern == PATTERN_COLUMN_MULTICAST
       || i_b_pattern == PATTERN_COLUMN_MULTICAST;
+  assign band = i_a_pattern == PATTERN_BAND || i_b_pattern == PATTERN_BAND;
+  assign grid = i_a_pattern == PATTERN_GRID || i_b_pattern == PATTERN_GRID;
   assign transpose = i_a_transpose_log2 != '0 || i_b_transpose_log2 != '0;
 
   // Occupancy
@@ -66,6 +72,12 @@ module fnp_cover_scoreboard #(
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       i_contract_go && i_mode == MODE_OS && column_multicast);
 
+  cover_os_band :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_contract_go && i_mode == MODE_OS && band);
+
+  cover_os_grid :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_contract_go && i_mode == MODE_OS && grid);
+
   cover_os_transpose :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       i_contract_go && i_mode == MODE_OS && transpose);
@@ -87,6 +99,12 @@ module fnp_cover_scoreboard #(
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       i_contract_go && i_mode == MODE_WS && column_multicast);
 
+  cover_ws_band :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_contract_go && i_mode == MODE_WS && band);
+
+  cover_ws_grid :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_contract_go && i_mode == MODE_WS && grid);
+
   cover_ws_transpose :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       i_contract_go && i_mode == MODE_WS && transpose);
@@ -107,6 +125,12 @@ module fnp_cover_scoreboard #(
   cover_is_column_multicast :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       i_contract_go && i_mode == MODE_IS && column_multicast);
+
+  cover_is_band :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_contract_go && i_mode == MODE_IS && band);
+
+  cover_is_grid :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_contract_go && i_mode == MODE_IS && grid);
 
   cover_is_transpose :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)

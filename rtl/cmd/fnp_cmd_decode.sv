@@ -53,6 +53,8 @@ module fnp_cmd_decode
   localparam int ENGINE_LOG2 = $clog2(NUM_ENGINES);
   localparam int ROWS_LOG2_MAX = $clog2(LANES / UMEM_BF16_PER_WORD);
   localparam int ROWS_MAX = 16;
+  localparam int PE_DIM_LOG2 = $clog2(PE_DIM);
+  localparam int ENGINE_GROUP_POS = $clog2(PE_DIM);
 
   logic [31:0] w[CMD_WORDS];
   opcode_e opcode;
@@ -104,6 +106,15 @@ module fnp_cmd_decode
   // Limits that a field can never pass at some build sizes
   function automatic logic above(int unsigned value, int unsigned limit);
     return value > limit;
+  endfunction
+
+  // Codes 6 and 7, and band or grid bits past the lane index
+  function automatic logic pattern_bad(pattern_e pattern, logic [LOG2_FIELD_W-1:0] group_log2,
+                                       logic [LOG2_FIELD_W-1:0] skip_log2);
+    logic band_or_grid;
+    band_or_grid = pattern == ROUTE_BAND || pattern == ROUTE_GRID;
+    return 32'(pattern) > 32'(ROUTE_GRID)
+        || (band_or_grid && 32'(group_log2) + 32'(skip_log2) > LANE_LOG2);
   endfunction
 
   // Formats through the precision fields, 3 meaning none
@@ -171,6 +182,11 @@ module fnp_cmd_decode
   logic contract_field_bad;
   logic contract_format_bad;
   logic [2:0] depth;
+  logic [LOG2_FIELD_W-1:0] group_engines;
+  logic [LOG2_FIELD_W-1:0] group_lanes;
+  logic [LOG2_FIELD_W-1:0] group_pos;
+  logic pattern_field_bad;
+  logic reduce_bad;
 
   always_comb begin
     contract = '0;
@@ -187,11 +203,12 @@ module fnp_cmd_decode
     contract.setup.b_rows_log2 = w[3][5:3];
     contract.setup.a_route.transpose_log2 = w[3][8:6];
     contract.setup.b_route.transpose_log2 = w[3][11:9];
-    contract.setup.a_route.pattern = pattern_e'(w[3][13:12]);
-    contract.setup.b_route.pattern = pattern_e'(w[3][15:14]);
+    contract.setup.a_route.pattern = pattern_e'({w[3][28], w[3][13:12]});
+    contract.setup.b_route.pattern = pattern_e'({w[3][29], w[3][15:14]});
     contract.setup.a_route.group_log2 = w[3][18:16];
     contract.setup.b_route.group_log2 = w[3][21:19];
-    contract.setup.reduce_log2 = w[3][24:22];
+    contract.setup.a_route.skip_log2 = w[6][28:26];
+    contract.setup.b_route.skip_log2 = w[6][31:29];
     depth = w[3][27:25];
     contract.base.a_offset = w[4][6:0] & lane_idx_t'(LANES - 1);
     contract.base.b_offset = w[4][14:8] & lane_idx_t'(LANES - 1);
@@ -209,6 +226,25 @@ module fnp_cmd_decode
     contract.base.b_entry = w[7][13:12];
     contract.base.pe_index = w[7][15:14];
 
+    // Reduction lanes, or whole engines when w7 leaves them at 0
+    group_engines = w[3][24:22];
+    group_lanes = w[7][18:16];
+    group_pos = w[7][21:19];
+    if (group_lanes == '0) begin
+      contract.setup.reduce_log2 = group_engines;
+      contract.setup.reduce_pos  = LOG2_FIELD_W'(ENGINE_GROUP_POS);
+    end else begin
+      contract.setup.reduce_log2 = group_lanes;
+      contract.setup.reduce_pos  = group_pos;
+    end
+    contract.setup.pair = w[7][22];
+    contract.setup.segments_log2 = w[7][25:23];
+    if (contract.setup.mode == MODE_OS) begin
+      contract.setup.segment_stride = contract.setup.drain_pitch << PE_DIM_LOG2;
+    end else begin
+      contract.setup.segment_stride = contract.setup.drain_pitch;
+    end
+
     // Levels past the depth run once and add nothing
     for (int index = 0; index < LOOP_LEVELS; index++) begin
       if (index < int'(depth)) begin
@@ -220,13 +256,28 @@ module fnp_cmd_decode
         || (contract.setup.kind == STEP_PRELOAD && contract.setup.mode == MODE_OS)
         || depth == '0 || 32'(depth) > LOOP_LEVELS
         || 32'(contract.setup.a_rows_log2) > ROWS_LOG2_MAX
-        || 32'(contract.setup.b_rows_log2) > ROWS_LOG2_MAX
-        || 32'(contract.setup.reduce_log2) > ENGINE_LOG2;
+        || 32'(contract.setup.b_rows_log2) > ROWS_LOG2_MAX;
 
     route_bad = above(32'(contract.setup.a_route.transpose_log2), LANE_LOG2) ||
         above(32'(contract.setup.b_route.transpose_log2), LANE_LOG2) ||
         above(32'(contract.setup.a_route.group_log2), LANE_LOG2) ||
         above(32'(contract.setup.b_route.group_log2), LANE_LOG2);
+
+    pattern_field_bad = pattern_bad(
+      contract.setup.a_route.pattern,
+      contract.setup.a_route.group_log2,
+      contract.setup.a_route.skip_log2
+    ) || pattern_bad(
+      contract.setup.b_route.pattern,
+      contract.setup.b_route.group_log2,
+      contract.setup.b_route.skip_log2
+    );
+
+    reduce_bad = 32'(group_engines) > ENGINE_LOG2
+        || (group_engines != '0 && group_lanes != '0)
+        || (group_lanes != '0 && (32'(group_pos) + 32'(group_lanes) > LANE_LOG2
+            || !(group_pos == '0 || 32'(group_pos) == ENGINE_GROUP_POS
+                 || 32'(group_pos) + 32'(group_lanes) == LANE_LOG2)));
 
     extent_bad = contract.full.a_rows == '0
         || 32'(contract.full.a_rows) > (1 << contract.setup.a_rows_log2)
@@ -235,21 +286,83 @@ module fnp_cmd_decode
         || contract.full.a_cols == '0
         || 32'(contract.full.a_cols) > (LANES >> contract.setup.a_rows_log2)
         || contract.full.b_cols == '0
-        || 32'(contract.full.b_cols) > (LANES >> contract.setup.b_rows_log2)
-        || contract.full.out_lanes == '0
-        || 32'(contract.full.out_lanes) > (LANES >> contract.setup.reduce_log2)
-        || 32'(contract.base.lane_offset) * 8 + 32'(contract.full.out_lanes) > LANES;
+        || 32'(contract.full.b_cols) > (LANES >> contract.setup.b_rows_log2);
 
     regions_bad = region_empty(w[9][31:8]) || region_empty(w[11][31:8]) ||
         region_empty(w[13][31:8]) || region_empty(w[15][31:8]);
 
-    contract_field_bad = shape_bad || route_bad || extent_bad || regions_bad;
+    contract_field_bad = shape_bad || route_bad || pattern_field_bad || reduce_bad || extent_bad
+        || regions_bad;
 
     contract_format_bad = resolve(w[0][21:19], prec_r) != PREC_BF16 ||
         resolve(w[0][24:22], prec_r) != PREC_BF16 || resolve(w[0][27:25], prec_r) != PREC_FP32 ||
         (contract.setup.drain && resolve(w[0][30:28], prec_r) != PREC_BF16 &&
          resolve(w[0][30:28], prec_r) != PREC_FP32);
   end
+
+  // CONTRACT checks on sums of decoded fields, beside the field checks
+  localparam int LANE_COUNT_W = LANE_IDX_W + 1;
+  localparam int LANE_SUM_W = LANE_COUNT_W + 2;
+  localparam int SPACING_W = UMEM_ADDR_W + PE_DIM_LOG2;
+  localparam int SPAN_W = SPACING_W + (1 << LOG2_FIELD_W) + 1;
+  localparam logic [SPAN_W-1:0] ADDRESS_WORDS = SPAN_W'(1) << UMEM_ADDR_W;
+
+  loop_level_t pair_level;
+  logic [OUT_LANES_W-1:0] out_lanes;
+  logic [LOG2_FIELD_W:0] segment_shift;
+  logic [LANE_COUNT_W-1:0] reduced_lanes;
+  logic [LANE_COUNT_W-1:0] segment_lanes;
+  logic [LANE_SUM_W-1:0] lane_end;
+  logic [OUT_LANES_W-1:0] word_lane_mask;
+  logic [OUT_LANES_W-1:0] segment_words;
+  logic [SPACING_W-1:0] segment_spacing;
+  logic [SPAN_W-1:0] segment_span;
+  logic lanes_bad;
+  logic segments_bad;
+  logic pair_bad;
+  logic sums_bad;
+
+  assign pair_level = contract.levels[0];
+  assign out_lanes  = contract.full.out_lanes;
+
+  // Output lanes of a segment and the last lane written
+  always_comb begin
+    segment_shift = (LOG2_FIELD_W + 1)'(contract.setup.reduce_log2)
+        + (LOG2_FIELD_W + 1)'(contract.setup.segments_log2);
+    reduced_lanes = LANE_COUNT_W'(LANES) >> contract.setup.reduce_log2;
+    segment_lanes = LANE_COUNT_W'(LANES) >> segment_shift;
+    lane_end = (LANE_SUM_W'(contract.base.lane_offset) << $clog2(ACC_LANES_PER_BANK)) +
+        LANE_SUM_W'(reduced_lanes) - LANE_SUM_W'(segment_lanes) + LANE_SUM_W'(out_lanes);
+    lanes_bad = out_lanes == '0 || LANE_COUNT_W'(out_lanes) > segment_lanes
+        || lane_end > LANE_SUM_W'(LANES);
+  end
+
+  // Drain segments are whole words and do not overlap
+  always_comb begin
+    word_lane_mask  = contract.setup.drain_fp32 ? OUT_LANES_W'(3) : OUT_LANES_W'(7);
+    segment_words   = contract.setup.drain_fp32 ? out_lanes >> 2 : out_lanes >> 3;
+    segment_spacing = SPACING_W'(contract.setup.drain_pitch);
+    if (contract.setup.mode == MODE_OS) begin
+      segment_spacing = segment_spacing << PE_DIM_LOG2;
+    end
+    segment_span = (SPAN_W'(segment_spacing) << contract.setup.segments_log2)
+        - SPAN_W'(segment_spacing) + SPAN_W'(segment_words);
+    segments_bad = contract.setup.drain && contract.setup.segments_log2 != '0
+        && ((out_lanes & word_lane_mask) != '0
+            || (OUT_LANES_W'(segment_lanes) & word_lane_mask) != '0
+            || SPAN_W'(segment_spacing) < SPAN_W'(segment_words) || segment_span > ADDRESS_WORDS);
+  end
+
+  // PAIR takes the two indices of level 0 as one update
+  always_comb begin
+    pair_bad = contract.setup.pair && (pair_level.last_index != TRIP_W'(1) || pair_level.pe_reduce
+        || pair_level.acc_reduce || pair_level.tail.out_lanes != '0
+        || pair_level.increment.row != '0 || pair_level.increment.lane_offset != '0
+        || pair_level.increment.drain_addr != '0 || contract.setup.reduce_log2 == '0
+        || contract.setup.mode == MODE_OS);
+  end
+
+  assign sums_bad = lanes_bad || segments_bad || pair_bad;
 
   // DMA_LOAD and DMA_STORE
   dma_xfer_t xfer;
@@ -380,7 +493,7 @@ module fnp_cmd_decode
         item.writes[1] = decode_region(w[14][31:4], w[15]);
         if (contract_format_bad) begin
           item.err = ERR_ILLEGAL_FORMAT;
-        end else if (contract_field_bad) begin
+        end else if (contract_field_bad || sums_bad) begin
           item.err = ERR_ILLEGAL_FIELD;
         end
       end

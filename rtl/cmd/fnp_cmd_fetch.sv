@@ -82,7 +82,7 @@ module fnp_cmd_fetch
   logic [CMD_W-1:0] fifo_out;
 
   // Request size
-  cmd_index_t pending;
+  logic [2:0] pending;
   logic [16:0] slot;
   logic [16:0] to_ring_end;
   logic [5:0] page_slot;
@@ -97,10 +97,11 @@ module fnp_cmd_fetch
   endfunction
 
   // The commands between the fetch index and the head are counted a cycle
-  // ahead, which takes the 32-bit difference off the request path. A head
-  // seen a cycle late only delays the fetch. Our own index moves would make
-  // the count stale, so the cycle after each move requests nothing.
-  cmd_index_t pending_r;
+  // ahead and kept only up to a burst, which takes the 32-bit difference and
+  // its compare off the request path. A head seen a cycle late only delays
+  // the fetch. Our own index moves would make the count stale, so the cycle
+  // after each move requests nothing.
+  logic [2:0] pending_r;
   logic index_moved_r;
 
   always_ff @(posedge i_clk) begin
@@ -108,7 +109,7 @@ module fnp_cmd_fetch
       pending_r <= '0;
       index_moved_r <= 1'b1;
     end else begin
-      pending_r <= i_ring_head - fetch_index_r;
+      pending_r <= limit4(i_ring_head - fetch_index_r);
       index_moved_r <= i_tail_write || i_clear || load_request;
     end
   end
@@ -157,7 +158,7 @@ module fnp_cmd_fetch
   end
 
   always_comb begin
-    count = limit4(pending);
+    count = pending;
     if (ring_room_r < count) begin
       count = ring_room_r;
     end
@@ -169,16 +170,16 @@ module fnp_cmd_fetch
     end
   end
 
-  // Every possible next index is formed from the register alone, so the
-  // count only selects one and no adder follows the count's compare chain.
-  // Counts past BURST_MAX never occur and read the last entry.
+  // Every possible next index is formed a cycle ahead, like the pending
+  // count, so the count only selects a register and no adder follows its
+  // compare chain. Counts past BURST_MAX never occur and read the last entry.
   localparam int COUNT_VALUES = 2 ** $bits(count);
 
-  cmd_index_t next_index[COUNT_VALUES];
+  cmd_index_t next_index_r[COUNT_VALUES];
 
-  always_comb begin
+  always_ff @(posedge i_clk) begin
     for (int step = 0; step < COUNT_VALUES; step++) begin
-      next_index[step] = fetch_index_r + CMD_INDEX_W'((step > BURST_MAX) ? BURST_MAX : step);
+      next_index_r[step] <= fetch_index_r + CMD_INDEX_W'((step > BURST_MAX) ? BURST_MAX : step);
     end
   end
 
@@ -199,7 +200,7 @@ module fnp_cmd_fetch
       fetch_index_r <= tail_r;
     end else if (load_request) begin
       req_valid_r   <= 1'b1;
-      fetch_index_r <= next_index[count];
+      fetch_index_r <= next_index_r[count];
     end else if (request_taken) begin
       req_valid_r <= 1'b0;
     end

@@ -5,7 +5,8 @@
 // issue, so we keep the recent update rows with their times and hold a step
 // whose row would come too soon after the same row. Times are kept relative
 // to the current cycle and count down. Engine control follows the operand
-// step by exactly DNET_LATENCY cycles.
+// step by exactly DNET_LATENCY cycles, and a command's hold-entry invalidate
+// goes out with its first step.
 module fnp_cmd_issue
   import fnp_pkg::*;
   import fnp_cmd_pkg::*;
@@ -94,7 +95,6 @@ module fnp_cmd_issue
   logic [BLOCK_COUNT_W-1:0] a_blocks_r;
   logic [BLOCK_COUNT_W-1:0] b_blocks_r;
   logic [WB_COUNT_W-1:0] wb_credits_r;
-  logic invalidated_r;
   logic mode_known_r;
   mode_e last_mode_r;
   time_t engine_busy_r;
@@ -116,6 +116,7 @@ module fnp_cmd_issue
   logic compute;
   logic chain_update;
   logic os_update;
+  logic pair_held;
   logic drains;
   logic [2:0] credits_needed;
   time_t drain_start;
@@ -128,11 +129,17 @@ module fnp_cmd_issue
   assign chain_update = !os_mode && compute;
   assign os_update = os_mode && head.pe_last;
   assign drains = head.setup.drain && head.acc_last;
+
+  // The first half of a pair is held in the reduction network, so only the
+  // second half reaches the accumulation memory and needs a credit
+  assign pair_held = head.setup.pair && !head.pair_second;
   assign drain_start = (drain_end_r > time_t'(OS_DRAIN_AT)) ? drain_end_r : time_t'(OS_DRAIN_AT);
 
   always_comb begin
     credits_needed = '0;
-    if (drains && chain_update) begin
+    if (pair_held) begin
+      credits_needed = '0;
+    end else if (drains && chain_update) begin
       credits_needed = 3'd1;
     end else if (drains && os_update) begin
       credits_needed = 3'(PE_DIM);
@@ -141,7 +148,7 @@ module fnp_cmd_issue
 
   always_comb begin
     for (int row = 0; row < PE_DIM; row++) begin
-      update_valid[row] = os_update || (chain_update && row == 0);
+      update_valid[row] = !pair_held && (os_update || (chain_update && row == 0));
       update_row[row]   = head.fields.row + acc_row_t'(row);
       update_time[row]  = os_update ? drain_start + time_t'(row) : time_t'(CHAIN_OUT_AT);
     end
@@ -154,7 +161,6 @@ module fnp_cmd_issue
   logic row_free;
   logic engines_ready;
   logic drain_slot_free;
-  logic needs_invalidate;
   logic others_ready;
 
   assign blocks_ready = (!head.install_a || a_blocks_r != '0)
@@ -198,8 +204,7 @@ module fnp_cmd_issue
   assign drain_slot_free = !os_update
       || slot_drain_end_r[head.fields.slot] <= time_t'(OS_RESULT_AT);
 
-  assign needs_invalidate = head.first && !invalidated_r;
-  assign others_ready = fifo_valid && !i_clear && !needs_invalidate
+  assign others_ready = fifo_valid && !i_clear
       && credits_ready && slot_free && row_free && engines_ready && drain_slot_free;
   assign issue = others_ready && blocks_ready;
 
@@ -219,7 +224,6 @@ module fnp_cmd_issue
     if (!i_rst_n || i_clear) begin
       a_blocks_r <= '0;
       b_blocks_r <= '0;
-      invalidated_r <= 1'b0;
       mode_known_r <= 1'b0;
       engine_busy_r <= '0;
       compute_busy_r <= '0;
@@ -244,12 +248,6 @@ module fnp_cmd_issue
       b_conflict_seen_r <= i_fetch_b_conflict || (b_conflict_seen_r && !i_block_b_valid);
       a_dma_seen_r <= i_fetch_a_dma_loss || (a_dma_seen_r && !i_block_a_valid);
       b_dma_seen_r <= i_fetch_b_dma_loss || (b_dma_seen_r && !i_block_b_valid);
-
-      if (needs_invalidate && fifo_valid) begin
-        invalidated_r <= 1'b1;
-      end else if (issue && head.last) begin
-        invalidated_r <= 1'b0;
-      end
 
       engine_busy_r <= count_down(engine_busy_r);
       compute_busy_r <= count_down(compute_busy_r);
@@ -283,7 +281,7 @@ module fnp_cmd_issue
       end
 
       // Newest updates first, older ones shift down
-      if (issue && os_update) begin
+      if (issue && os_update && !pair_held) begin
         for (int row = 0; row < PE_DIM; row++) begin
           history_valid_r[row] <= 1'b1;
           history_row_r[row]   <= update_row[PE_DIM-1-row];
@@ -294,7 +292,7 @@ module fnp_cmd_issue
           history_row_r[past]   <= history_row_r[past-PE_DIM];
           history_time_r[past]  <= count_down(history_time_r[past-PE_DIM]);
         end
-      end else if (issue && chain_update) begin
+      end else if (issue && chain_update && !pair_held) begin
         history_valid_r[0] <= 1'b1;
         history_row_r[0]   <= update_row[0];
         history_time_r[0]  <= update_time[0] - 1'b1;
@@ -359,6 +357,11 @@ module fnp_cmd_issue
     ctl.update.drain_addr = head.fields.drain_addr;
     ctl.update.lane_offset = head.fields.lane_offset;
     ctl.update.reduce_log2 = head.setup.reduce_log2;
+    ctl.update.reduce_pos = head.setup.reduce_pos;
+    ctl.update.pair = head.setup.pair;
+    ctl.update.pair_second = head.pair_second;
+    ctl.update.segments_log2 = head.setup.segments_log2;
+    ctl.update.segment_stride = head.setup.segment_stride;
     ctl.update.out_lanes = head.extent.out_lanes;
     ctl.update.tag = head.setup.tag;
     ctl.update.last = head.last && compute;
@@ -377,7 +380,7 @@ module fnp_cmd_issue
       ce_valid_r   <= '0;
     end else begin
       step_valid_r <= issue;
-      invalidate_r <= needs_invalidate && fifo_valid;
+      invalidate_r <= issue && head.first;
       ce_valid_r   <= {ce_valid_r[DNET_LATENCY-2:0], step_valid_r};
     end
   end
@@ -467,10 +470,15 @@ module fnp_cmd_issue
       issue && update_valid[0] && history_valid_r[0] |-> update_time[0] > history_time_r[0])
   else $error("fnp_cmd_issue: update scheduled before an earlier one");
 
-  a_first_after_invalidate :
+  a_invalidate_with_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      issue && head.first |-> invalidated_r)
-  else $error("fnp_cmd_issue: first step of a command without an invalidate");
+      o_invalidate |-> o_step_valid && o_step_a.install && o_step_b.install)
+  else $error("fnp_cmd_issue: invalidate without an installing first step");
+
+  a_pair_halves :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      issue && pair_held |-> !head.last && credits_needed == '0)
+  else $error("fnp_cmd_issue: first half of a pair ends a command or takes a credit");
 `endif
 
 endmodule

@@ -4,7 +4,8 @@
 // it at index 0. A step moves the lowest level that is not at its last index
 // one increment on and copies its new value into every level below it, so a
 // wrap restores the inner levels without a multiply. One step leaves per
-// cycle, and the next command starts in the cycle after the last step.
+// cycle, and the next command is taken in the cycle of the last step, so its
+// first step follows the last one without a gap.
 module fnp_cmd_loop
   import fnp_pkg::*;
   import fnp_cmd_pkg::*;
@@ -93,10 +94,10 @@ module fnp_cmd_loop
   logic advance;
   logic final_step;
 
-  assign o_contract_ready = !expanding_r && !i_clear;
-  assign accept = i_contract_valid && o_contract_ready;
   assign advance = expanding_r && (!out_valid_r || i_step_ready);
   assign final_step = at_last_r == '1;
+  assign o_contract_ready = (!expanding_r || (advance && final_step)) && !i_clear;
+  assign accept = i_contract_valid && o_contract_ready;
 
   // Level that moves, one-hot
   logic [LOOP_LEVELS-1:0] moving;
@@ -234,8 +235,9 @@ module fnp_cmd_loop
         step.acc_last  = step.acc_last && at_last_r[level];
       end
     end
+    step.pair_second = setup_r.pair && index_r[0] == TRIP_W'(1);
     step.first = first_r;
-    step.last  = final_step;
+    step.last = final_step;
   end
 
   always_ff @(posedge i_clk) begin
