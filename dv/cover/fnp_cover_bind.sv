@@ -28,10 +28,14 @@ bind fnp_cmd_scoreboard fnp_cover_scoreboard #(
 bind fnp_dnet fnp_cover_dnet #(
     .LANES(LANES)
 ) u_cover_dnet (
-    .i_clk    (i_clk),
-    .i_rst_n  (i_rst_n),
-    .i_valid  (o_valid),
-    .i_present(o_present)
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_valid         (o_valid),
+    .i_present       (o_present),
+    .i_step_valid    (i_step_valid),
+    .i_pattern       (i_step.route.pattern),
+    .i_skip_log2     (i_step.route.skip_log2),
+    .i_transpose_log2(i_step.route.transpose_log2)
 );
 
 bind fnp_rnet fnp_cover_rnet #(
@@ -42,20 +46,29 @@ bind fnp_rnet fnp_cover_rnet #(
     .i_valid      (i_valid),
     .i_lanes      (i_lanes),
     .i_present    (i_present),
-    .i_reduce_log2(i_update.reduce_log2)
+    .i_reduce_log2(i_update.reduce_log2),
+    .i_reduce_pos (i_update.reduce_pos),
+    .i_pair       (i_update.pair),
+    .i_pair_second(i_update.pair_second),
+    .i_abort      (i_abort)
 );
 
 bind fnp_acc fnp_cover_acc #(
     .LANES(LANES)
 ) u_cover_acc (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_valid     (i_valid),
-    .i_present   (i_present),
-    .i_op        (i_update.op),
-    .i_drain     (i_update.drain),
-    .i_drain_fp32(i_update.drain_fp32),
-    .i_out_lanes (i_update.out_lanes)
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_valid        (i_valid),
+    .i_present      (i_present),
+    .i_op           (i_update.op),
+    .i_drain        (i_update.drain),
+    .i_drain_fp32   (i_update.drain_fp32),
+    .i_out_lanes    (i_update.out_lanes),
+    .i_segments_log2(i_update.segments_log2),
+    .i_wb_valid     (o_wb_valid),
+    .i_wb_ready     (i_wb_ready),
+    .i_wb_addr      (o_wb_addr),
+    .i_wb_en        (o_wb_en)
 );
 
 bind fnp_vpu fnp_cover_vpu u_cover_vpu (
