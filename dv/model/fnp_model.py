@@ -7,7 +7,9 @@ import numpy as np
 import fnp_numerics as fn
 
 NUM_ENGINES = 32
+PE_DIM = 4
 LANES = 4 * NUM_ENGINES
+LANES_LOG2 = LANES.bit_length() - 1
 ACC_ROWS = 512
 ACC_BANKS = LANES // 8
 UMEM_WORDS = 1 << 16
@@ -49,6 +51,8 @@ IDENTITY = 0
 BROADCAST = 1
 ROW_MCAST = 2
 COL_MCAST = 3
+BAND = 4
+GRID = 5
 FMT_BF16 = 0
 FMT_FP32 = 1
 FMT_INT8 = 2
@@ -175,6 +179,7 @@ def contract(mode=MODE_OS, preload=0, accumulate=0, drain=0, a_fmt=FMT_BF16, b_f
              b_pattern=IDENTITY, a_group=0, b_group=0, reduce=0, depth=1, a_offset=0,
              b_offset=0, row=0, lane_offset=0, drain_addr=0, drain_pitch=0, a_rows=1, a_cols=1,
              b_rows=1, b_cols=1, out_lanes=1, slot=0, a_hold=0, b_hold=0, pe_index=0,
+             a_skip=0, b_skip=0, reduce_lanes=0, reduce_pos=0, pair=0, segments_log2=0,
              r0=(), r1=(), w0=(), w1=()):
     words = cmd(
         OP_CONTRACT,
@@ -184,16 +189,19 @@ def contract(mode=MODE_OS, preload=0, accumulate=0, drain=0, a_fmt=FMT_BF16, b_f
         w2=put(a_stride, 15, 0) | put(b_stride, 31, 16),
         w3=put(a_rows_log2, 2, 0) | put(b_rows_log2, 5, 3) | put(a_transpose, 8, 6)
         | put(b_transpose, 11, 9) | put(a_pattern, 13, 12) | put(b_pattern, 15, 14)
-        | put(a_group, 18, 16) | put(b_group, 21, 19) | put(reduce, 24, 22) | put(depth, 27, 25),
+        | put(a_group, 18, 16) | put(b_group, 21, 19) | put(reduce, 24, 22) | put(depth, 27, 25)
+        | put(a_pattern >> 2, 28, 28) | put(b_pattern >> 2, 29, 29),
         w4=put(a_offset, 6, 0) | put(b_offset, 14, 8) | put(row, 24, 16) | put(lane_offset, 28, 25),
         w5=put(drain_addr, 15, 0) | put(drain_pitch, 31, 16),
-        w6=put(a_rows, 4, 0) | put(a_cols, 12, 5) | put(b_rows, 17, 13) | put(b_cols, 25, 18),
+        w6=put(a_rows, 4, 0) | put(a_cols, 12, 5) | put(b_rows, 17, 13) | put(b_cols, 25, 18)
+        | put(a_skip, 28, 26) | put(b_skip, 31, 29),
         w7=put(out_lanes, 7, 0) | put(slot, 9, 8) | put(a_hold, 11, 10) | put(b_hold, 13, 12)
-        | put(pe_index, 15, 14),
+        | put(pe_index, 15, 14) | put(reduce_lanes, 18, 16) | put(reduce_pos, 21, 19)
+        | put(pair, 22, 22) | put(segments_log2, 25, 23),
     )
-    for position, pair in ((8, r0), (10, r1), (12, w0), (14, w1)):
-        if pair:
-            words[position], words[position + 1] = pair
+    for position, region_words in ((8, r0), (10, r1), (12, w0), (14, w1)):
+        if region_words:
+            words[position], words[position + 1] = region_words
     return words
 
 
@@ -392,8 +400,8 @@ class Contract:
         self.b_rows_log2 = field(w[3], 5, 3)
         self.a_transpose = field(w[3], 8, 6)
         self.b_transpose = field(w[3], 11, 9)
-        self.a_pattern = field(w[3], 13, 12)
-        self.b_pattern = field(w[3], 15, 14)
+        self.a_pattern = field(w[3], 13, 12) | (field(w[3], 28, 28) << 2)
+        self.b_pattern = field(w[3], 15, 14) | (field(w[3], 29, 29) << 2)
         self.a_group = field(w[3], 18, 16)
         self.b_group = field(w[3], 21, 19)
         self.reduce = field(w[3], 24, 22)
@@ -413,6 +421,17 @@ class Contract:
         self.a_hold = field(w[7], 11, 10)
         self.b_hold = field(w[7], 13, 12)
         self.pe_index = field(w[7], 15, 14)
+        self.a_skip = field(w[6], 28, 26)
+        self.b_skip = field(w[6], 31, 29)
+        self.reduce_lanes = field(w[7], 18, 16)
+        self.reduce_pos = field(w[7], 21, 19)
+        self.pair = field(w[7], 22, 22)
+        self.segments_log2 = field(w[7], 25, 23)
+        # Reduction field, the engine group of w3 when w7 names none
+        if self.reduce_lanes:
+            self.g, self.p = self.reduce_lanes, self.reduce_pos
+        else:
+            self.g, self.p = self.reduce, 2
         self.regions = [decode_region(w[i], w[i + 1]) for i in (8, 10, 12, 14)]
         self.reads = self.regions[:2]
         self.writes = self.regions[2:]
@@ -482,18 +501,27 @@ def within(granules, space, regions):
 # Routing
 
 
-def route_map(pattern, offset, group_log2, transpose_log2, lanes=LANES):
+def route_map(pattern, offset, group_log2, transpose_log2, lanes=LANES, skip_log2=0):
     """Held lane T(q(o)) for every output lane o."""
     o = np.arange(lanes)
     g = 1 << group_log2
+    lanes_log2 = lanes.bit_length() - 1
     if pattern == IDENTITY:
         q = o
     elif pattern == BROADCAST:
         q = np.full(lanes, offset)
     elif pattern == ROW_MCAST:
         q = (offset & ~(g - 1)) | (o & (g - 1))
-    else:
+    elif pattern == COL_MCAST:
         q = (o & ~(g - 1)) | (offset & (g - 1))
+    elif pattern == BAND:
+        band = ((1 << skip_log2) - 1) << group_log2
+        q = (o & ~band) | (offset & band)
+    elif pattern == GRID:
+        top = ((1 << skip_log2) - 1) << (lanes_log2 - skip_log2)
+        q = (offset & top) | ((o >> (group_log2 + skip_log2)) << group_log2) | (o & (g - 1))
+    else:
+        raise ValueError("route pattern %d" % pattern)
     q = q % lanes
     if transpose_log2 == 0:
         return q
@@ -675,19 +703,47 @@ class Model:
             return ERR_ILLEGAL_FIELD
         if c.a_rows_log2 > 4 or c.b_rows_log2 > 4:
             return ERR_ILLEGAL_FIELD
-        lanes_log2 = LANES.bit_length() - 1
-        if max(c.a_transpose, c.b_transpose, c.a_group, c.b_group) > lanes_log2:
+        if max(c.a_transpose, c.b_transpose, c.a_group, c.b_group) > LANES_LOG2:
             return ERR_ILLEGAL_FIELD
+        for pattern, group, skip in ((c.a_pattern, c.a_group, c.a_skip),
+                                     (c.b_pattern, c.b_group, c.b_skip)):
+            if pattern > GRID:
+                return ERR_ILLEGAL_FIELD
+            if pattern in (BAND, GRID) and group + skip > LANES_LOG2:
+                return ERR_ILLEGAL_FIELD
         if c.reduce > NUM_ENGINES.bit_length() - 1:
+            return ERR_ILLEGAL_FIELD
+        if c.reduce_lanes:
+            if c.reduce:
+                return ERR_ILLEGAL_FIELD
+            if c.p not in (0, 2, LANES_LOG2 - c.g):
+                return ERR_ILLEGAL_FIELD
+        if c.p + c.g > LANES_LOG2:
             return ERR_ILLEGAL_FIELD
         for rows, cols, rows_log2 in ((c.a_rows, c.a_cols, c.a_rows_log2),
                                       (c.b_rows, c.b_cols, c.b_rows_log2)):
             if rows == 0 or rows > (1 << rows_log2) or cols == 0 or cols > (LANES >> rows_log2):
                 return ERR_ILLEGAL_FIELD
-        if c.out_lanes == 0 or c.out_lanes > (LANES >> c.reduce):
+        width = LANES >> (c.g + c.segments_log2)
+        if c.out_lanes == 0 or c.out_lanes > width:
             return ERR_ILLEGAL_FIELD
-        if 8 * c.lane_offset + c.out_lanes > LANES:
+        if 8 * c.lane_offset + ((1 << c.segments_log2) - 1) * width + c.out_lanes > LANES:
             return ERR_ILLEGAL_FIELD
+        # Assumed: the whole-word and overlap rules of segments apply to commands with DRAIN
+        if c.segments_log2 and c.drain:
+            per_word = 4 if self.resolve(c.drain_fmt) == FMT_FP32 else 8
+            if c.out_lanes % per_word or width % per_word:
+                return ERR_ILLEGAL_FIELD
+            spacing = c.drain_pitch * (PE_DIM if c.mode == MODE_OS else 1)
+            words = c.out_lanes // per_word
+            if spacing < words or ((1 << c.segments_log2) - 1) * spacing + words > UMEM_WORDS:
+                return ERR_ILLEGAL_FIELD
+        if c.pair:
+            inner = self.levels[0]
+            if (inner.trip != 2 or inner.pe_reduce or inner.acc_reduce or inner.out_tail
+                    or inner.row_inc or inner.lane_off_inc or inner.drain_inc or c.g == 0
+                    or c.mode == MODE_OS):
+                return ERR_ILLEGAL_FIELD
         # Assumed: a region of length 0 is a field fault, and the lane-offset rule is
         # checked on the command's own lane offset, not on the stepped ones
         if any(s != SPACE_NONE and length == 0 for s, _, length in c.regions):
@@ -818,7 +874,7 @@ class Model:
             for name in ("slot", "a_hold", "b_hold", "pe"):
                 step[name] %= 4
             step.update(pe_first=pe_first, pe_last=pe_last, acc_first=acc_first,
-                        acc_last=acc_last)
+                        acc_last=acc_last, inner=index[0])
             yield step
 
     def operand(self, c, step, side):
@@ -838,7 +894,8 @@ class Model:
         present = ((lane // per_row) < step[side + "_rows"]) & ((lane % per_row) < step[side + "_cols"])
         words_used = addresses[np.unique(lane[present] // 8)] if present.any() else addresses[:0]
         source = route_map(getattr(c, side + "_pattern"), step[side + "_off"],
-                           getattr(c, side + "_group"), getattr(c, side + "_transpose"))
+                           getattr(c, side + "_group"), getattr(c, side + "_transpose"),
+                           skip_log2=getattr(c, side + "_skip"))
         return (fn.bf16_bits_to_f32(values[source]), present[source], unknown[source], words_used)
 
     def run_contract(self, index, c):
@@ -922,10 +979,20 @@ class Model:
                     total, total_present = mac(xs[:, k, :], ys[:, k, :], prod, total, total_present)
                 updates.append((step["row"], step["drain"], total.reshape(-1),
                                 total_present.reshape(-1)))
+            reduced = []
             for row, drain_addr, vector, present in updates:
-                reduced, reduced_present = reduce_lanes(vector, present, c.reduce)
-                cells, words = self.update(index, c, step, row, drain_addr, reduced,
-                                           reduced_present, log)
+                lanes, lanes_present = reduce_lanes(vector, present, c.g, c.p)
+                reduced.append((row, drain_addr, lanes, lanes_present))
+            if c.pair and reduced:
+                # The stage holds the first half of each pair and sends on the sum
+                if step["inner"] == 0:
+                    held = reduced
+                    continue
+                reduced = [(row, drain_addr, add_present(first[2], first[3], lanes, present),
+                            first[3] | present)
+                           for first, (row, drain_addr, lanes, present) in zip(held, reduced)]
+            for row, drain_addr, lanes, present in reduced:
+                cells, words = self.update(index, c, step, row, drain_addr, lanes, present, log)
                 acc_cells.extend(cells)
                 drain_words.extend(words)
         # Regions must cover every access, or the result would depend on timing
@@ -940,11 +1007,15 @@ class Model:
 
     def update(self, index, c, step, row, drain_addr, vector, present, log):
         out = step["out"]
+        width = LANES >> (c.g + c.segments_log2)
+        segments = 1 << c.segments_log2
+        spacing = c.drain_pitch * (PE_DIM if c.mode == MODE_OS else 1)
         first_lane = 8 * step["lane_off"]
-        if first_lane + out > LANES:
+        if first_lane + (segments - 1) * width + out > LANES:
             raise CaseError("command %d puts output lanes beyond the row" % index)
-        lanes = first_lane + np.arange(out)
-        values, present = vector[:out], present[:out]
+        source = (np.arange(segments)[:, None] * width + np.arange(out)).reshape(-1)
+        lanes = first_lane + source
+        values, present = vector[source], present[source]
         overwrite = step["acc_first"] and not c.accumulate
         target = lanes[present]
         if not overwrite and self.acc_unknown[row, target].any():
@@ -969,19 +1040,23 @@ class Model:
             if np.isnan(drained[present]).any():
                 log["nan"] = True
                 self.note_nan(index)
-            for w in range((out + per_word - 1) // per_word):
-                lo, hi = w * per_word, min(out, (w + 1) * per_word)
-                if not present[lo:hi].any():
-                    continue
-                chunk = np.zeros(per_word, np.float32)
-                chunk[:hi - lo] = drained[lo:hi]
-                if fp32:
-                    data = fn.canonical(chunk).view(np.uint8)
-                else:
-                    data = fn.fp32_to_bf16_bits(chunk).view(np.uint8)
-                address = (drain_addr + w) % UMEM_WORDS
-                self.umem.write_word(address, data)
-                words.append(address)
+            for s in range(segments):
+                seg_values = drained[s * out:(s + 1) * out]
+                seg_present = present[s * out:(s + 1) * out]
+                base = drain_addr + s * spacing
+                for w in range((out + per_word - 1) // per_word):
+                    lo, hi = w * per_word, min(out, (w + 1) * per_word)
+                    if not seg_present[lo:hi].any():
+                        continue
+                    chunk = np.zeros(per_word, np.float32)
+                    chunk[:hi - lo] = seg_values[lo:hi]
+                    if fp32:
+                        data = fn.canonical(chunk).view(np.uint8)
+                    else:
+                        data = fn.fp32_to_bf16_bits(chunk).view(np.uint8)
+                    address = (base + w) % UMEM_WORDS
+                    self.umem.write_word(address, data)
+                    words.append(address)
         return cells, words
 
 
@@ -992,19 +1067,26 @@ def mac(a, b, product_present, old, old_present):
     return value, product_present | old_present
 
 
-def reduce_lanes(vector, present, group_log2):
-    """Fold 2**g engines into one, highest bit of r first, lower plus upper."""
-    groups = NUM_ENGINES >> group_log2
-    v = vector.reshape(groups, 1 << group_log2, 4)
-    p = present.reshape(groups, 1 << group_log2, 4)
+def reduce_lanes(vector, present, g, p=2):
+    """Sum the lanes that differ in bits [p, p + g), highest bit first, lower plus upper.
+
+    Lane (h, r, l) goes to output lane h * 2**p + l. The old engine groups are p = 2.
+    """
+    v = vector.reshape(-1, 1 << g, 1 << p)
+    s = present.reshape(-1, 1 << g, 1 << p)
     while v.shape[1] > 1:
         half = v.shape[1] // 2
         lo, hi = v[:, :half], v[:, half:]
-        lo_p, hi_p = p[:, :half], p[:, half:]
-        both = fn.fp32_add(lo, hi)
-        v = np.where(lo_p & hi_p, both, np.where(lo_p, lo, hi)).astype(np.float32)
-        p = lo_p | hi_p
-    return v.reshape(-1), p.reshape(-1)
+        lo_p, hi_p = s[:, :half], s[:, half:]
+        v = add_present(lo, lo_p, hi, hi_p)
+        s = lo_p | hi_p
+    return v.reshape(-1), s.reshape(-1)
+
+
+def add_present(x, x_present, y, y_present):
+    """x + y with present bits: one absent operand gives the other bit for bit."""
+    both = fn.fp32_add(x, y)
+    return np.where(x_present & y_present, both, np.where(x_present, x, y)).astype(np.float32)
 
 
 # Imported last, because the vector unit's module reads this one's constants

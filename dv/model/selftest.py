@@ -11,6 +11,7 @@ import cases
 import fnp_model as fm
 import fnp_numerics as fn
 import fnp_vector as fv
+import tiling_cases  # noqa: F401, registers the tiling_ cases
 import vector_cases  # noqa: F401, registers the vector_ cases
 
 
@@ -403,6 +404,238 @@ def check_vector_decode():
                               z=(0, 64, fm.FMT_INT8), z2=(0, 8, fm.FMT_FP32)), model.resolve)
     assert vec.accesses() == 64 * 32 * 2 + 64 * 8
 
+# Engine tiling: routes, lane reductions, PAIR, drain segments and their legality
+
+
+def check_routes():
+    """Band and grid against the worked examples and a bit-by-bit rebuild of q(o)."""
+    lanes = np.arange(fm.LANES)
+    grid = fm.route_map(fm.GRID, 0, 2, 0, skip_log2=3)
+    r, c, i = lanes // 32, (lanes // 4) % 8, lanes % 4
+    assert np.array_equal(grid, 4 * r + i)
+    grid = fm.route_map(fm.GRID, 0x60, 2, 0, skip_log2=3)
+    assert np.array_equal(grid, 0x60 | (4 * r + i))
+    band = fm.route_map(fm.BAND, 0x14, 2, 0, skip_log2=3)
+    assert np.array_equal(band, (lanes & 0x63) | 0x14)
+    # L + S = 7 leaves only the offset in the grid and only the low bits in the band
+    for pattern in (fm.BAND, fm.GRID):
+        got = fm.route_map(pattern, 0x55, 3, 0, skip_log2=4)
+        assert np.array_equal(got, (0x55 & 0x78) | (lanes & 7))
+    # S = 0 is identity for both
+    for pattern in (fm.BAND, fm.GRID):
+        assert np.array_equal(fm.route_map(pattern, 0x3A, 5, 0, skip_log2=0), lanes)
+    for group in range(8):
+        for skip in range(8 - group):
+            for offset in (0, 0x2D, 0x7F):
+                want_band, want_grid = [], []
+                for o in range(fm.LANES):
+                    bits_o = [(o >> k) & 1 for k in range(7)]
+                    bits_off = [(offset >> k) & 1 for k in range(7)]
+                    band_bits = [bits_off[k] if group <= k < group + skip else bits_o[k]
+                                 for k in range(7)]
+                    grid_bits = [bits_off[k] if k >= 7 - skip
+                                 else bits_o[k + skip] if k >= group else bits_o[k]
+                                 for k in range(7)]
+                    want_band.append(sum(b << k for k, b in enumerate(band_bits)))
+                    want_grid.append(sum(b << k for k, b in enumerate(grid_bits)))
+                got = fm.route_map(fm.BAND, offset, group, 0, skip_log2=skip)
+                assert list(got) == want_band, (group, skip, offset)
+                got = fm.route_map(fm.GRID, offset, group, 0, skip_log2=skip)
+                assert list(got) == want_grid, (group, skip, offset)
+    # Transpose follows the route: a 16 x 8 block seen transposed holds row m, element k
+    # at lane 16 k + m, so grid output 32 r + 4 c + i (m = 4 r + i, k = 0) is held lane 8 m
+    held = fm.route_map(fm.GRID, 0, 2, 4, skip_log2=3)
+    assert np.array_equal(held, 8 * (4 * r + i))
+
+
+def slow_reduce(values, present, g, p):
+    """Group sums lane by lane: members in order of r, folded highest bit first."""
+    outputs = fm.LANES >> g
+    got, got_present = np.zeros(outputs, np.float32), np.zeros(outputs, bool)
+    for out in range(outputs):
+        h, low = out >> p, out & ((1 << p) - 1)
+        members = [(h << (p + g)) | (r << p) | low for r in range(1 << g)]
+        terms = [(values[x], present[x]) for x in members]
+        while len(terms) > 1:
+            half = len(terms) // 2
+            folded = []
+            for (x, px), (y, py) in zip(terms[:half], terms[half:]):
+                if px and py:
+                    sum_bits = fn.sf_add_bits(int(np.float32(x).view(np.uint32)),
+                                              int(np.float32(y).view(np.uint32)))
+                    folded.append((np.uint32(sum_bits).view(np.float32), True))
+                else:
+                    folded.append((x if px else y, px or py))
+            terms = folded
+        got[out], got_present[out] = terms[0]
+    return got, got_present
+
+
+def check_reduction(rng):
+    """Every (g, p) against a lane-by-lane fold, and the worked g = 2 order."""
+    x = np.zeros(fm.LANES, np.float32)
+    x[0:4] = [1.0, -1.0, 2.0 ** -24, 2.0 ** -24]
+    out, _ = fm.reduce_lanes(x, np.ones(fm.LANES, bool), 2, 0)
+    # (x0 + x2) + (x1 + x3) rounds 1 + 2^-24 to 1, where (x0 + x1) + (x2 + x3) gives 2^-23
+    assert out[0] == np.float32(2.0 ** -24), out[0]
+    out, _ = fm.reduce_lanes(np.arange(fm.LANES, dtype=np.float32), np.ones(fm.LANES, bool), 1, 6)
+    assert np.array_equal(out, np.arange(64) * 2 + 64)
+    for g in range(1, 8):
+        for p in sorted({0, 2, 7 - g}):
+            if p + g > 7:
+                continue
+            values = special_f32(rng, fm.LANES).view(np.float32)
+            present = rng.random(fm.LANES) < 0.8
+            got, got_present = fm.reduce_lanes(values, present, g, p)
+            want, want_present = slow_reduce(values, present, g, p)
+            assert np.array_equal(got_present, want_present), (g, p)
+            assert np.array_equal(got.view(np.uint32)[got_present],
+                                  want.view(np.uint32)[want_present]), (g, p)
+    # The engine groups of earlier revisions are p = 2
+    values = special_f32(rng, fm.LANES).view(np.float32)
+    for g in range(6):
+        got, _ = fm.reduce_lanes(values, np.ones(fm.LANES, bool), g, 2)
+        groups = values.reshape(fm.NUM_ENGINES >> g, 1 << g, 4)
+        while groups.shape[1] > 1:
+            half = groups.shape[1] // 2
+            groups = fn.fp32_add(groups[:, :half], groups[:, half:])
+        assert np.array_equal(got.view(np.uint32), groups.reshape(-1).view(np.uint32))
+
+
+def segment_model(mode, g, segments_log2, out_lanes, lane_offset, pitch, fp32):
+    model = fm.Model()
+    words = fm.contract(mode=mode, drain=1, drain_fmt=fm.FMT_FP32 if fp32 else fm.FMT_BF16,
+                        reduce_lanes=g, reduce_pos=0, segments_log2=segments_log2,
+                        out_lanes=out_lanes, lane_offset=lane_offset, drain_addr=0x100,
+                        drain_pitch=pitch)
+    return model, fm.Contract(words)
+
+
+def check_segments():
+    """An update writes lane 8 lane_offset + s W + x, and segment s drains at s spacings."""
+    for mode, spacing_unit in ((fm.MODE_OS, 4), (fm.MODE_WS, 1), (fm.MODE_IS, 1)):
+        # g = 1, G = 2: W = 16, out 8 lanes a segment, BF16 one word each
+        model, c = segment_model(mode, 1, 2, 8, 1, 5, False)
+        step = dict(out=8, lane_off=1, acc_first=True, acc_last=True)
+        vector = np.arange(64, dtype=np.float32) + 1
+        model.acc_unknown[3] = False
+        model.acc[3] = -1.0
+        model.update(0, c, step, 3, 0x100, vector, np.ones(64, bool), {"updates": 0})
+        want = np.full(fm.LANES, -1.0, np.float32)
+        for s in range(4):
+            want[8 + 16 * s:8 + 16 * s + 8] = vector[16 * s:16 * s + 8]
+        assert np.array_equal(model.acc[3], want)
+        for s in range(4):
+            address = 0x100 + s * 5 * spacing_unit
+            bits = model.umem.data[address].view(np.uint16)
+            assert np.array_equal(fn.bf16_bits_to_f32(bits), vector[16 * s:16 * s + 8]), (mode, s)
+    # FP32 with G = 3 and g = 0: W = 16, out 4, one word a segment
+    model, c = segment_model(fm.MODE_WS, 0, 3, 4, 0, 2, True)
+    vector = np.arange(128, dtype=np.float32)
+    model.update(0, c, dict(out=4, lane_off=0, acc_first=True, acc_last=True), 0, 0x100,
+                 vector, np.ones(128, bool), {"updates": 0})
+    for s in range(8):
+        drained = model.umem.data[0x100 + 2 * s].view(np.float32)
+        assert np.array_equal(drained, vector[16 * s:16 * s + 4])
+
+
+def check_pair():
+    """PAIR on an overwritten row equals ACC_REDUCE on level 0, which adds the same two updates."""
+    rng = np.random.default_rng(9)
+    for mode in (fm.MODE_WS, fm.MODE_IS):
+        data = fn.bf16_from_float(rng.uniform(-2, 2, 64 * 8))
+        sums = []
+        for pair in (0, 1):
+            model = fm.Model()
+            model.umem.data[0:64] = data.view(np.uint8).reshape(64, 16)
+            model.umem.unknown[0:64] = False
+            region_in = fm.umem_region(0, 64)
+            region_out = fm.umem_region(0x200, 64)
+            model.execute(0, fm.loop(0, 4, b_inc=16 if mode == fm.MODE_WS else 0,
+                                     a_inc=16 if mode == fm.MODE_IS else 0, pe_inc=1))
+            model.execute(1, fm.contract(mode=mode, preload=1, a_rows_log2=0, b_rows_log2=0,
+                                         a_rows=1, a_cols=128, b_rows=1, b_cols=128,
+                                         r0=region_in, w0=fm.acc_region(0, 1)))
+            model.execute(2, fm.loop(0, 2, acc_reduce=1 - pair, a_inc=16, b_inc=16))
+            model.execute(3, fm.contract(mode=mode, drain=1, drain_fmt=fm.FMT_FP32, a_rows=1,
+                                         a_cols=128, b_rows=1, b_cols=128, a_addr=16, b_addr=16,
+                                         reduce_lanes=1, reduce_pos=6, pair=pair, out_lanes=64,
+                                         drain_addr=0x200, r0=region_in,
+                                         w0=fm.acc_region(0, 1), w1=region_out))
+            assert model.reg["ERR_CODE"] == 0
+            assert model.contract_log[-1]["updates"] == 2 - pair
+            sums.append(model.umem.data[0x200:0x210].copy())
+        assert np.array_equal(sums[0], sums[1]), mode
+
+
+def check_tiling_legality():
+    """Each new illegal-command rule on its own, beside the legal command it breaks."""
+    base = dict(mode=fm.MODE_WS, drain=1, a_rows=1, a_cols=8, b_rows=1, b_cols=8,
+                out_lanes=8, drain_pitch=1, r0=fm.umem_region(0, 32), w0=fm.acc_region(0, 1),
+                w1=fm.umem_region(0x100, 16))
+    pair_levels = [fm.loop(0, 2)]
+    legal = [
+        dict(a_pattern=fm.BAND, a_group=3, a_skip=4),
+        dict(b_pattern=fm.GRID, b_group=4, b_skip=3),
+        dict(reduce_lanes=7, reduce_pos=0, out_lanes=1),
+        dict(reduce_lanes=3, reduce_pos=4),
+        dict(reduce_lanes=5, reduce_pos=2, out_lanes=4),
+        dict(reduce=5, reduce_pos=6, out_lanes=4),
+        dict(segments_log2=3, out_lanes=16, drain_pitch=2),
+        dict(segments_log2=3, out_lanes=8, drain_fmt=fm.FMT_FP32, drain_pitch=2, lane_offset=0),
+        dict(segments_log2=1, out_lanes=8, lane_offset=7),
+        dict(segments_log2=2, out_lanes=8, drain_pitch=0x5555),
+        dict(pair=1, reduce_lanes=1, reduce_pos=6, levels=pair_levels),
+    ]
+    illegal = [
+        ("A pattern 6", dict(a_pattern=6)),
+        ("B pattern 7", dict(b_pattern=7)),
+        ("band L + S above 7", dict(a_pattern=fm.BAND, a_group=3, a_skip=5)),
+        ("grid L + S above 7", dict(b_pattern=fm.GRID, b_group=7, b_skip=1)),
+        ("both reduction fields", dict(reduce=1, reduce_lanes=1, reduce_pos=6)),
+        ("p + g above 7", dict(reduce_lanes=7, reduce_pos=2, out_lanes=1)),
+        ("p not 0, 2 or 7 - g", dict(reduce_lanes=2, reduce_pos=3)),
+        ("output lanes above W", dict(segments_log2=2, out_lanes=40)),
+        ("output lanes 0", dict(out_lanes=0)),
+        ("last segment past the row", dict(segments_log2=1, out_lanes=8, lane_offset=8)),
+        ("segment not whole BF16 words", dict(segments_log2=1, out_lanes=4, drain_pitch=1)),
+        ("segment not whole FP32 words", dict(segments_log2=1, out_lanes=6,
+                                              drain_fmt=fm.FMT_FP32, drain_pitch=2)),
+        ("segment width not whole words", dict(segments_log2=4, reduce_lanes=1,
+                                               reduce_pos=0, out_lanes=4, drain_pitch=4)),
+        ("segments overlap", dict(segments_log2=1, out_lanes=16, drain_pitch=1)),
+        ("segments wrap onto each other", dict(segments_log2=2, out_lanes=8,
+                                               drain_pitch=0x5556)),
+        ("PAIR without a reduction", dict(pair=1, levels=pair_levels)),
+        ("PAIR with trip 3", dict(pair=1, reduce_lanes=1, reduce_pos=6, levels=[fm.loop(0, 3)])),
+        ("PAIR with ACC_REDUCE", dict(pair=1, reduce_lanes=1, reduce_pos=6,
+                                      levels=[fm.loop(0, 2, acc_reduce=1)])),
+        ("PAIR with PE_REDUCE", dict(pair=1, reduce_lanes=1, reduce_pos=6,
+                                     levels=[fm.loop(0, 2, pe_reduce=1)])),
+        ("PAIR with a row increment", dict(pair=1, reduce_lanes=1, reduce_pos=6,
+                                           levels=[fm.loop(0, 2, row_inc=1)])),
+        ("PAIR with a lane-offset increment", dict(pair=1, reduce_lanes=1, reduce_pos=6,
+                                                   levels=[fm.loop(0, 2, lane_off_inc=1)])),
+        ("PAIR with a drain increment", dict(pair=1, reduce_lanes=1, reduce_pos=6,
+                                             levels=[fm.loop(0, 2, drain_inc=1)])),
+        ("PAIR with an output tail", dict(pair=1, reduce_lanes=1, reduce_pos=6,
+                                          levels=[fm.loop(0, 2, out_tail=1)])),
+    ]
+
+    def code(extra):
+        extra = dict(extra)
+        model = fm.Model()
+        for level in extra.pop("levels", [fm.loop(0, 1)]):
+            model.execute(0, level)
+        fields = dict(base)
+        fields.update(extra)
+        return model.illegal(fm.OP_CONTRACT, fm.contract(**fields))
+
+    for extra in legal:
+        assert code(extra) == 0, extra
+    for title, extra in illegal:
+        assert code(extra) == fm.ERR_ILLEGAL_FIELD, title
+
 
 def main():
     rng = np.random.default_rng(1)
@@ -420,6 +653,12 @@ def main():
         ("SGD and AdamW steps against float64", lambda: check_vector_optimizers(rng)),
         ("contractions against float64 within K * 2^-24", check_contractions),
         ("vectorized multiply-add against SoftFloat in a contraction", check_slow_path),
+        ("band and grid routes bit by bit", check_routes),
+        ("lane reductions at every (g, p) against a lane-by-lane fold",
+         lambda: check_reduction(rng)),
+        ("drain segments of an update", check_segments),
+        ("PAIR against ACC_REDUCE on the same two updates", check_pair),
+        ("every tiling legality rule", check_tiling_legality),
         ("every fast case builds", check_cases),
     ]
     for title, step in steps:
