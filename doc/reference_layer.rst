@@ -83,83 +83,125 @@ gradients) fits easily in the 1 MiB unified memory.
 Commands
 --------
 
-Every step is an output-stationary ``CONTRACT`` with its ``LOOP`` levels, split
-where one command would exceed the machine: at most 512 rows of a K-last A
-(the accumulation rows), at most 128 columns of an M-last A and at most 128
-output lanes. Parts take accumulation rows in turn across the whole layer, so
-that consecutive parts seldom share rows and can overlap. The layout of each operand sets its block shape:
+Every step runs output-stationary with the engine tiling of the architecture
+document (section "Engine tiling (next revision)"), as the planning model
+(``python3 dv/model/fnp_tiling.py``) chooses it. The model gives each step an
+engine grid ``Er x Ec x Ek``, the order of the engine fields, the block rows
+and route of each operand and the slot tiling, and the model function
+``tt_layer`` turns that plan into the step's ``LOOP`` and ``CONTRACT``
+commands. Engine ``(er, ec, ek)`` computes output rows ``4 er + i`` and
+columns ``4 ec + j`` at k ``ek`` of a block of ``4 Er x 4 Ec`` outputs. At
+ranks 8 and 32 the fields are ordered ``ec``, ``er``, ``ek`` from the low
+engine bit up, so the ``Ek`` engines that share an output sit at the top lane
+bits. The command fields follow from the plan:
 
-=================== ===================================================
-Operand layout      Block and route
-=================== ===================================================
-A M-last            One row of 128 lanes per k, row multicast of 4
-A K-last            16 rows of 8, transpose 16, row multicast of 4
-B N-last            One row of 128 lanes per k, identity
-B K-last            16 rows of 8, transpose 16, row multicast of 16
-=================== ===================================================
+* The A route gives every engine of a row ``er`` the same four values, and
+  the B route every engine of a column ``ec``. Both are grid routes (or row
+  multicast when the operand already lies in the right lanes). The route
+  offset holds the position of the step's values inside the held block.
+* With ``Ek`` above 1 the reduction sums ``g = log2 Ek`` lanes at
+  ``p = 7 - g`` (w7), one fold for each bit of ``ek``.
+* The drain has ``G = log2 Er`` segments of ``4 Ec`` values, and the drain
+  row pitch is the output's row length, so segment ``er`` of PE row ``i``
+  lands on output row ``4 er + i``.
+* Level 0 walks the four slots over four output blocks along M (or N), each
+  slot with a hold entry of its own for the operand that differs. The k
+  levels above it have PE_REDUCE set, and the tile levels are outermost. A
+  walk moves the route offset while it stays inside a block and the block
+  address when it leaves it, so a walk is split into one level for each block
+  size it crosses.
+* Output blocks that do not fill whole tiles go to a second command whose
+  slots split K into ``P`` parts. Its innermost levels have ACC_REDUCE set and
+  advance one k-step and one slot, and part ``q`` takes the k-steps ``q``,
+  ``q + P`` and so on.
+* Every tile takes 16 accumulation rows of its own, and commands take their
+  rows in turn across the whole layer, so consecutive commands seldom share a
+  row region.
+
+The plan at ranks 32 is the following. Routes give the block rows, the
+pattern and ``L``, ``S``. Levels give the trip counts, innermost first.
+
+====== ============ ================== ================== ====== === === === ====================
+Step   Er x Ec x Ek A                  B                  Slots  G   g   p   Levels
+====== ============ ================== ================== ====== === === === ====================
+F1     4 x 2 x 4    16 rows, grid 2 1  16 rows, grid 3 2  M      2   2   5   4, 2, 2, 2, 6
+F2     2 x 16 x 1   8 rows, grid 2 4   2 rows, row        M      1           4, 2, 8, 2, 2, 4
+                                       multicast 6
+F3     4 x 8 x 1    16 rows, grid 2 3  4 rows, row        M      2           4, 4, 2, 4, 8, 3
+                                       multicast 5
+B1     4 x 4 x 2    16 rows, grid 2 2  16 rows, grid 4 2  M      2   1   6   4, 4, 12, 8, 2
+B2     8 x 4 x 1    4 rows, grid 2 2   4 rows, row        N, and 3           2, 2, 4, 128, and
+                                       multicast 4        K/2                2, 2, 2, 128
+B3     4 x 4 x 2    16 rows, grid 2 2  16 rows, grid 4 2  M      2   1   6   4, 4, 32, 2
+B4     2 x 2 x 8    16 rows, grid 2 1  16 rows, grid 3 1  M      1   3   4   4, 2, 24
+B5     2 x 16 x 1   4 rows, grid 2 4   2 rows, row        M      1           4, 2, 2, 16, 4
+                                       multicast 6
+B6     4 x 4 x 2    16 rows, grid 2 2  16 rows, grid 4 2  M      2   1   6   4, 4, 6, 2
+====== ============ ================== ================== ====== === === === ====================
+
+B2 has six output blocks of 32 x 16. Four take the slots along N, and the
+other two go to a second command whose slots split K in two. At ranks 8 the
+grids are smaller in K and F1, B4 and B6 have such a K split
+(``python3 dv/model/fnp_tiling.py --ranks 8 8 8 1 --routes`` lists them). The
+plan checks every route against the engine grid at every offset before it
+emits a command, and ``python3 dv/model/fnp_tiling.py --check`` checks the
+plan's rules at every rank from 1 to 32. The tiled commands give no tails, so
+a step whose matrices fill a block only in part (F1 and B6 at ranks 8, 16,
+24, 1, where K or N is 24 against blocks of 16) keeps the plan of 4 x 4
+engine blocks that every step used before the engine tiling.
 
 The model function ``tt_layer`` builds the loads, the work and the stores of
 the whole layer at ranks of our choice and returns a check of ``Y``, ``dX``
 and the three core gradients against a float64 chain on the same BF16 inputs.
 Because the intermediates are rounded to BF16, this check allows a normwise
 error of 2^-6. The bound of K x 2^-24 is checked on single contractions, where
-the result is FP32. Two top-level cases use it: ``ttlayer_small`` at ranks
-8, 8, 8, 1 and ``ttlayer_r32`` at 32, 32, 32, 1. The second is slow and is
-meant for a separate target.
+the result is FP32. Three top-level cases use it: ``ttlayer_small`` at ranks
+8, 8, 8, 1, ``ttlayer_r32`` at 32, 32, 32, 1, and ``ttlayer_mixed`` at 24,
+16, 8, 2, whose plan tiles some steps one row of output blocks at a time and
+cuts nests deeper than six levels into several commands. All three compare
+every stored byte with the model.
 
-Planned tiling (next revision)
-------------------------------
+Measured performance
+--------------------
 
-The figures of this section are computed by the planning model
-(``python3 dv/model/fnp_tiling.py --ranks 32 32 32 1``) for the engine
-tiling that the architecture document plans for the next revision. They are
-not measured, and the RTL does not implement that tiling yet. The measured
-figure of today is the one of ``make test-top_perf_ttlayer``, 20.7% over
-forward and backward.
+``make test-top_perf_ttlayer`` runs the layer at ranks 32 from operands
+already in the unified memory, with a memory latency of 250 cycles. Each
+window starts with a counter clear and ends with a barrier, so it also holds
+the fetch of its first commands and the retirement of its last one.
+Utilization is the layer's own M x K x N over 512 times the window's
+``CYCLES``, and every step issues exactly its M x K x N / 512 compute steps,
+so no product is repeated or padded.
 
-The plan keeps the chain, the layouts and the order of the steps. Every step
-stays output-stationary at ranks 32, but with its own engine grid
-(``Er x Ec x Ek``, K split over ``Ek`` engines) and slot tiling, so no route
-repeats a product and every step issues 512 useful products a cycle. The
-fetch column gives the words that both fetch ports read a cycle, counting
-16 words for every block:
+========= ========= ================= ============
+Window    Cycles    Layer MACs        Utilization
+========= ========= ================= ============
+Forward   4,807     2,195,456         89.2%
+Backward  9,055     4,390,912         94.7%
+Combined  13,862    6,586,368         92.8%
+========= ========= ================= ============
 
-====== ===== ===== ===== ==== ============ ====== ========== ============== ===========
-Step   M     K     N     Mode Er x Ec x Ek Slots  Fetch      Planned cycles Planned
-                                                  (words a                  utilization
-                                                  cycle)
-====== ===== ===== ===== ==== ============ ====== ========== ============== ===========
-F1     384   32    8     OS   4 x 2 x 4    M      9.0        192            100%
-F2     64    32    256   OS   2 x 16 x 1   M      3.0        1,024          100%
-F3     512   32    96    OS   4 x 8 x 1    M      3.0        3,072          100%
-B1     512   96    32    OS   4 x 4 x 2    M      5.0        3,072          100%
-B2     32    512   96    OS   8 x 4 x 1    N,     3.3        3,072          100%
-                                           then K
-B3     64    256   32    OS   4 x 4 x 2    M      5.0        1,024          100%
-B4     32    384   8     OS   2 x 2 x 8    M      10.0       192            100%
-B5     32    64    256   OS   2 x 16 x 1   M      3.0        1,024          100%
-B6     384   8     32    OS   4 x 4 x 2    M      4.2        192            100%
-====== ===== ===== ===== ==== ============ ====== ========== ============== ===========
+The combined figure is held to the requirement of 85%. The same test then
+runs every step again in a window of its own, after an empty window (a
+barrier alone, 268 cycles) that gives the fixed part. A short step is
+dominated by that fixed part, so the table also gives the step's cycles less
+the empty window. The last column is computed by the planning model, not
+measured.
 
-B2 has six output blocks of 32 x 16. Four of them take the slots along N,
-and the other two go to a second command whose slots split K in two, each
-part taking every second k-step.
+====== ==== ============ ====== ======== ======== ============ ============ ===========
+Step   Mode Er x Ec x Ek Slots  Window   Less     Utilization  Utilization  Computed
+                                cycles   empty    of window    less empty   cycles
+====== ==== ============ ====== ======== ======== ============ ============ ===========
+F1     OS   4 x 2 x 4    M      547      279      35.1%        68.8%        192
+F2     OS   2 x 16 x 1   M      1,395    1,127    73.4%        90.9%        1,024
+F3     OS   4 x 8 x 1    M      3,438    3,170    89.4%        96.9%        3,072
+B1     OS   4 x 4 x 2    M      3,431    3,163    89.5%        97.1%        3,072
+B2     OS   8 x 4 x 1    N, K/2 3,519    3,251    87.3%        94.5%        3,072
+B3     OS   4 x 4 x 2    M      1,381    1,113    74.2%        92.0%        1,024
+B4     OS   2 x 2 x 8    M      543      275      35.4%        69.8%        192
+B5     OS   2 x 16 x 1   M      1,395    1,127    73.4%        90.9%        1,024
+B6     OS   4 x 4 x 2    M      553      285      34.7%        67.4%        192
+====== ==== ============ ====== ======== ======== ============ ============ ===========
 
-The measured windows also hold the fetch of the first commands (250 cycles
-of DRAM latency in the test), the retirement of the last command and the
-wait of F3 for F2 and F1 (about 75 cycles), so the model plans 4,698 cycles
-for the forward pass (91.3%), 8,911 for the backward pass (96.2%) and 13,609
-for both, 94.5% against the requirement of 85%.
-
-The margin depends on three things the model assumes: 64 writeback credits
-(with today's 8 the same plan reaches 71%), no bank-conflict stalls once the
-loop expander runs ahead, and steps of the next command issuing while the
-previous one drains. The second is not shown. Stalls have been measured
-only with both fetch ports taking a block every step, where transposed
-fetches still lose more than plain ones, so the requirement that transposed
-fetches take the same cycles as plain ones stays open under the plan. The
-steps above read at most a third of that rate, and the architecture
-document gives the model's figures with a stall term. At smaller ranks the
-fixed window costs weigh more, and the steps with K = 8 are bound by the 16
-updates that a tile sends through the reduction network, so at ranks 8, 8,
-8, 1 the model plans 76%.
+Every row was measured by ``make test-top_perf_ttlayer``. For the same plan
+the planning model computes 4,700 cycles forward (91.2%) and 8,912 backward
+(96.2%), 94.5% combined, so the measured passes take 107 and 143 cycles more.

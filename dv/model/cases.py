@@ -731,6 +731,12 @@ def ttlayer_small(seed):
 
 
 @case
+def ttlayer_mixed(seed):
+    """Reference layer at ranks 24, 16, 8, 2: blocks tiled row by row, split nests, band routes."""
+    return tt_case("ttlayer_mixed", seed, (24, 16, 8, 2))
+
+
+@case
 def ttlayer_r32(seed):
     """Reference layer forward and backward at the largest ranks. Slow."""
     return tt_case("ttlayer_r32", seed, (32, 32, 32, 1))

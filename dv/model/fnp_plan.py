@@ -1,9 +1,12 @@
 """Command lists for contractions in the three dataflow modes, and their checks."""
 
+import math
+
 import numpy as np
 
 import fnp_model as fm
 import fnp_numerics as fn
+import fnp_tiling as ft
 
 
 def ceil_div(x, y):
@@ -390,9 +393,6 @@ def outer_padded(outer, k_last_stream):
     return outer if k_last_stream else 8 * ceil_div(outer, 8)
 
 
-# Reference TT layer
-
-
 def view(parent, row0=0, col0=0, rows=None, cols=None):
     """Part of a stored matrix. Its region stays the whole parent, so that drains into one
     part never look like an overlap with the inputs of the same command."""
@@ -407,22 +407,9 @@ def view(parent, row0=0, col0=0, rows=None, cols=None):
     return part
 
 
-class AccRows:
-    """Hands out accumulation rows in turn, so that parts in a row seldom share rows."""
-
-    def __init__(self):
-        self.next = 0
-
-    def take(self, rows):
-        if self.next + rows > fm.ACC_ROWS:
-            self.next = 0
-        row = self.next
-        self.next += rows
-        return row
-
-
 def plan_os_chunked(a, a_layout, b, b_layout, c, acc_rows=None):
-    """OS contractions over parts small enough for one command each."""
+    """OS contractions of 4 x 4 engine blocks alike, over parts small enough for one
+    command each."""
     am, bm = matmul_inputs(a, a_layout, b, b_layout)
     M, N = am.shape[0], bm.shape[1]
     m_step = fm.ACC_ROWS if a_layout == "mk" else 128
@@ -441,12 +428,365 @@ def plan_os_chunked(a, a_layout, b, b_layout, c, acc_rows=None):
     return commands
 
 
+# Tiled output-stationary plans
+#
+# The planning model gives each step its engine grid (Er x Ec x Ek), engine field order,
+# block rows, routes and slot tiling, and we turn that into LOOP and CONTRACT commands.
+# Inside a held block the source lane of a value is k_local * OW + outer_local, where the
+# block spans OW values of the output dimension and KW values of k. The route offset holds
+# the position of the step's first value in the block, so a walk along M, N or k moves
+# the offset while it stays in the block and the block address once it leaves it.
+
+
+class AccRows:
+    """Hands out accumulation rows in turn, so that consecutive commands seldom share rows."""
+
+    def __init__(self):
+        self.next = 0
+
+    def take(self, rows):
+        if self.next + rows > fm.ACC_ROWS:
+            self.next = 0
+        row = self.next
+        self.next += rows
+        return row
+
+
+MODULI = dict(row_inc=fm.ACC_ROWS, slot_inc=ft.SLOTS)
+MAX_DEPTH = 6
+# Base fields of a CONTRACT, with the level increment that moves each
+SPLIT_FIELDS = (("a_addr", "a_inc", fm.UMEM_WORDS), ("b_addr", "b_inc", fm.UMEM_WORDS),
+                ("a_offset", "a_off_inc", fm.LANES), ("b_offset", "b_off_inc", fm.LANES),
+                ("drain_addr", "drain_inc", fm.UMEM_WORDS), ("slot", "slot_inc", ft.SLOTS))
+PATTERNS = {"identity": fm.IDENTITY, "broadcast": fm.BROADCAST, "row multicast": fm.ROW_MCAST,
+            "column multicast": fm.COL_MCAST, "band": fm.BAND, "grid": fm.GRID}
+
+
+class TiledOperand:
+    """One stored operand of a step, with the block shape and route of its plan."""
+
+    def __init__(self, side, matrix, k_last, outer_len, k_len, rows, pattern):
+        self.side, self.matrix, self.k_last = side, matrix, k_last
+        self.outer_len, self.k_len = outer_len, k_len
+        self.rows = rows
+        self.rows_log2 = rows.bit_length() - 1
+        self.outer_width = rows if k_last else fm.LANES // rows
+        self.k_width = fm.LANES // self.outer_width
+        self.pattern = PATTERNS[pattern[0]]
+        self.group = pattern[1] if len(pattern) > 1 else 0
+        self.skip = pattern[2] if len(pattern) > 2 else 0
+
+    def block_words(self, axis):
+        """Address distance of the next block along the output dimension or along k."""
+        pitch = self.matrix.pitch
+        if axis == "outer":
+            return self.outer_width * pitch if self.k_last else self.outer_width // 8
+        return self.k_width // 8 if self.k_last else self.k_width * pitch
+
+    def width(self, axis):
+        return self.outer_width if axis == "outer" else self.k_width
+
+    def scale(self, axis):
+        return 1 if axis == "outer" else self.outer_width
+
+    def start(self, outer, k):
+        """Block address and route offset of the step whose values start at (outer, k)."""
+        outer_block = outer - outer % self.outer_width
+        k_block = k - k % self.k_width
+        if self.k_last:
+            address = self.matrix.base + outer_block * self.matrix.pitch + k_block // 8
+        else:
+            address = self.matrix.base + k_block * self.matrix.pitch + outer_block // 8
+        offset = (k - k_block) * self.outer_width + (outer - outer_block)
+        return address % fm.UMEM_WORDS, offset
+
+    def valid(self):
+        """Valid rows and columns. Every plan of the layer fills its blocks, or has one."""
+        for length, width in ((self.outer_len, self.outer_width), (self.k_len, self.k_width)):
+            if length % width and length > width:
+                raise ValueError("%s needs a tail of %d in blocks of %d" % (
+                    self.side, length % width, width))
+        outer = min(self.outer_width, self.outer_len)
+        k = min(self.k_width, self.k_len)
+        return (outer, k) if self.k_last else (k, outer)
+
+    def fields(self):
+        rows, cols = self.valid()
+        s = self.side
+        return {s + "_stride": self.matrix.pitch, s + "_rows_log2": self.rows_log2,
+                s + "_transpose": self.rows_log2 if self.k_last else 0,
+                s + "_pattern": self.pattern, s + "_group": self.group, s + "_skip": self.skip,
+                s + "_rows": rows, s + "_cols": cols}
+
+    def check_route(self, lane_of, step_outer, ek):
+        """Every output lane receives the value the engine grid asks for, at every offset."""
+        transpose = self.rows_log2 if self.k_last else 0
+        o = np.arange(fm.LANES)
+        outer_rel, k_rel = lane_of(o)
+        for outer0 in range(0, self.outer_width, step_outer):
+            for k0 in range(0, self.k_width, ek):
+                offset = k0 * self.outer_width + outer0
+                outer_local, k_local = outer0 + outer_rel, k0 + k_rel
+                if self.k_last:
+                    want = outer_local * self.k_width + k_local
+                else:
+                    want = k_local * self.outer_width + outer_local
+                got = fm.route_map(self.pattern, offset, self.group, transpose,
+                                   skip_log2=self.skip)
+                if not np.array_equal(got, want):
+                    raise ValueError("%s route misses at offset %d" % (self.side, offset))
+
+
+def walk_levels(count, periods):
+    """(stride, trip) levels of a walk of count units, cut where a block ends."""
+    cuts = sorted({p for p in periods if 1 < p < count})
+    levels, at = [], 1
+    for cut in cuts:
+        levels.append((at, cut // at))
+        at = cut
+    levels.append((at, ceil_div(count, at)))
+    return levels
+
+
+def period(operand, axis, step):
+    width = operand.width(axis)
+    return width // step if step < width else 1
+
+
+def moves(level, operand, axis, step, stride, trip):
+    """Offset or address increments of one operand in a level of the given stride."""
+    s = operand.side
+    distance = stride * step
+    width = operand.width(axis)
+    if distance < width:
+        assert distance * trip <= width
+        level[s + "_off_inc"] = level.get(s + "_off_inc", 0) + distance * operand.scale(axis)
+        return 0
+    assert distance % width == 0
+    blocks = distance // width
+    level[s + "_inc"] = (level.get(s + "_inc", 0) + blocks * operand.block_words(axis)) % (
+        fm.UMEM_WORDS)
+    return blocks
+
+
+def dimension(count, walkers, fields, hold=False, limit=None):
+    """Levels of one walk. walkers are (operand, axis, elements a unit); fields are the
+    increments of the other step fields for one unit."""
+    periods = [period(op, axis, step) for op, axis, step in walkers]
+    if limit:
+        periods.append(limit)
+    levels = []
+    for stride, trip in walk_levels(count, periods):
+        level = dict(trip=trip)
+        for op, axis, step in walkers:
+            blocks = moves(level, op, axis, step, stride, trip)
+            if hold and blocks:
+                level[op.side + "_hold_inc"] = blocks % ft.HOLD_ENTRIES
+        for name, value in fields.items():
+            level[name] = (stride * value) % MODULI.get(name, fm.UMEM_WORDS)
+        levels.append(level)
+    return levels
+
+
+class TiledStep:
+    """Commands of one OS step of the planning model, and the plan they follow."""
+
+    tiled = True
+
+    def __init__(self, name, plan, a, a_layout, b, b_layout, c, acc_rows):
+        am, bm = matmul_inputs(a, a_layout, b, b_layout)
+        self.M, self.K = am.shape
+        self.N = bm.shape[1]
+        self.name, self.plan = name, plan
+        if plan["mode"] != "OS":
+            raise ValueError("%s: the host plan runs OS only, the model chose %s"
+                             % (name, plan["mode"]))
+        self.er, self.ec, self.ek = plan["er"], plan["ec"], plan["ek"]
+        order, routes = plan["route"]
+        self.order = order
+        self.A = TiledOperand("a", a, a_layout == "mk", self.M, self.K, *routes["A"])
+        self.B = TiledOperand("b", b, b_layout == "nk", self.N, self.K, *routes["B"])
+        self.c = c
+        positions = ft.engine_positions(order, dict(er=self.er, ec=self.ec, ek=self.ek))
+        self.check_grid(positions)
+        self.g = len(positions["ek"])
+        self.p = positions["ek"][0] if self.g else 0
+        if self.g and self.p != fm.LANES_LOG2 - self.g:
+            raise ValueError("%s: k engines at lane bit %d" % (name, self.p))
+        self.segments_log2 = self.er.bit_length() - 1
+        self.acc_rows = acc_rows
+        self.m_blocks = ceil_div(self.M, fm.PE_DIM * self.er)
+        self.n_blocks = ceil_div(self.N, fm.PE_DIM * self.ec)
+        self.k_steps = ceil_div(self.K, self.ek)
+        self.commands = []
+        self.summary = []
+        self.build()
+
+    def check_grid(self, positions):
+        """Routes against the engine grid: A lane i of engine (er, ec, ek) is A[4 er + i, ek]
+        and B lane j is B[ek, 4 ec + j]."""
+        def field(o, name):
+            value = 0
+            for bit, position in enumerate(positions[name]):
+                value |= ((o >> position) & 1) << bit
+            return value
+
+        def lanes(name):
+            return lambda o: (fm.PE_DIM * field(o, name) + o % fm.PE_DIM, field(o, "ek"))
+
+        self.A.check_route(lanes("er"), fm.PE_DIM * self.er, self.ek)
+        self.B.check_route(lanes("ec"), fm.PE_DIM * self.ec, self.ek)
+        # Reduced lanes are (j, ec, er), so a drained row is er segments of 4 Ec values
+        kept = [name for name in self.order if name != "ek"]
+        if self.er > 1 and self.ec > 1 and kept != ["ec", "er"]:
+            raise ValueError("%s: engine fields %s" % (self.name, "/".join(self.order)))
+
+    def contract(self, m0, n0, levels, label):
+        A, B, c = self.A, self.B, self.c
+        a_addr, a_off = A.start(m0, 0)
+        b_addr, b_off = B.start(n0, 0)
+        per_word = getattr(c, "per_word", 8)
+        out_lanes = min(fm.PE_DIM * self.ec, self.N - n0)
+        if self.segments_log2 and out_lanes % per_word:
+            raise ValueError("%s: segment of %d lanes" % (self.name, out_lanes))
+        fields = dict(a_addr=a_addr, b_addr=b_addr, a_offset=a_off, b_offset=b_off, slot=0,
+                      drain=1, drain_addr=c.base + m0 * c.pitch + n0 // per_word,
+                      drain_pitch=c.pitch, out_lanes=out_lanes,
+                      segments_log2=self.segments_log2, r0=A.matrix.region(),
+                      r1=B.matrix.region(), w1=c.region())
+        fields.update(A.fields())
+        fields.update(B.fields())
+        if self.g:
+            fields.update(reduce_lanes=self.g, reduce_pos=self.p)
+        levels = [level for level in levels if level["trip"] > 1] or [dict(trip=1)]
+        self.emit(fields, levels, label)
+
+    def emit(self, fields, levels, label):
+        """Commands of one loop nest. A nest deeper than the six levels of a command is cut
+        into one command per index of its outermost level, which never sums."""
+        if len(levels) > MAX_DEPTH:
+            outer = levels[-1]
+            if outer.get("pe_reduce") or outer.get("acc_reduce"):
+                raise ValueError("%s: %d loop levels" % (self.name, len(levels)))
+            for index in range(outer["trip"]):
+                part = dict(fields)
+                for name, increment, modulus in SPLIT_FIELDS:
+                    part[name] = (fields[name] + index * outer.get(increment, 0)) % modulus
+                self.emit(part, levels[:-1], label)
+            return
+        rows = min(fm.ACC_ROWS, self.rows_needed(levels))
+        row0 = self.acc_rows.take(rows)
+        fields = dict(fields, row=row0, depth=len(levels), w0=acc_rows_region(row0, rows))
+        loops = [fm.loop(index, **level) for index, level in enumerate(levels)]
+        self.summary.append(dict(slots=label, levels=levels, fields=fields))
+        self.commands += loops + [contract_words(fm.MODE_OS, self.c, False, **fields)]
+
+    @staticmethod
+    def rows_needed(levels):
+        """Rows that the command's steps reach, from the row increments of its levels."""
+        return fm.PE_DIM + sum((level["trip"] - 1) * level.get("row_inc", 0) for level in levels)
+
+    def build(self):
+        label = self.plan["slots"]
+        if label not in ("M", "N", "M+K", "N+K", "K", "MN", "MN+K"):
+            raise ValueError("%s: slot tiling %s" % (self.name, label))
+        if label.startswith("MN"):
+            # Blocks in rows of N, each row tiled on its own with a K split for its rest.
+            # That keeps the planned steps, though not the model's order of the blocks.
+            for m in range(self.m_blocks):
+                self.tile(m * fm.PE_DIM * self.er, self.n_blocks, 1, False)
+            return
+        along_m = label.startswith("M") or label == "K" and self.n_blocks == 1
+        if along_m:
+            self.tile(0, self.m_blocks, self.n_blocks, True)
+        else:
+            self.tile(0, self.n_blocks, self.m_blocks, False)
+
+    def tile(self, m_start, blocks, other, along_m):
+        """Slots over blocks along M (or N) from m_start, repeated over other blocks."""
+        A, B, c = self.A, self.B, self.c
+        rows_a, rows_b = fm.PE_DIM * self.er, fm.PE_DIM * self.ec
+        per_word = getattr(c, "per_word", 8)
+        full = blocks // ft.SLOTS * ft.SLOTS
+        if other != 1 and full != blocks:
+            raise ValueError("%s: K split with %d blocks across" % (self.name, other))
+        slot_walk = (A, "outer", rows_a) if along_m else (B, "outer", rows_b)
+        slot_drain = rows_a * c.pitch if along_m else rows_b // per_word
+        k_walk = [(A, "k", self.ek), (B, "k", self.ek)]
+
+        if full:
+            # Slots take four output blocks along M or N
+            levels = dimension(ft.SLOTS, [slot_walk],
+                               dict(slot_inc=1, row_inc=fm.PE_DIM, drain_inc=slot_drain), hold=True)
+            for level in dimension(self.k_steps, k_walk, {}):
+                level["pe_reduce"] = 1
+                levels.append(level)
+            tiles = full // ft.SLOTS
+            tile_rows = ft.SLOTS * fm.PE_DIM
+            if tiles > 1:
+                op, axis, step = slot_walk
+                levels += dimension(tiles, [(op, axis, ft.SLOTS * step)],
+                                    dict(row_inc=tile_rows, drain_inc=ft.SLOTS * slot_drain))
+            if other > 1:
+                walker = (B, "outer", rows_b) if along_m else (A, "outer", rows_a)
+                drain = rows_b // per_word if along_m else rows_a * c.pitch
+                levels += dimension(other, [walker], dict(row_inc=tile_rows * tiles,
+                                                          drain_inc=drain))
+            self.contract(m_start, 0, levels, "M" if along_m else "N")
+
+        rest = blocks - full
+        if rest:
+            # The blocks left over split K between the slots of a command of their own
+            parts = ft.SLOTS // math.gcd(rest, ft.SLOTS)
+            if self.k_steps < parts or self.k_steps % parts:
+                raise ValueError("%s: %d k-steps in %d parts" % (self.name, self.k_steps, parts))
+            per_tile = ft.SLOTS // parts
+            levels, stride = [], 1
+            k_levels = dimension(self.k_steps, k_walk, {}, limit=parts)
+            for level in k_levels:
+                if stride >= parts:
+                    break
+                level.update(acc_reduce=1, slot_inc=stride % ft.SLOTS)
+                levels.append(level)
+                stride *= level["trip"]
+            inner = len(levels)
+            levels += dimension(min(rest, per_tile), [slot_walk],
+                                dict(slot_inc=parts, row_inc=fm.PE_DIM, drain_inc=slot_drain),
+                                hold=True)
+            for level in k_levels[inner:]:
+                level["pe_reduce"] = 1
+                levels.append(level)
+            tiles = ceil_div(rest, per_tile)
+            if tiles > 1:
+                op, axis, step = slot_walk
+                levels += dimension(tiles, [(op, axis, per_tile * step)],
+                                    dict(row_inc=fm.PE_DIM * per_tile,
+                                         drain_inc=per_tile * slot_drain))
+            m0, n0 = (m_start + full * rows_a, 0) if along_m else (m_start, full * rows_b)
+            self.contract(m0, n0, levels, "K/%d" % parts)
+
+
+class UntiledStep:
+    """A step of the layer on the plan of 4 x 4 engine blocks, and why it is not tiled."""
+
+    tiled = False
+
+    def __init__(self, plan, reason, commands):
+        self.name, self.plan, self.reason = plan["name"], plan, reason
+        self.commands = commands
+        self.summary = []
+
+
+# Reference TT layer
+
+
 TT_MODES = (8, 12, 8)
 TT_TOKENS = 64
 
 
 def tt_layer(session, lay, ranks, passes=False):
-    """Forward and backward of the reference TT layer as OS contractions.
+    """Forward and backward of the reference TT layer, every step as the planning model
+    tiles it.
 
     ranks is (r0, r1, r2, r3). Intermediates are stored densely, so r1 and r2 must be
     multiples of 8 and 8 * r3 a multiple of 8. Returns the load commands, the work, the
@@ -507,10 +847,26 @@ def tt_layer(session, lay, ranks, passes=False):
     acc_rows = AccRows()
     layer_macs = []
 
+    planned, _ = ft.plan_layer(tuple(ranks))
+    session.tt_steps = []
+
     def step(a_mat, a_layout, b_mat, b_layout, c_mat):
         am, bm = matmul_inputs(a_mat, a_layout, b_mat, b_layout)
+        plan = planned[len(layer_macs)]
+        shape = (am.shape[0], am.shape[1], bm.shape[1], a_layout == "mk", b_layout == "nk")
+        assert shape == ft.shape_of(plan), (plan["name"], shape)
         layer_macs.append(am.shape[0] * am.shape[1] * bm.shape[1])
-        return plan_os_chunked(a_mat, a_layout, b_mat, b_layout, c_mat, acc_rows=acc_rows)
+        try:
+            tiled = TiledStep(plan["name"], plan, a_mat, a_layout, b_mat, b_layout, c_mat,
+                              acc_rows)
+        except ValueError as error:
+            # A block that the matrix fills only in part needs tails, which the tiled plan
+            # does not give, so such a step keeps the plan of 4 x 4 engine blocks
+            tiled = UntiledStep(plan, str(error), plan_os_chunked(a_mat, a_layout, b_mat,
+                                                                  b_layout, c_mat, acc_rows))
+        tiled.macs = layer_macs[-1]
+        session.tt_steps.append(tiled)
+        return tiled.commands
 
     # Forward
     work += step(g2_tall, "mk", g3m, "kn", w)
@@ -549,6 +905,9 @@ def tt_layer(session, lay, ranks, passes=False):
     exact = {"Y": Y, "dX": DX, "dG1": DG1, "dG2": DG2, "dG3": DG3}
 
     def check(model):
+        if model.reg["ERR_CODE"]:
+            raise fm.CaseError("command %d stopped the layer with error %d" % (
+                model.reg["ERR_INDEX"], model.reg["ERR_CODE"]))
         errors = {}
         for name, m in results.items():
             data, unknown = model.umem.words(np.arange(m.base, m.base + m.rows * m.pitch))

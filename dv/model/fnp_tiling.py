@@ -78,8 +78,11 @@ def operand_fits(layout_k_last, outer, k_per_step):
 
 def segment_ok(lanes, segments, extent):
     """A drained segment must be whole words when a row has several, or when the drained
-    dimension spans several blocks, because a half word would be written over its neighbour."""
-    return lanes % WORD_VALUES == 0 or (segments == 1 and extent <= lanes)
+    dimension spans several blocks, because a half word would be written over its neighbour.
+    With several segments that holds for the output lanes of the last block as well."""
+    if segments > 1:
+        return lanes % WORD_VALUES == 0 and (extent % lanes) % WORD_VALUES == 0
+    return lanes % WORD_VALUES == 0 or extent <= lanes
 
 
 # Routes

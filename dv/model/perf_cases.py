@@ -4,9 +4,10 @@ import numpy as np
 
 import fnp_model as fm
 import fnp_plan as fp
+import fnp_tiling as ft
 import fnp_vector as fv
 import vector_cases as vc
-from cases import OS, big_job, build_contraction, case, copy_job, finish, start
+from cases import IS, OS, WS, big_job, build_contraction, case, copy_job, finish, start
 from fnp_case import Session
 
 CTRL_ENABLE = 1 << 0
@@ -241,10 +242,158 @@ def perf_ttlayer(seed):
     measure(s, "backward", backward)
     s.figure("forward_layer_macs", s.layer_macs[0])
     s.figure("backward_layer_macs", s.layer_macs[1])
+
+    # Every step again in a window of its own, after an empty window that gives the fixed
+    # part (clear, first fetch, barrier and interrupt). The steps find their operands where
+    # the passes left them, so they write the same results again.
+    s.mark("perf_ttlayer empty window")
+    measure(s, "empty", [])
+    for step in s.tt_steps:
+        if not step.tiled:
+            raise fm.CaseError("%s is not tiled: %s" % (step.name, step.reason))
+        s.mark("perf_ttlayer step %s" % step.name)
+        measure(s, step.name, step.commands)
+        s.figure(step.name + "_layer_macs", step.macs)
+        for name in ("er", "ec", "ek"):
+            s.figure("%s_grid_%s" % (step.name, name), step.plan[name])
+        s.figure(step.name + "_commands", len(step.summary))
+        s.figure(step.name + "_computed_cycles", step.plan["cycles"])
     s.run(stores)
     s.tt_errors = check(s.model)
     s.errors = list(s.tt_errors.values())
     return finish(s)
+
+
+# Back-to-back work on resident operands
+
+
+B2B_SHAPE = (128, 32, 96)
+B2B_COMMANDS = 4
+B2B_STATIONARY = 128
+
+
+def b2b_os_step(s, lay, acc_rows, a, b, index):
+    """One tiled OS contraction of the planning model's plan, into its own output."""
+    M, K, N = B2B_SHAPE
+    plan = ft.plan_mode((M, K, N, True, False), "OS", ft.WB_ENTRIES)
+    c, load = lay.output(M, N, False, pitch=fp.ceil_div(N, 8))
+    step = fp.TiledStep("os%d" % index, plan, a, "mk", b, "kn", c, acc_rows)
+
+    def check(model):
+        data, unknown = model.umem.words(np.arange(c.base, c.base + M * c.pitch))
+        if unknown.any():
+            raise fm.CaseError("output %d not fully written" % index)
+        got = fp.bn(data.reshape(-1).view(np.uint16)).reshape(M, N)
+        want = a.as_float() @ b.as_float()
+        error = np.linalg.norm(got - want) / np.linalg.norm(want)
+        # The drain rounds to BF16 once
+        if not error <= 2.0 ** -8:
+            raise fm.CaseError("output %d off by %.3g" % (index, error))
+        return error
+
+    return step.commands, load, [lay.store(c)], check
+
+
+def rows_innermost(commands):
+    """The same commands with level 0 of every compute CONTRACT moved to the outermost level.
+
+    The slot level of a stationary plan sums the updates of its slots into one row, and the
+    issue stage spaces updates of one row by the adder latency. With the row level
+    innermost, consecutive steps update different rows and every step can issue at once.
+    """
+    out, loops = [], []
+    for words in commands:
+        words = list(words)
+        opcode = words[0] & 0xF
+        if opcode == fm.OP_LOOP:
+            loops.append(words)
+            continue
+        if opcode == fm.OP_CONTRACT and not fm.field(words[0], 16, 16) and len(loops) > 1:
+            loops = loops[1:] + loops[:1]
+            for level, loop in enumerate(loops):
+                loop[0] = (loop[0] & ~(0x7 << 12)) | (level << 12)
+        out += loops + [words]
+        loops = []
+    return out + loops
+
+
+def slot_base(commands, base):
+    """The same commands with every CONTRACT's slot base set to base."""
+    out = []
+    for words in commands:
+        words = list(words)
+        if words[0] & 0xF == fm.OP_CONTRACT:
+            words[7] = (words[7] & ~(0x3 << 8)) | (base << 8)
+        out.append(words)
+    return out
+
+
+def b2b_case(name, seed, mode):
+    """One contraction in a window, and three more of the same shape back to back in a
+    second window.
+
+    The second window less the first is the time of two more contractions, each starting
+    while the one before still computes. With the engines busy in every cycle once the
+    pipeline has filled, those cycles equal the compute steps they add.
+    """
+    s = resident_session(name, seed)
+    lay = fp.Layout(s, 0x0100_0000, umem_base=0x0000)
+    loads, stores, works, checks = [], [], [], []
+    if mode == OS:
+        M, K, N = B2B_SHAPE
+        a, load_a = lay.matrix(fp.random_bf16(s.rng, (M, K)), alloc_rows=M)
+        b, load_b = lay.matrix(fp.random_bf16(s.rng, (K, N)), alloc_rows=K)
+        loads += load_a + load_b
+        acc_rows = fp.AccRows()
+        for index in range(B2B_COMMANDS):
+            work, load, store, check = b2b_os_step(s, lay, acc_rows, a, b, index)
+            works.append(work)
+            loads += load
+            stores += store
+            checks.append(check)
+    else:
+        # One pass of K = 8 over 128 lanes: a preload of two slots and a compute command
+        # of 128 rows. Pairs take slots 0 and 1 and slots 2 and 3 in turn, so that a preload
+        # can run beside the compute before it, and each pair has accumulation rows of its
+        # own.
+        layouts = ("mk", "kn") if mode == WS else ("km", "kn")
+        for index in range(B2B_COMMANDS):
+            spec = (mode,) + layouts + (B2B_STATIONARY, B2B_STATIONARY, 8, 0, False)
+            plan, load, store = build_contraction(s, lay, spec, B2B_STATIONARY * index)
+            works.append(slot_base(rows_innermost(plan.commands), 2 * (index % 2)))
+            loads += load
+            stores += store
+            checks.append(plan.check)
+    start(s)
+    s.mark(name + " operands")
+    s.run(loads)
+    s.mark(name + " one command")
+    measure(s, "one", works[0])
+    s.mark(name + " three commands")
+    measure(s, "three", sum(works[1:], []))
+    s.run(stores)
+    if s.model.reg["ERR_CODE"]:
+        raise fm.CaseError("command %d is illegal" % s.model.reg["ERR_INDEX"])
+    s.errors = [check(s.model) for check in checks]
+    return finish(s)
+
+
+@case
+def perf_b2b_os(seed):
+    """Tiled OS contractions back to back, tiles of four slots of 32 k-steps."""
+    return b2b_case("perf_b2b_os", seed, OS)
+
+
+@case
+def perf_b2b_ws(seed):
+    """WS preload and compute pairs back to back."""
+    return b2b_case("perf_b2b_ws", seed, WS)
+
+
+@case
+def perf_b2b_is(seed):
+    """IS preload and compute pairs back to back."""
+    return b2b_case("perf_b2b_is", seed, IS)
 
 
 # Abort

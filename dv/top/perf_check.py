@@ -20,6 +20,8 @@ VECTOR_MIN_ACCESSES = 4096
 VECTOR_FACTOR = 1.05
 VECTOR_FILL = 200
 
+TT_STEPS = ("F1", "F2", "F3", "B1", "B2", "B3", "B4", "B5", "B6")
+
 METRIC_LINE = re.compile(r"^METRIC (\S+) (\d+)\s*$")
 
 
@@ -186,6 +188,44 @@ def check_ttlayer(judge):
     judge.at_least("forward and backward layer utilization", utilization, UTILIZATION_MIN,
                    "%.4f (%d layer MACs, %d cycles)" % (utilization, total_macs, total_cycles))
 
+    # Steps measured one a window. Only the layer figure above has a target.
+    empty = judge.value("empty_cycles")
+    judge.info("empty window, cycles", str(empty))
+    for step in TT_STEPS:
+        cycles = judge.value(step + "_cycles")
+        macs = judge.value(step + "_layer_macs")
+        grid = "x".join(str(judge.value("%s_grid_%s" % (step, name))) for name in ("er", "ec",
+                                                                                   "ek"))
+        judge.info(step + " window utilization", "%.4f (%d layer MACs, %d cycles, grid %s)" % (
+            macs / (MACS_PER_CYCLE * cycles), macs, cycles, grid))
+        own = cycles - empty
+        judge.info(step + " less empty window", "%.4f (%d cycles, %d MAC_BUSY)" % (
+            macs / (MACS_PER_CYCLE * own) if own > 0 else 0.0, own,
+            judge.value(step + "_mac_busy")))
+        judge.info(step + " computed by the planning model", "%.4f (%d cycles)" % (
+            macs / (MACS_PER_CYCLE * judge.value(step + "_computed_cycles")),
+            judge.value(step + "_computed_cycles")))
+
+
+def check_b2b(judge):
+    """Idle cycles of the work that the second window adds to the first.
+
+    The windows hold one command and three, so their difference is two commands without
+    the fill and the drain of the pipeline. Engines busy in every one of those cycles add
+    exactly as many cycles as MAC_BUSY counts, and MAC_BUSY counts every compute step.
+    """
+    judge.window("one", judge_utilization=False)
+    judge.window("three", judge_utilization=False)
+    cycles = judge.value("three_cycles") - judge.value("one_cycles")
+    busy = judge.value("three_mac_busy") - judge.value("one_mac_busy")
+    steps = judge.value("three_steps") - judge.value("one_steps")
+    if steps <= 0:
+        raise CheckError("the second window adds no compute step")
+    judge.at_most("added MAC_BUSY less added compute steps", abs(busy - steps), 0,
+                  "%d (%d against %d)" % (busy - steps, busy, steps))
+    judge.at_most("added cycles less added MAC_BUSY", cycles - busy, 0,
+                  "%d (%d cycles, %.4f busy)" % (cycles - busy, cycles, busy / cycles))
+
 
 def check_vector(judge):
     """The VECTOR's window less the same window around a NOP.
@@ -218,6 +258,9 @@ CHECKS = {
     "perf_stream": check_stream,
     "perf_abort": check_abort,
     "perf_ttlayer": check_ttlayer,
+    "perf_b2b_os": check_b2b,
+    "perf_b2b_ws": check_b2b,
+    "perf_b2b_is": check_b2b,
     "perf_vector_adamw": check_vector,
     "perf_vector_quant": check_vector,
 }

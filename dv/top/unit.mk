@@ -18,8 +18,12 @@ TOP_SMOKE_CASES := smoke_regs smoke_pslverr smoke_dma smoke_dma_bp smoke_dma_old
 TOP_MODEL_CASES := dma_roundtrip contract_os contract_ws contract_is contract_reduce padding_nan \
                    numerics ordering illegal_after_store illegal_codes dma_errors fetch_error \
                    abort_traffic reset_load prec_busy registers barrier_laps ttlayer_small \
-                   ttlayer_r32 vector_ops vector_quant vector_optim vector_order vector_illegal \
-                   vector_nan vector_abort vector_reset
+                   ttlayer_mixed ttlayer_r32 vector_ops vector_quant vector_optim vector_order \
+                   vector_illegal vector_nan vector_abort vector_reset
+# Directed cases of the engine tiling (route patterns, lane reductions, drain
+# segments) at edge sizes, listed in their own file
+-include dv/top/tiling_cases.mk
+TOP_MODEL_CASES += $(TOP_TILING_CASES)
 TOP_CASES       := $(TOP_SMOKE_CASES) $(TOP_MODEL_CASES)
 TOP_VLT_CASES   := smoke_dma_bp reset_load dma_errors
 
@@ -67,6 +71,7 @@ $(foreach case,$(TOP_VLT_CASES),$(eval $(call top_vlt_case_rules,$(case))))
 # build/perf/<case>.txt. perf-sweep runs the full stride sweep, which takes
 # too long for make test.
 TOP_PERF_CASES := perf_dense perf_transpose perf_stride perf_stream perf_abort perf_ttlayer \
+                  perf_b2b_os perf_b2b_ws perf_b2b_is \
                   perf_vector_adamw perf_vector_quant
 TOP_PERF_SWEEP := perf_stride_full
 TOP_PERF_CHECK := dv/top/perf_check.py
