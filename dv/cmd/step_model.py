@@ -545,7 +545,8 @@ def main():
         c = random_contract(rng, args.lanes, depth)
         if c["mode"] != 0 and rng.random() < 0.2:
             c["kind"] = 1
-        if rng.random() < 0.2:
+        # PAIR is legal in WS and IS only
+        if rng.random() < 0.2 and c["mode"] != 0:
             make_pair(rng, c, levels[0], args.lanes)
             ring.append(loop_command(0, levels[0]))
         assert not field_error(c, levels, args.lanes)

@@ -527,6 +527,7 @@ def tiling_illegal_variants(s, lay):
         ("PAIR with a lane-offset increment", dict(trip=2, lane_off_inc=1), pair),
         ("PAIR with a drain increment", dict(trip=2, drain_inc=1), pair),
         ("PAIR with an output tail", dict(trip=2, out_tail=1), pair),
+        ("PAIR in OS", dict(trip=2), dict(pair, mode=OS)),
     ]
     variants = []
     for title, level, extra in rules:
