@@ -88,7 +88,11 @@ A contraction is expanded by a six-level loop counter. Each level keeps
 running sums of its increments, so a step costs adds, never a multiply. The
 expander runs up to 32 steps ahead of issue, with 32 staging credits per
 operand, and the issue stage keeps its steps in a RAM behind a four-entry
-flop head. For each step it decides,
+flop head. The expander takes the next ``CONTRACT`` in the cycle of the
+previous command's last step, so consecutive commands whose regions the
+scoreboard lets through issue without a gap, and a command's hold-entry
+invalidate goes out with its first step rather than a cycle ahead of it.
+For each step it decides,
 from a copy of the hold-entry tags as they will stand when that step issues,
 whether the step installs a new block. If so, a block request goes to the
 unified memory at once, so the fetch is well under way before the step
@@ -126,7 +130,7 @@ a cycle.
 No queue in the memory holds a data word. Read requests leave only addresses
 and tags in the bank queues, and the bank's read port writes each word
 straight into the block assembly of its requester. A write request waits in
-a two-entry buffer of its port (an ``fnp_fifo``), and each bank takes a
+a two-entry buffer of its port, and each bank takes a
 word from the buffer in the cycle it grants it. Every ready that leaves the
 unit comes from a register, so no path runs from the bank arbitration into
 another unit.
@@ -358,23 +362,36 @@ entry, because its row read drives the read enables of every macro, so a
 drained block reaches the writeback buffer nine cycles after its update. The
 read-modify-write pipeline forwards the newest value of a row until that value has been
 written. Drained rows are converted and packed into a writeback buffer of
-``WB_ENTRIES`` (32) blocks, whose free entries are returned to the issue
-stage as credits. With 8 entries a 16-row tile waited about one writeback
-round trip for credits, and 32 entries took the reference layer from 11,857
-to 8,688 cycles forward and from 50,178 to 43,066 backward
-(``make test-top_perf_ttlayer``). The buffer is one 64-word macro deep
-either way.
+``WB_ENTRIES`` (64) blocks, whose free entries are returned to the issue
+stage as credits. A drained row of several segments is still one block and
+one credit, because every word carries its own address. The segment bases
+(drain address plus segment times segment stride) are registered a stage
+before each word adds its place in its segment. With 8 entries a 16-row tile
+waited about one writeback round trip for credits. The buffer fills the
+64-word depth of its macros.
 
-Engine tiling (next revision)
------------------------------
+Engine tiling
+-------------
 
-The RTL does not implement this section yet. It is the plan for the next
-revision of the sequencer, the networks, the engines and the accumulation
-memory, and its planned figures come from the planning model
-(``python3 dv/model/fnp_tiling.py``), not from a measurement. The few
-measured figures are of today's RTL and name the make target that produced
-them. What the RTL reaches today is the figure of
-``make test-top_perf_ttlayer``.
+This section was written as a plan and reviewed before its RTL (design
+review rows 27 to 37). The RTL now builds the part that output-stationary
+work needs, which is all that the reference layer uses at ranks 8 and 32:
+the engine grid with band and grid routes, slot tiling with K split,
+drain segments with writeback addresses per word, reductions over a lane-bit
+field at positions 0, 2 and ``log2 LANES - g`` with adders in every fold
+stage, the pair fold of the extra stage, 64 writeback entries, the
+invalidate with the first step and the next ``CONTRACT`` taken in the last
+step's cycle. Three parts are not built: the preload expander with its
+issue port and the network and slot orders that go with it, mode changes
+without emptying the engines, and the map of engine output cycles. A WS or
+IS preload therefore still waits for the engines to drain, and
+``make test-top_perf_b2b_ws`` and ``test-top_perf_b2b_is`` miss their
+targets (see the README). Figures called planned come from the planning
+model (``python3 dv/model/fnp_tiling.py``), not from a measurement. What
+the RTL reaches is the figure of ``make test-top_perf_ttlayer``: 92.8%
+combined, 89.2% forward and 94.7% backward, against the planning model's
+91.2%, 96.2% and 94.5%, with the per-step figures in the document
+"Reference TT layer".
 
 The reference layer loses most of its cycles for three reasons. Every step
 fills the 32 engines with the same 4 x 4 outer product shape, so a narrow
@@ -580,18 +597,16 @@ Issue without idle cycles
 
 The issue stage keeps its rules and loses its waits:
 
-* ``WB_ENTRIES`` grows from 8 to 64. A credit is still taken at issue and
-  returned when the row has landed, and the round trip is about 60 cycles,
-  so 64 credits cover the tiles in flight down to tiles of 16 cycles
-  (``16 * ceil(60 / 16) = 64``). The buffer moves from flops into the 1R1W
-  RAM wrapper, 64 entries of 32 words and their addresses. The credits
-  already limit today's RTL. With ``WB_ENTRIES`` set to 32 and nothing else
-  changed, ``make test-top_perf_ttlayer`` measured 49.4% forward (8,688
-  cycles), 19.9% backward (43,066 cycles) and 24.9% combined, against
-  36.2%, 17.1% and 20.7% with 8.
+* ``WB_ENTRIES`` is 64. A credit is still taken at issue and returned when
+  the row has landed, and the round trip is about 60 cycles, so 64 credits
+  cover the tiles in flight down to tiles of 16 cycles
+  (``16 * ceil(60 / 16) = 64``). The buffer holds 64 entries of 32 words
+  and their addresses in the 1R1W RAM wrapper. With the untiled plan of the
+  reference layer, 32 entries instead of 8 took ``make
+  test-top_perf_ttlayer`` from 20.7% to 24.9% combined.
 * The invalidate of a command's hold entries is applied in the cycle of its
   first step, since the distribution network already empties the entries
-  before a same-cycle install. Today this costs one cycle per command.
+  before a same-cycle install. Before, this cost one cycle per command.
 * The loop expander starts the next ``CONTRACT`` as soon as the previous one
   has been expanded, so its first blocks are fetched while the previous
   command still computes, and its first step issues in the cycle after the

@@ -5,13 +5,15 @@ The architecture plan was reviewed against the requirements before design
 work, and read a second time later. The reworked unified memory and the
 vector unit were reviewed the same way before their RTL was taken in
 (rows 18 to 26), and so was the engine-tiling plan before its RTL
-(rows 27 to 37). The registered unified-memory readies, the write buffers,
+(rows 27 to 37, the part of it that is built is named in the
+architecture document's section "Engine tiling"). The registered unified-memory readies, the write buffers,
 the vector-write order, the deeper fetch-ahead and the split counters were
 reviewed after their RTL was written (rows 38 to 44). Each row below is a fault that was shown with a concrete
 case, the fix now in the specification (for rows 27 to 37, in the plan of
-the architecture document's section "Engine tiling (next revision)"), and
-the test or run that covers it. Tests of the engine tiling that do not
-exist yet are marked as planned. A target that a covering test misses is
+the architecture document's section "Engine tiling"), and
+the test or run that covers it. Tests of parts of the engine tiling that are
+not built (the preload expander and mode changes without draining) are marked
+as planned. A target that a covering test misses is
 listed in the known issues of the README.
 
 .. list-table::
@@ -157,7 +159,7 @@ listed in the known issues of the README.
      - K split over four slots in runs of ``ceil(k-steps / 4)``: M = 12, K = 5, N = 8 on a 4 x 8 x 1 grid is one output block, and slot 3, the ``acc_last`` part, gets k 6 and 7, both absent. Its update has no present lane, so ``W`` is never drained. The planning model planned such steps wherever a split command had 5, 6 or 9 k-steps.
      - high
      - Part ``q`` of ``P`` takes k-steps ``q``, ``q + P``, ``q + 2P`` and so on, and K is split only when a command has at least ``P`` k-steps, so every part holds a present k. An empty part is outside the rules for host software, because the decoder cannot see which k are present.
-     - ``python3 dv/model/fnp_tiling.py --check`` (every plan over r0, r1 and r2 of 1 to 32 and r3 of 1 and 2, no part without a k-step), planned ``top_tile_ksplit`` (M = 12, N = 8 and K = 5, 6 and 9 split over four slots, output checked against the model)
+     - ``python3 dv/model/fnp_tiling.py --check`` (every plan over r0, r1 and r2 of 1 to 32 and r3 of 1 and 2, no part without a k-step), ``top_tiling_os_grid`` (M = 12, N = 8 and K = 5, 6 and 9 split over four slots on 4 x 8 x 1, output checked against the model and against float64)
    * - 28
      - WS: c1 computes on slots 0 and 1 for 64 steps, c2 preloads slots 2 and 3, c3 computes on them, c4 preloads slots 0 and 1. c1 waits 20 cycles for a late A block at step 40 with no step in flight, c4's preload of slot 0 issues, and steps 40 to 63 of c1 use the next set's B.
      - high
@@ -177,17 +179,17 @@ listed in the known issues of the README.
      - F1 at ranks 32 reads a new 16-word A block per slot every two steps and a 16-word band block of B every four steps for 4 used words, 12 words a cycle against the stated 6. B4's 2-row band block of B at a stride of one word is needed every step, port B's whole rate, and B4 fetches 24 words a cycle against the stated 5.
      - medium
      - The planning model counts the fetched blocks of each port from the loop order and the hold entries, 16 words each, takes the block rows with the fewest blocks where cycles tie, and holds a command to one block a cycle a port. At ranks 32 the plan fetches at most 10 words a cycle (B4) and half a block a cycle on one port, and no bank stall is stated as an assumption.
-     - ``python3 dv/model/fnp_tiling.py --routes`` (words and blocks a cycle of every step), planned ``top_perf_ttlayer`` on the tiled RTL
+     - ``python3 dv/model/fnp_tiling.py --routes`` (words and blocks a cycle of every step), ``top_perf_ttlayer`` on the tiled RTL (92.8% combined, the per-step figures in the document "Reference TT layer")
    * - 32
      - A WS ``CONTRACT`` with PAIR whose loop gives 3 updates: update 3 is held and added to the next command's first update, and nothing defines the partner, the row and flags of the sum, or what abort does with a held half.
      - medium
      - A pair is the two indices of loop level 0, which must have a trip count of 2, no PE_REDUCE or ACC_REDUCE, no output-lanes tail and zero row, lane-offset and drain increments. The sum, earlier plus later, takes the later update's row, flags and drain address. Any other use is illegal, other updates pass the held half unchanged, and abort drops it.
-     - planned ``top_contract_pair`` (WS and IS with two K halves in two slots, an OS drain between the halves, results against the model), planned ``top_illegal_codes`` cases for PAIR, ``rnet_lanes`` proof extended to PAIR
+     - ``top_tiling_pair`` (WS and IS with PAIR at g = 1 to 7 and p = 0, 2 and 7 - g, with ACCUMULATE and segments, results against the model), ``top_tiling_illegal`` (one illegal CONTRACT for each PAIR rule, and PAIR in OS, which is illegal because an OS step ends four updates), ``rnet16_sim`` and ``rnet128_sim`` (zero to three unpaired updates between the halves, abort with a held half), ``rnet_lanes`` proof extended to PAIR; an OS drain between the halves at the top level is not directed
    * - 33
      - An OS step at cycle t and a WS step at t + 1 are both in PE (0, j)'s four-stage MAC. The OS result must return to the slot accumulator and the WS result go to PE row 1 with an addend of 0, but the engine's mode is one register.
      - medium
      - A WS or IS step follows an OS step after ``MAC_LATENCY - 1`` (3) idle cycles, so every operation in an engine's MAC runs in one mode. The planning model counts the gap.
-     - planned ``ce_sim`` case (OS then WS and OS then IS at the smallest gap, against the model), planned ``cmd_steps_mode_sim`` (issue cycles after an OS step checked)
+     - Not built in this revision: a mode change still waits for the engines to empty, so the case cannot arise. Planned ``ce_sim`` case (OS then WS and OS then IS at the smallest gap, against the model) and ``cmd_steps_mode_sim`` (issue cycles after an OS step checked) for when it is built
    * - 34
      - IS with ``Er = Ec = 2`` and ``ec`` always lowest gives reduced lanes ``(i, ec, er)``, so the first 8-lane segment mixes rows 0 to 3 of column 0 with rows 0 to 3 of column 1.
      - low
@@ -202,12 +204,12 @@ listed in the known issues of the README.
      - OS with ``G = 2`` and a drain pitch of 0 puts the four segments of one row on the same words in one writeback request, and no outcome is given.
      - low
      - With ``G`` above 0, overlapping segments are illegal: the segment spacing (``4 * pitch`` in OS, pitch in WS and IS) must be at least the words of the output lanes, and no segment may wrap past 2^16 words onto another.
-     - planned ``top_illegal_codes`` cases (pitch 0, a spacing one word short, a wrapping segment), ``python3 dv/model/fnp_tiling.py --check``
+     - ``top_tiling_illegal`` (segments that overlap, segments that wrap onto each other, segments not whole BF16 or FP32 words), ``cmd_fields_sim`` (pitch 0 and a spacing one word short against their legal neighbours), ``python3 dv/model/fnp_tiling.py --check``
    * - 37
      - The output-lanes limit and the lane-offset check used the group of w3 alone, the new rules used the constant 7, the cost table added to 285,000 cells and not 275,000, the writeback RAM is 64 x (4,096 + 512) bits = 288 Kbit and not 256, and B4's writeback counted 16 drained rows where only the last K part's 4 drain.
      - low
      - Output lanes up to ``LANES >> (g + G)``, the lane offset checked against the last lane of the last segment, log2 ``LANES`` in every route and reduction rule, the cost table recomputed (about 290,000 cells, 288 Kbit), and the model counts only the drained rows of the last part.
-     - planned ``top_illegal_codes`` cases at the new limits, ``python3 dv/model/fnp_tiling.py --check``
+     - ``top_tiling_illegal`` (output lanes above the segment, the last segment past the row, p + g above 7, both reduction fields set), ``cmd_fields_sim`` and ``cmd_fields_small_sim`` (each rule at its limit against its legal neighbour, 128 and 16 lanes), ``python3 dv/model/fnp_tiling.py --check``
    * - 38
      - A counter's low half wraps, the carry reaches the high half two cycles later, and a LO read in between copies the old high half, so software reads 2^32 too little. A clear in that cycle could leave the carry behind.
      - medium
@@ -227,12 +229,12 @@ listed in the known issues of the README.
      - The scoreboard compares a new entry in the cycle after its allocation. Read literally, the head could issue before the compare is registered, and a retirement in the compare cycle could set a dependency that is never cleared.
      - medium
      - An entry cannot issue while its compare is pending, the compare takes only the entries live and not retiring in the allocation cycle, and a retirement in the compare cycle is masked out. The RTL was built this way, and the text now says so.
-     - ``a_retire_issued`` and the scoreboard assertions in every ``cmd`` test; a directed case with a retirement in the compare cycle is not written yet
+     - ``a_retire_issued`` and the scoreboard assertions in every ``cmd`` test, ``cmd_compare_retire_sim`` and ``_vlt`` (a retirement in the compare cycle, reading scoreboard signals inside the unit)
    * - 42
      - An abort with command fetches in flight: the DMA engine discards their beats, and a count of commands in flight that only a clear turns stale would drop the first commands after the restart or keep the sequencer from going idle.
      - medium
      - An abort zeroes the counts of commands in flight and of stale commands. The RTL was built this way, and the text now says so.
-     - ``top_abort_traffic`` (abort and restart with the commands already fetched); a directed abort with command fetches in flight followed by a restart is not written yet
+     - ``top_abort_traffic`` (abort and restart with the commands already fetched), ``cmd_abort_fetch_sim`` and ``_vlt`` (abort with command fetches in flight, then a restart)
    * - 43
      - The unified memory misses the clock by 394 ps with an ideal clock, from a fetch queue head through the lane choice and bank arbitration into the access register, while the text called the unit timed.
      - medium
@@ -242,4 +244,4 @@ listed in the known issues of the README.
      - A clear arrives between the two beats of one command. Counted in beats, the first beat would stay in the buffer and pair with a refetched command.
      - low
      - The count is in whole commands: a command whose second beat is still on its way is counted as stale and dropped as a whole. The text now says so.
-     - ``cmd_stop_clear_sim``, ``cmd_stop_clear_vlt`` (stop, clear and re-enable with bursts in flight); a clear between the two beats of one command is not directed yet
+     - ``cmd_stop_clear_sim``, ``cmd_stop_clear_vlt`` (stop, clear and re-enable with bursts in flight), ``cmd_clear_beat_sim`` and ``_vlt`` (a clear between the two beats of one command)

@@ -84,7 +84,7 @@ Commands
 --------
 
 Every step runs output-stationary with the engine tiling of the architecture
-document (section "Engine tiling (next revision)"), as the planning model
+document (section "Engine tiling"), as the planning model
 (``python3 dv/model/fnp_tiling.py``) chooses it. The model gives each step an
 engine grid ``Er x Ec x Ek``, the order of the engine fields, the block rows
 and route of each operand and the slot tiling, and the model function

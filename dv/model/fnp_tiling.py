@@ -1,4 +1,4 @@
-"""Planning model of the engine tiling of the next revision. Its figures are computed, not measured."""
+"""Planning model of the engine tiling. Its figures are computed, not measured."""
 
 import argparse
 import functools
@@ -40,7 +40,7 @@ MODE_ENTRY = MAC_LATENCY - 1            # the last OS operation leaves the MAC b
 PRELOAD_STEPS = PE_DIM       # one PE row (WS) or column (IS) of one slot a step
 DRAIN_ROWS_PER_TILE = SLOTS * PE_DIM
 FULL_RATE_WORDS = 2 * BLOCK_WORDS  # both fetch ports taking a block every cycle
-WB_ENTRIES = 64              # planned writeback buffer, one credit a drained row (32 today)
+WB_ENTRIES = 64              # writeback buffer, one credit a drained row
 CONFLICT_STALL = 0.0         # bank-conflict stall fraction at the full fetch rate
 
 
@@ -631,7 +631,7 @@ def main():
     parser.add_argument("--routes", action="store_true",
                         help="also print the engine field order, block rows and patterns")
     parser.add_argument("--wb-entries", type=int, default=64,
-                        help="writeback buffer entries (8 in the RTL of today)")
+                        help="writeback buffer entries (64 in the RTL)")
     parser.add_argument("--modes", nargs="+", default=["OS", "WS"],
                         help="modes the plan may use (IS gives a transposed result)")
     parser.add_argument("--conflict-stall", type=float, default=0.0, metavar="PERCENT",
