@@ -111,13 +111,15 @@ figures.
 |---|---|---|---|
 | Reference layer (64 tokens, 768 = 8 x 12 x 8, ranks 32) forward and backward, every output byte against the model | bit-exact | bit-exact | `make test-top_ttlayer_r32` |
 | Contractions in OS, WS and IS, ranks 1 to 32, mode sizes 2 to 16, K-last and M-last operands | bit-exact, normwise error within K x 2^-24 in the model | bit-exact | `make test-top_contract_os`, `_ws`, `_is`, `_reduce` |
+| Engine tiling at edge sizes: band and grid routes at every group and skip size, reductions of 2 to 128 lanes at positions 0, 2 and the top, the plan's OS grids with K split over slots (sizes 1 to 77), drain segments of 2 to 8 in BF16 and FP32, PAIR in WS and IS, 40 random mixes, and one illegal command for each new rule | bit-exact, every error record as the model gives it | bit-exact | `make test-top_tiling_band`, `_grid`, `_reduce`, `_os_grid`, `_segments`, `_pair`, `_mix`, `_illegal` |
 | Every vector operation and format, quantization groups (zero, tiny, NaN, infinity, partial), SGD and AdamW steps, ordering, illegal codes, NaN index, abort and reset in a vector command | bit-exact, every check passes | bit-exact | `make test-top_vector_ops`, `_quant`, `_optim`, `_order`, `_illegal`, `_nan`, `_abort`, `_reset` |
 | BF16 multiply-accumulate against SoftFloat | 201,018 of 201,018 cases | every case | `make test-mac_sim` |
 | FP32 add against SoftFloat | about 205,000 of 205,000 cases | every case | `make test-fadd_sim` |
 | Vector FMA against SoftFloat | 461,201 cases a run, simulator and Verilator | every case | `make test-vpu_fma_sim`, `test-vpu_fma_vlt` |
 | Vector divide and square root against SoftFloat | 513,239 and 513,318 cases (two seeds), every special class | every case | `make test-divsqrt_sim`, `test-divsqrt_vlt` |
-| MAC utilization, one dense OS contraction (128 x 128 x 256, operands resident) | 91.5% (8,952 cycles) | at least 85% | `make test-top_perf_dense` |
-| MAC utilization, reference layer forward and backward, in the layer's own 6.59 million MACs | 24.9% (forward 49.3% in 8,697 cycles, backward 19.9% in 43,077 cycles) | at least 85% | `make test-top_perf_ttlayer` |
+| MAC utilization, one dense OS contraction (128 x 128 x 256, operands resident) | 95.9% (8,546 cycles) | at least 85% | `make test-top_perf_dense` |
+| MAC utilization, reference layer forward and backward, in the layer's own 6.59 million MACs | 92.8% (forward 89.2% in 4,807 cycles, backward 94.7% in 9,055 cycles); per step in `doc/reference_layer.rst` | at least 85% | `make test-top_perf_ttlayer` |
+| Back-to-back tiles and commands with operands resident, idle cycles after the pipeline fills | OS 0 (1,536 cycles for 1,536 steps); WS 116 and IS 68 idle cycles for 512 compute steps | none | `make test-top_perf_b2b_os`, `_ws`, `_is` |
 | Cycles of a transposed (K-last) against a plain (M-last) fetch, 64 x 128 x 128 | 2,400 against 2,399 | the same | `make test-top_perf_transpose` |
 | Bank-conflict cycles over all cycles, every step fetching new A and B blocks, 12 strides plain and transposed | misses at plain 31 (3.9%) and 33 (7.5%) and transposed 2, 17, 31 and 33 (3.9% to 4.2%); the other 18 cases under 3% | under 3% at every stride | `make test-top_perf_stride` |
 | The same over all 64 strides | 30 of 64 plain and 13 of 64 transposed strides under 3%, worst 10.6% plain (stride 42) and 8.9% transposed (stride 44), measured before the last fetch-path and unified-memory changes | under 3% at every stride | `make perf-sweep` |
@@ -126,8 +128,9 @@ figures.
 | DMA read and write bandwidth at 250-cycle latency, concurrent | 29.6 and 31.9 B a cycle | 30.8 and 32 B a cycle (plan budget) | `make test-dma_bandwidth_sim` |
 | DMA-caused compute stalls, 1.125 MiB streamed through ping-pong halves, 250-cycle latency with random backpressure | 3.85% | at most 5% | `make test-top_perf_stream` |
 | Abort with 16 reads and 8 writes outstanding until quiet | 387 to 451 cycles | within 2,000 | `make test-dma_abort_sim` |
-| Full-size synthesis in one run at 2.78 ns, slow corner, units kept apart | 4,544,051 cells, 1,001 s, 11.7 GB; worst setup -889 ps in the vector unit's divide/square-root digit step, unified memory -767 ps (inside the unit, from a fetch queue head through the lane choice and bank arbitration), engine -178 ps, DMA -26 ps; sequencer +161 ps, register block +836 ps, networks +923 ps, reduction network +319 ps, accumulation memory +210 ps; the layout estimate misses by 122 ps | no negative slack | `make synth` |
-| Unified memory alone | 678,952 cells, 52,769 of them registers; meets the clock by 17 ps on the layout estimate, -394 ps on the path report | well under 500,000 cells (plan aim), no negative slack | `make synth SYNTH_TOPS=fnp_umem` |
+| Full-size synthesis in one run at 2.78 ns, slow corner, units kept apart (tree before the engine tiling) | 4,544,051 cells, 1,001 s, 11.7 GB; worst setup -889 ps in the vector unit's divide/square-root digit step, unified memory -767 ps (inside the unit, from a fetch queue head through the lane choice and bank arbitration), engine -178 ps, DMA -26 ps; sequencer +161 ps, register block +836 ps, networks +923 ps, reduction network +319 ps, accumulation memory +210 ps; the layout estimate misses by 122 ps | no negative slack | `make synth` |
+| Unified memory alone | 670,802 cells; meets the clock by 2 ps on the layout estimate, -333 ps on the path report | well under 500,000 cells (plan aim), no negative slack | `make synth SYNTH_TOPS=fnp_umem` |
+| Units changed by the engine tiling, each alone | reduction network 536,039 cells, +239 ps (layout estimate +124 ps); accumulation memory 338,881 cells, -57 ps on the path report (layout estimate +1 ps); sequencer 101,687 cells, +48 ps (+71 ps); one distribution network 63,537 cells, +961 ps (+782 ps) | no negative slack | `make synth SYNTH_TOPS=fnp_rnet`, `fnp_acc`, `fnp_cmd`, `fnp_dnet` |
 | Vector unit alone | 471,930 cells; worst setup -311 ps on the path report, in the divider's digit loop, +63 ps on the layout estimate | no negative slack | `make synth SYNTH_TOPS=fnp_vpu` |
 | Layout of the four-engine build (RTL at the start of the unified-memory and vector-unit work) | 563,780 cells, every net routed, 0 router DRC violations; WC setup +298 ps and hold +41 ps, BC setup +1,111 ps and hold -54.9 ps at about ten output ports | every net routed, no DRC, no negative slack | `make pnr` |
 | Gate-level tests of the four-engine netlist | DMA smoke case bit-exact (1,668 DRAM bytes in 897 cycles); from X, 8 control outputs known from reset for 212 cycles | pass | `make gate` |
@@ -154,18 +157,19 @@ time, in which the longest proof took 571 s:
 Tests that fail for a known reason are listed with their cause in
 `dv/known_failures.txt`. They are:
 
-- `top_perf_ttlayer`: the reference layer reaches 24.9% in its own MACs
-  against 85%. Every step runs output-stationary, and the routing patterns
-  cannot give engines different row blocks while they share a narrow or
-  K-last B operand, so multicast routes repeat products on several engines.
-  The writeback buffer grew from 8 to 32 entries, which removed most of the
-  idle cycles between tiles. The engine tiling that removes the repeated
-  products is planned in the architecture document ("Engine tiling (next
-  revision)") and was reviewed (design review rows 27 to 37), but is not
-  built.
+- `top_perf_b2b_ws`, `top_perf_b2b_is`: back-to-back WS and IS preload and
+  compute pairs leave 116 and 68 idle cycles for 512 compute steps, against
+  none. The preload expander that lets a preload run beside the compute
+  before it, and mode changes without emptying the engines, are part of the
+  engine-tiling plan (architecture document, section "Engine tiling") but
+  are not built. The reference layer does not need them, since its plan is
+  output-stationary at ranks 8 and 32. Every result is bit-exact.
 - `top_perf_transpose`: a transposed fetch costs one cycle more than a plain
   one over a whole contraction. Its plan has one more `LOOP` ahead of the
-  `CONTRACT`, and the contraction itself takes the same cycles.
+  `CONTRACT`, which costs two cycles because decode takes a command only once
+  both of its data beats have arrived, and the transposed first block costs
+  one more, against two stall cycles in the plain run. Decoding a `CONTRACT`
+  from its first beat would close it and is not built.
 - `top_perf_stride`, `umem_offset_sim`: bank-conflict stalls exceed 3% at
   plain strides 31 and 33 and transposed strides 2, 17, 31 and 33 when both
   fetch ports take a new block every cycle. Deepening the fetch-ahead to 32
@@ -173,14 +177,18 @@ Tests that fail for a known reason are listed with their cause in
 
 Other open points:
 
-- Timing: the full-size top still has negative setup slack at the slow
-  corner on the path report (-889 ps in the vector unit's divide/square-root
+- Timing: the full-size run of the tree before the engine tiling still has
+  negative setup slack at the slow corner on the path report (-889 ps in the vector unit's divide/square-root
   digit step, -767 ps inside the unified memory, -178 ps in the engine,
   -26 ps in the DMA engine). The cross-unit path from the unified memory's
   write ready, which set the worst slack before (-2,348 ps), is gone because
   every ready of the unified memory now comes from a register. Synthesis sizes
   its cells to its own layout estimate, which misses by 122 ps, so the path
-  report and the estimate differ by several hundred picoseconds.
+  report and the estimate differ by several hundred picoseconds. The units
+  that the engine tiling changed were synthesized alone afterwards (table
+  above), and the full-size top was not synthesized again. The accumulation
+  memory alone misses by 57 ps on the path report (the accumulator forward
+  from the RAM read into the adders, the same path as before the change).
 - The unified memory is 678,952 cells, above the aim of well under 500,000.
   The changes that would cut its lane and bank multiplexers each cost fetch
   throughput in the cycle model.
