@@ -138,19 +138,19 @@ figures.
 | Proofs | every proof passes, see below | every proof decided | `make formal` |
 
 The proofs, from one `make formal` run on this tree with eight proofs at a
-time, in which the longest proof took 571 s:
+time, in which the longest proof took 630 s:
 
 | Proof | Kind | Time |
 |---|---|---|
 | `fifo`, `rr_arb` | unbounded | 2 s each |
 | `dma_read_ids` | unbounded, full size | 5 s |
-| `dma_read_return` | unbounded, 4 IDs and 8 landing slots | 45 s |
-| `dnet_route` | unbounded, 16 lanes | 182 s |
-| `rnet_lanes` | bounded, 18 cycles | 167 s |
-| `acc_requests` | bounded, 18 cycles | 145 s |
-| `umem_requests` | bounded, 23 cycles, two banks | 571 s |
-| `vpu_port` | bounded, 25 cycles, 8 lanes | 344 s |
-| `vpu_load` | bounded, 11 cycles, 4 slots | 18 s |
+| `dma_read_return` | unbounded, 4 IDs and 8 landing slots | 48 s |
+| `dnet_route` | unbounded, 16 lanes, every pattern including band and grid | 124 s |
+| `rnet_lanes` | bounded, 20 cycles, every legal group position and PAIR | 148 s |
+| `acc_requests` | bounded, 18 cycles | 168 s |
+| `umem_requests` | bounded, 23 cycles, two banks | 630 s |
+| `vpu_port` | bounded, 25 cycles, 8 lanes | 371 s |
+| `vpu_load` | bounded, 11 cycles, 4 slots | 17 s |
 
 ## Known issues
 
@@ -214,12 +214,15 @@ Other open points:
   the vector port is proved for writes only. `umem_requests` at 23 cycles
   covers the fetch bound (16 cycles) but not the writeback, DMA (22) or
   vector (58) bounds, which only the simulation assertions check.
-- CI (`.ci/run`) took 2,785 seconds in a fresh clone on eight cores: 161
-  tests passed, 4 failed for their listed reasons, the mutant table gave 36
-  kills and 3 survivors (one proved by eqy, one by a sequential proof, one
-  waived), and all 10 proofs passed. That is over the half-hour aim, mostly
-  the full-size top-level tests in the simulator, and a machine with two
-  cores will take several times longer.
+- CI (`.ci/run`) took 3,516 seconds in a fresh clone on eight cores, with a
+  coverage run beside it on the same machine: 182 tests passed, 5 failed for
+  their listed reasons, the mutant table gave 36 kills and 3 survivors (one
+  proved by eqy, one by a sequential proof, one waived), and all 10 proofs
+  passed. That is over the half-hour aim, mostly the full-size top-level
+  tests in the simulator, and a machine with two cores will take several
+  times longer. Verilator's object folders and the mutant copies' builds are
+  removed as each test ends, and a simulator run stops at 100 errors, so a
+  failing run cannot fill the disk with its logs as an earlier run did.
 - The counters are read in the performance tests, but exact counts for known
   conflict and DMA patterns are not checked.
 - Known weaknesses: store bandwidth drops to 16 B a cycle for rows of 512 B
