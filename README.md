@@ -134,7 +134,7 @@ figures.
 | Vector unit alone | 471,930 cells; worst setup -311 ps on the path report, in the divider's digit loop, +63 ps on the layout estimate | no negative slack | `make synth SYNTH_TOPS=fnp_vpu` |
 | Layout of the four-engine build (RTL at the start of the unified-memory and vector-unit work) | 563,780 cells, every net routed, 0 router DRC violations; WC setup +298 ps and hold +41 ps, BC setup +1,111 ps and hold -54.9 ps at about ten output ports | every net routed, no DRC, no negative slack | `make pnr` |
 | Gate-level tests of the four-engine netlist | DMA smoke case bit-exact (1,668 DRAM bytes in 897 cycles); from X, 8 control outputs known from reset for 212 cycles | pass | `make gate` |
-| Line and branch coverage over 50 Verilator tests, and the test plan's cover points | 99.2% of lines, 99.5% of branches, 74 of 77 cover points | 90% each, every cover point | `make coverage` |
+| Line and branch coverage over 53 Verilator tests, and the test plan's cover points | 99.2% of lines, 99.6% of branches, 95 of 98 cover points (the three top-level abort points missed) | 90% each, every cover point | `make coverage` |
 | Proofs | every proof passes, see below | every proof decided | `make formal` |
 
 The proofs, from one `make formal` run on this tree with eight proofs at a
