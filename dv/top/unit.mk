@@ -24,8 +24,11 @@ TOP_MODEL_CASES := dma_roundtrip contract_os contract_ws contract_is contract_re
 # segments) at edge sizes, listed in their own file
 -include dv/top/tiling_cases.mk
 TOP_MODEL_CASES += $(TOP_TILING_CASES)
-TOP_CASES       := $(TOP_SMOKE_CASES) $(TOP_MODEL_CASES)
 TOP_VLT_CASES   := smoke_dma_bp reset_load dma_errors
+# Sign-off cases (aborts in flight in the four-engine build, counter checks),
+# listed in their own file, which adds to both lists
+-include dv/top/signoff_cases.mk
+TOP_CASES       := $(TOP_SMOKE_CASES) $(TOP_MODEL_CASES)
 
 top_generator = $(if $(filter $(1),$(TOP_SMOKE_CASES)),dv/top/smoke_cases.py,dv/model/gen_case.py)
 
