@@ -703,6 +703,7 @@ module tb_fnp_cmd;
   end
 
   // Operand block responders, blocks in request order
+  int block_latency_min = 3;
   int block_latency_max;
   bit conflicts_on = 1'b1;
 
@@ -730,7 +731,8 @@ module tb_fnp_cmd;
       b_last_due = 0;
     end else begin
       if (fetch_a_valid && fetch_a_ready) begin
-        a_last_due = max(a_last_due + 1, cycle + 3 + $urandom_range(block_latency_max));
+        a_last_due =
+            max(a_last_due + 1, cycle + block_latency_min + $urandom_range(block_latency_max));
         a_due.push_back(a_last_due);
         if (expected_fa.size() != 0) begin
           if (int'(fetch_a.addr) != expected_fa[0])
@@ -739,7 +741,8 @@ module tb_fnp_cmd;
         end
       end
       if (fetch_b_valid && fetch_b_ready) begin
-        b_last_due = max(b_last_due + 1, cycle + 3 + $urandom_range(block_latency_max));
+        b_last_due =
+            max(b_last_due + 1, cycle + block_latency_min + $urandom_range(block_latency_max));
         b_due.push_back(b_last_due);
         if (expected_fb.size() != 0) begin
           if (int'(fetch_b.addr) != expected_fb[0])
@@ -1035,43 +1038,6 @@ module tb_fnp_cmd;
     if (count != STEP_FIELDS) fail($sformatf("step line with %0d fields: %s", count, line));
   endtask
 
-  task automatic load_case(string path);
-    int file;
-    string line;
-    string kind;
-    int slot;
-    int head;
-    logic [511:0] data;
-    int values[STEP_FIELDS];
-    file = $fopen(path, "r");
-    if (file == 0) begin
-      fail($sformatf("cannot open case file %s", path));
-      return;
-    end
-    while ($fgets(
-        line, file
-    ) != 0) begin
-      void'($sscanf(line, "%s", kind));
-      if (kind == "H") begin
-        void'($sscanf(line, "H %d", head));
-        program_length = head;
-      end else if (kind == "C") begin
-        void'($sscanf(line, "C %d %h", slot, data));
-        ring_mem[slot] = data;
-      end else if (kind == "S") begin
-        scan_step(line, values);
-        expected_step.push_back(values);
-      end else if (kind == "FA") begin
-        void'($sscanf(line, "FA %d", slot));
-        expected_fa.push_back(slot);
-      end else if (kind == "FB") begin
-        void'($sscanf(line, "FB %d", slot));
-        expected_fb.push_back(slot);
-      end
-    end
-    $fclose(file);
-  endtask
-
   // Scenarios
   int mac_busy_cycles;
   int compute_steps;
@@ -1102,15 +1068,12 @@ module tb_fnp_cmd;
   end
 
   task automatic test_steps();
-    string path;
+    bit loaded;
     int total;
     int min_rate;
     int max_gaps;
-    if (!$value$plusargs("cases=%s", path)) begin
-      fail("no +cases file");
-      return;
-    end
-    load_case(path);
+    read_case(loaded);
+    if (!loaded) return;
     total = expected_step.size();
     if (total == 0) fail("case file holds no steps");
     start_ring(1024, program_length);
@@ -1494,13 +1457,10 @@ module tb_fnp_cmd;
   endtask
 
   task automatic test_abort();
-    string path;
+    bit loaded;
     int waited = 0;
-    if (!$value$plusargs("cases=%s", path)) begin
-      fail("no +cases file");
-      return;
-    end
-    load_case(path);
+    read_case(loaded);
+    if (!loaded) return;
     expected_step.delete();
     expected_fa.delete();
     expected_fb.delete();
@@ -1549,6 +1509,45 @@ module tb_fnp_cmd;
            ));
     end
     if (conflict_cycles != 0) fail($sformatf("CONFLICT counted %0d cycles", conflict_cycles));
+  endtask
+
+  // First step of a command on idle engines, with its first blocks staged
+  // 4, 7, 8 and 10 cycles after the request (at once, a plain block, one bank
+  // loss, a transposed block at the worst bank load of 4). The floor holds
+  // the first three to the same cycle, and the worst load starts 2 cycles
+  // later.
+  task automatic test_idle_start();
+    int latency[4] = '{3, 6, 7, 9};
+    int request_at;
+    int start[4];
+    steady_blocks = 1'b1;
+    conflicts_on = 1'b0;
+    block_latency_max = 0;
+    ring_size <= 17'd16;
+    enable <= 1'b1;
+    foreach (latency[run]) begin
+      block_latency_min = latency[run];
+      contract_order.push_back(program_length);
+      put_contract(region(2, 40'h800, 1), region(3, 40'h0, 1));
+      publish(program_length);
+      while (!(fetch_a_valid && fetch_a_ready)) @(posedge clk);
+      request_at = cycle;
+      while (!step_valid) @(posedge clk);
+      start[run] = cycle - request_at;
+      wait_idle(TIMEOUT);
+      $display("blocks staged %0d cycles after the request: first step after %0d",
+               latency[run] + 1, start[run]);
+    end
+    if (start[0] != UMEM_READ_LATENCY + 4) begin
+      fail($sformatf(
+           "first step %0d cycles after the request, expected %0d", start[0], UMEM_READ_LATENCY + 4
+           ));
+    end
+    if (start[1] != start[0] || start[2] != start[0] || start[3] != start[0] + 2) begin
+      fail($sformatf(
+           "first steps after %0d, %0d, %0d and %0d cycles", start[0], start[1], start[2], start[3]
+           ));
+    end
   endtask
 
   // RING_TAIL moved while bursts are still returning
@@ -1703,47 +1702,19 @@ module tb_fnp_cmd;
     string name;
   } field_case_s;
 
+  field_case_s field_cases[$];
+
   task automatic test_fields();
-    string path;
-    string line;
-    string kind;
-    int file;
-    int slot;
+    bit loaded;
     int waited;
-    logic [511:0] data;
-    field_case_s field_case;
-    field_case_s cases[$];
-    if (!$value$plusargs("cases=%s", path)) begin
-      fail("no +cases file");
-      return;
-    end
-    file = $fopen(path, "r");
-    if (file == 0) begin
-      fail($sformatf("cannot open case file %s", path));
-      return;
-    end
-    while ($fgets(
-        line, file
-    ) != 0) begin
-      void'($sscanf(line, "%s", kind));
-      if (kind == "H") begin
-        void'($sscanf(line, "H %d", program_length));
-      end else if (kind == "C") begin
-        void'($sscanf(line, "C %d %h", slot, data));
-        ring_mem[slot] = data;
-      end else if (kind == "X") begin
-        void'($sscanf(line, "X %d %d %d", field_case.head, field_case.index, field_case.code));
-        field_case.name = line;
-        cases.push_back(field_case);
-      end
-    end
-    $fclose(file);
-    if (cases.size() == 0) fail("case file holds no commands");
+    read_case(loaded);
+    if (!loaded) return;
+    if (field_cases.size() == 0) fail("case file holds no commands");
 
     ring_size <= 17'd1024;
     @(posedge clk);
-    foreach (cases[item]) begin
-      publish(cases[item].head);
+    foreach (field_cases[item]) begin
+      publish(field_cases[item].head);
       enable <= 1'b1;
       repeat (8) @(posedge clk);
       waited = 0;
@@ -1751,19 +1722,24 @@ module tb_fnp_cmd;
         @(posedge clk);
         waited++;
       end
-      if (cases[item].code != 0 && (!stopped || err_code != 4'(cases[item].code)
-          || err_index != cmd_index_t'(cases[item].index))) begin
+      if (field_cases[item].code != 0 && (!stopped || err_code != 4'(field_cases[item].code)
+          || err_index != cmd_index_t'(field_cases[item].index))) begin
         fail($sformatf(
              "%s: stopped %0d, ERR_CODE %0d ERR_INDEX %0d",
-             cases[item].name,
+             field_cases[item].name,
              stopped,
              err_code,
              err_index
              ));
       end
-      if (cases[item].code == 0 && (stopped || err_code != 0 || !idle)) begin
+      if (field_cases[item].code == 0 && (stopped || err_code != 0 || !idle)) begin
         fail($sformatf(
-             "%s: stopped %0d, ERR_CODE %0d, idle %0d", cases[item].name, stopped, err_code, idle));
+             "%s: stopped %0d, ERR_CODE %0d, idle %0d",
+             field_cases[item].name,
+             stopped,
+             err_code,
+             idle
+             ));
       end
       enable <= 1'b0;
       @(posedge clk);
@@ -1772,7 +1748,7 @@ module tb_fnp_cmd;
       ctrl_clear <= 1'b0;
       repeat (4) @(posedge clk);
     end
-    $display("fields: %0d directed commands", cases.size());
+    $display("fields: %0d directed commands", field_cases.size());
   endtask
 
   // Scoreboard items as decode hands them over, checked by index against the
@@ -1866,19 +1842,28 @@ module tb_fnp_cmd;
   int rule_first [$];
   int rule_second[$];
 
-  task automatic load_vector_case(string path);
+  // Case files of every scenario that takes +cases
+  task automatic read_case(output bit loaded);
+    string path;
     int file;
     string line;
     string kind;
     int slot;
     int index;
     int value;
+    int values[STEP_FIELDS];
     int fields[21];
     int operand[28];
     logic [31:0] scalars[VEC_PARAMS];
     logic [511:0] data;
     item_s item;
     vpu_cmd_t command;
+    field_case_s field_case;
+    loaded = 1'b0;
+    if (!$value$plusargs("cases=%s", path)) begin
+      fail("no +cases file");
+      return;
+    end
     file = $fopen(path, "r");
     if (file == 0) begin
       fail($sformatf("cannot open case file %s", path));
@@ -1894,6 +1879,19 @@ module tb_fnp_cmd;
         void'($sscanf(line, "C %d %h", slot, data));
         ring_mem[slot]  = data;
         prog_kind[slot] = 0;
+      end else if (kind == "S") begin
+        scan_step(line, values);
+        expected_step.push_back(values);
+      end else if (kind == "FA") begin
+        void'($sscanf(line, "FA %d", slot));
+        expected_fa.push_back(slot);
+      end else if (kind == "FB") begin
+        void'($sscanf(line, "FB %d", slot));
+        expected_fb.push_back(slot);
+      end else if (kind == "X") begin
+        void'($sscanf(line, "X %d %d %d", field_case.head, field_case.index, field_case.code));
+        field_case.name = line;
+        field_cases.push_back(field_case);
       end else if (kind == "I") begin
         void'($sscanf(
             line,
@@ -2016,20 +2014,18 @@ module tb_fnp_cmd;
       end
     end
     $fclose(file);
+    loaded = 1'b1;
   endtask
 
   // Every illegal command stops the block. The test then clears the stop and
   // moves RING_TAIL past it, as software would.
   task automatic test_vector();
-    string path;
+    bit loaded;
     int resume = 0;
     int illegal = 0;
     int expected_next;
-    if (!$value$plusargs("cases=%s", path)) begin
-      fail("no +cases file");
-      return;
-    end
-    load_vector_case(path);
+    read_case(loaded);
+    if (!loaded) return;
     if (expected_item.size() == 0) fail("case file holds no commands");
     vpu_expect_all = 1'b1;
     start_ring(1024, program_length);
@@ -2272,6 +2268,7 @@ module tb_fnp_cmd;
       "clear_beat":     test_clear_beat();
       "retail":         test_retail();
       "stall":          test_stall();
+      "idle_start":     test_idle_start();
       "vector":         test_vector();
       "vector_nan":     test_vector_nan();
       "vector_abort":   test_vector_abort();

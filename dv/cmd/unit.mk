@@ -6,9 +6,9 @@ CMD_SEEDS := 1 2 3
 
 # Scenarios that need no case file, and those that also run in Verilator for coverage
 CMD_DIRECTED := order full wrap empty illegal dma_error fetch_error barrier codes retail stall \
-                vector_nan vector_abort stop_clear compare_retire abort_fetch clear_beat
+                vector_nan vector_abort stop_clear compare_retire abort_fetch clear_beat idle_start
 CMD_VLT      := order fetch_error barrier codes retail vector_nan vector_abort stop_clear \
-                compare_retire abort_fetch clear_beat
+                compare_retire abort_fetch clear_beat idle_start
 
 CMD_TESTS := $(foreach seed,$(CMD_SEEDS),cmd_steps_$(seed)_sim cmd_steps_late_$(seed)_sim) \
              cmd_steps_small_sim cmd_abort_sim cmd_dense_os_sim cmd_dense_ws_sim \

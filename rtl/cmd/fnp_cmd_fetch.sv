@@ -172,15 +172,24 @@ module fnp_cmd_fetch
 
   // Every possible next index is formed a cycle ahead, like the pending
   // count, so the count only selects a register and no adder follows its
-  // compare chain. Counts past BURST_MAX never occur and read the last entry.
-  localparam int COUNT_VALUES = 2 ** $bits(count);
-
-  cmd_index_t next_index_r[COUNT_VALUES];
+  // compare chain. A request always carries 1 to BURST_MAX commands, so
+  // entry n holds the index n + 1 commands ahead.
+  cmd_index_t next_index_r[BURST_MAX];
+  cmd_index_t next_index;
 
   always_ff @(posedge i_clk) begin
-    for (int step = 0; step < COUNT_VALUES; step++) begin
-      next_index_r[step] <= fetch_index_r + CMD_INDEX_W'((step > BURST_MAX) ? BURST_MAX : step);
+    for (int step = 0; step < BURST_MAX; step++) begin
+      next_index_r[step] <= fetch_index_r + CMD_INDEX_W'(step + 1);
     end
+  end
+
+  always_comb begin
+    case (count)
+      3'd1: next_index = next_index_r[0];
+      3'd2: next_index = next_index_r[1];
+      3'd3: next_index = next_index_r[2];
+      default: next_index = next_index_r[BURST_MAX-1];
+    endcase
   end
 
   assign request_taken = req_valid_r && i_fetch_ready;
@@ -200,7 +209,7 @@ module fnp_cmd_fetch
       fetch_index_r <= tail_r;
     end else if (load_request) begin
       req_valid_r   <= 1'b1;
-      fetch_index_r <= next_index_r[count];
+      fetch_index_r <= next_index;
     end else if (request_taken) begin
       req_valid_r <= 1'b0;
     end
@@ -375,6 +384,15 @@ module fnp_cmd_fetch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_fetch_valid |-> o_fetch_count inside {[1 : BURST_MAX]})
   else $error("fnp_cmd_fetch: burst count %0d out of range", o_fetch_count);
+
+  a_next_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_tail_write || i_clear)
+      load_request |=> fetch_index_r == $past(
+      fetch_index_r
+  ) + CMD_INDEX_W'($past(
+      count
+  )))
+  else $error("fnp_cmd_fetch: fetch index moved by other than the burst count");
 
   a_request_in_page :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

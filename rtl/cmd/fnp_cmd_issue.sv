@@ -61,6 +61,14 @@ module fnp_cmd_issue
   localparam int BLOCK_COUNT_W = $clog2(STAGE_DEPTH + 1);
   localparam int WB_COUNT_W = $clog2(WB_ENTRIES + 1);
 
+  // Earliest issue of the first step of a command that starts on idle
+  // engines, in cycles after the step enters the queue. Its block request
+  // leaves a cycle later, and a plain first block would let it go at
+  // UMEM_READ_LATENCY + 3, so the floor costs a plain start one cycle and a
+  // transposed first block may lose one bank cycle without starting later.
+  localparam int START_FLOOR = UMEM_READ_LATENCY + 4;
+  localparam int START_WAIT_W = $clog2(START_FLOOR);
+
   typedef logic [TIME_W-1:0] time_t;
 
   function automatic time_t count_down(time_t value);
@@ -110,6 +118,7 @@ module fnp_cmd_issue
   logic b_conflict_seen_r;
   logic a_dma_seen_r;
   logic b_dma_seen_r;
+  logic [START_WAIT_W-1:0] start_wait_r;
 
   // What the head step would cause
   logic os_mode;
@@ -161,6 +170,7 @@ module fnp_cmd_issue
   logic row_free;
   logic engines_ready;
   logic drain_slot_free;
+  logic start_free;
   logic others_ready;
 
   assign blocks_ready = (!head.install_a || a_blocks_r != '0)
@@ -204,8 +214,24 @@ module fnp_cmd_issue
   assign drain_slot_free = !os_update
       || slot_drain_end_r[head.fields.slot] <= time_t'(OS_RESULT_AT);
 
-  assign others_ready = fifo_valid && !i_clear
-      && credits_ready && slot_free && row_free && engines_ready && drain_slot_free;
+  // Idle start
+  logic start_idle;
+
+  assign start_idle = fifo_count == '0 && engine_busy_r == '0;
+  assign start_free = !head.first || start_wait_r == '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      start_wait_r <= '0;
+    end else if (i_step_valid && o_step_ready && i_step.first && start_idle) begin
+      start_wait_r <= START_WAIT_W'(START_FLOOR - 1);
+    end else if (start_wait_r != '0) begin
+      start_wait_r <= start_wait_r - 1'b1;
+    end
+  end
+
+  assign others_ready = fifo_valid && !i_clear && credits_ready && slot_free && row_free
+      && engines_ready && drain_slot_free && start_free;
   assign issue = others_ready && blocks_ready;
 
   // State updates
@@ -474,6 +500,11 @@ module fnp_cmd_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
       o_invalidate |-> o_step_valid && o_step_a.install && o_step_b.install)
   else $error("fnp_cmd_issue: invalidate without an installing first step");
+
+  a_idle_start_floor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      i_step_valid && o_step_ready && i_step.first && start_idle |-> ##1 !issue [* START_FLOOR - 1])
+  else $error("fnp_cmd_issue: first step on idle engines issued before START_FLOOR");
 
   a_pair_halves :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
