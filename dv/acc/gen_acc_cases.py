@@ -120,7 +120,7 @@ class Stream:
         self.tag = 0
         self.lines = []
         self.counts = {"updates": 0, "drains": 0, "lasts": 0, "gap3": 0, "gap4": 0,
-                       "segmented": 0}
+                       "gap5": 0, "segmented": 0}
         self.lane_log2 = lanes.bit_length() - 1
 
     def emit(self, upd, values, delay):
@@ -133,6 +133,8 @@ class Stream:
                 self.counts["gap3"] += 1
             elif gap == 4:
                 self.counts["gap4"] += 1
+            elif gap == 5:
+                self.counts["gap5"] += 1
         self.row_time[upd["row"]] = self.time
         expected = self.model.update(upd, values)
         self.lines.append(
@@ -284,7 +286,12 @@ def main():
         out.write("\n".join(stream.lines) + "\n")
     counts = stream.counts
     print(f"{counts['updates']} updates ({counts['drains']} drains, {counts['segmented']} of them in segments, "
-          f"{counts['lasts']} last, {counts['gap3']} at gap 3, {counts['gap4']} at gap 4) written to {args.out}")
+          f"{counts['lasts']} last, {counts['gap3']} at gap 3, {counts['gap4']} at gap 4, "
+          f"{counts['gap5']} at gap 5) written to {args.out}")
+    # Gaps 3, 4 and 5 each take the old row from a different forward
+    if any(counts[name] == 0 for name in ("gap3", "gap4", "gap5")):
+        print("error: a stream without updates at every forwarded gap", file=sys.stderr)
+        return 1
     return 0
 
 

@@ -1,16 +1,16 @@
 // Accumulation memory: read-modify-write of one row a cycle, then drain
 //
 // An update is registered on entry, because its row read fans out to the
-// macros of every bank. It then reads its row from every bank, and a cycle
-// later the row meets the new lanes, moved up by the lane offset, in a row
-// of FP32 adders. Overwrite and drain-only use the same adders, with the
-// surviving value as the only present operand, which an add returns bit for
-// bit. The new row is written FADD_LATENCY cycles later and forwarded to
-// later updates of the row until the write lands, so updates of one row need
-// only ACC_UPDATE_GAP cycles between them. A draining update passes the new
-// row through fnp_acc_drain to the writeback buffer. The lanes an update
-// keeps, those below its output lanes in each drain segment, are masked as
-// the update is registered.
+// macros of every bank. It then reads its row from every bank, registers the
+// old row a cycle later, and the cycle after that the old row meets the new
+// lanes, moved up by the lane offset, in a row of FP32 adders. Overwrite and
+// drain-only use the same adders, with the surviving value as the only
+// present operand, which an add returns bit for bit. The new row is written
+// FADD_LATENCY cycles later and forwarded to later updates of the row until
+// the write lands, so updates of one row need only ACC_UPDATE_GAP cycles
+// between them. A draining update passes the new row through fnp_acc_drain
+// to the writeback buffer. The lanes an update keeps, those below its output
+// lanes in each drain segment, are masked as the update is registered.
 module fnp_acc
   import fnp_pkg::*;
 #(
@@ -50,7 +50,7 @@ module fnp_acc
   localparam int BANK_W = ACC_LANES_PER_BANK * FP32_W;
   localparam int LANE_LOG2 = $clog2(LANES);
   localparam int ROW_ADDR_W = $clog2(ACC_ROWS);
-  localparam int SIDEBAND_DEPTH = FADD_LATENCY;
+  localparam int SIDEBAND_DEPTH = FADD_LATENCY + 1;
 
   typedef logic [ROW_ADDR_W-1:0] row_addr_t;
 
@@ -203,7 +203,7 @@ module fnp_acc
   end
 
   // -----------------------------------------------------------------------
-  // Update sideband beside the adders
+  // Update sideband beside the old-row register and the adders
 
   logic s4_valid;
   // The operation, reduction position and pair flags are spent before the
@@ -250,18 +250,19 @@ module fnp_acc
   logic s4_writes;
   logic [LANES-1:0][FP32_W-1:0] last_write_data_r;
   row_addr_t s1_row;
-  logic forward_now;
-  logic forward_last;
+  logic [LANES-1:0][FP32_W-1:0] old_row_nxt;
+  logic [LANES-1:0][FP32_W-1:0] old_row_r;
   logic [LANES-1:0][FP32_W-1:0] old_row;
 
-  // The RAM read of cycle t sees writes up to cycle t - 1, so the write of
-  // this cycle and the one before are taken from the write port instead.
-  // Both row matches are found a cycle early, against the updates that will
-  // then be writing or have just written, which keeps the row compare out of
-  // the adders' first stage.
+  // The RAM read of cycle t sees writes up to cycle t - 1. An update takes
+  // the row written in its s1 cycle, or in the cycle before, into the old
+  // row register, and the row written in its s2 cycle straight into the
+  // adders. Every match is found a cycle early from registered rows, which
+  // keeps the row compares off the 4,096-bit selects.
   logic near_writes;
-  logic forward_now_r;
+  logic forward_mid_r;
   logic forward_last_r;
+  logic forward_now_r;
 
   assign s1_row = s1_update_r.row[ROW_ADDR_W-1:0];
   assign s4_writes = s4_valid && (s4_bank_write != '0) && !i_abort;
@@ -269,30 +270,38 @@ module fnp_acc
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      forward_now_r  <= 1'b0;
+      forward_mid_r  <= 1'b0;
       forward_last_r <= 1'b0;
+      forward_now_r  <= 1'b0;
     end else begin
-      forward_now_r <= in_valid_r && near_writes
+      forward_mid_r <= in_valid_r && near_writes
           && (side_update_r[SIDEBAND_DEPTH-2].row[ROW_ADDR_W-1:0] == in_row);
       forward_last_r <= in_valid_r && s4_writes && (write_row == in_row);
+      forward_now_r <= s1_valid_r && near_writes
+          && (side_update_r[SIDEBAND_DEPTH-2].row[ROW_ADDR_W-1:0] == s1_row);
     end
   end
 
   // A write that an abort blocks is still forwarded. The abort holds until
   // the pipeline is empty, so the value never reaches memory, and leaving
-  // the abort input out of the select keeps it off the adders' first stage.
-  assign forward_now  = forward_now_r;
-  assign forward_last = forward_last_r;
-
+  // the abort input out of the selects keeps it off their fan-out.
   always_comb begin
-    if (forward_now) begin
-      old_row = result;
-    end else if (forward_last) begin
-      old_row = last_write_data_r;
+    if (forward_mid_r) begin
+      old_row_nxt = result;
+    end else if (forward_last_r) begin
+      old_row_nxt = last_write_data_r;
     end else begin
-      old_row = bank_rdata;
+      old_row_nxt = bank_rdata;
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (s1_valid_r) begin
+      old_row_r <= old_row_nxt;
+    end
+  end
+
+  assign old_row = forward_now_r ? result : old_row_r;
 
   always_ff @(posedge i_clk) begin
     if (s4_writes) begin
@@ -301,23 +310,44 @@ module fnp_acc
   end
 
   // -----------------------------------------------------------------------
+  // New lanes, a stage behind the read
+
+  logic s2_valid_r;
+  logic [LANES-1:0][FP32_W-1:0] s2_new_r;
+  logic [LANES-1:0] s2_new_present_r;
+  logic s2_overwrite_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+    end else begin
+      s2_valid_r <= s1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s1_valid_r) begin
+      s2_new_r <= s1_new_r;
+      s2_new_present_r <= s1_new_present_r;
+      s2_overwrite_r <= s1_update_r.op == ACC_OVERWRITE;
+    end
+  end
+
+  // -----------------------------------------------------------------------
   // Adders
 
-  logic overwrite;
   logic [LANES-1:0] adder_valid;
   logic [LANES-1:0] result_present;
-
-  assign overwrite = s1_update_r.op == ACC_OVERWRITE;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     fnp_fp32_add u_add (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
-        .i_valid    (s1_valid_r),
+        .i_valid    (s2_valid_r),
         .i_a        (old_row[lane]),
-        .i_a_present(!(overwrite && s1_new_present_r[lane])),
-        .i_b        (s1_new_r[lane]),
-        .i_b_present(s1_new_present_r[lane]),
+        .i_a_present(!(s2_overwrite_r && s2_new_present_r[lane])),
+        .i_b        (s2_new_r[lane]),
+        .i_b_present(s2_new_present_r[lane]),
         .o_valid    (adder_valid[lane]),
         .o_sum      (result[lane]),
         .o_present  (result_present[lane])
@@ -446,9 +476,13 @@ module fnp_acc
   else $error("fnp_acc: an element of the new row is absent");
 
   a_one_forward :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid_r |-> !(forward_now
-      && forward_last))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid_r |-> !(forward_mid_r
+      && forward_last_r))
   else $error("fnp_acc: two unlanded writes of row %0d", s1_row);
+
+  a_adders_after_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_valid_r == side_valid_r[0])
+  else $error("fnp_acc: adder input out of step with the update sideband");
 
   // Last lane written: 8 * lane_offset + (2^G - 1) * W + out_lanes - 1
   function automatic int last_lane(

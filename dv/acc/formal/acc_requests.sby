@@ -1,5 +1,5 @@
-# Accumulation requests at 16 lanes and 4 rows, bounded at 18 cycles. A
-# drain reaches the writeback port 9 cycles after its update and can land
+# Accumulation requests at 16 lanes and 4 rows, bounded at 19 cycles. A
+# drain reaches the writeback port 10 cycles after its update and can land
 # two cycles later, so the bound covers drains that wait in the buffer,
 # retire and leave the unit quiet. The memories are mapped to flops and the
 # design is cut to the cone of the assertions and assumptions bit by bit, so
@@ -7,7 +7,7 @@
 # starts.
 [options]
 mode bmc
-depth 18
+depth 19
 
 [engines]
 smtbmc bitwuzla
