@@ -43,6 +43,7 @@ module fnp_dma_walk
   umem_addr_t [DIMS-1:0] umem_start_r;
   umem_addr_t [DIMS-1:0] umem_start_nxt;
 
+  dram_addr_t [DIMS-1:0] dram_step;
   logic [DIMS-1:0] at_last;
   logic take_cmd;
   logic advance;
@@ -53,6 +54,10 @@ module fnp_dma_walk
 
   for (genvar dim = 0; dim < DIMS; dim++) begin : g_last
     assign at_last[dim] = (index_r[dim] == last_index_r[dim]);
+  end
+
+  for (genvar dim = 0; dim < DIMS; dim++) begin : g_step
+    assign dram_step[dim] = address_add(dram_start_r[dim], dram_stride_r[dim]);
   end
 
   assign o_row_valid = active_r;
@@ -79,20 +84,20 @@ module fnp_dma_walk
     end else if (advance) begin
       if (!at_last[0]) begin
         index_nxt[0] = index_r[0] + 1'b1;
-        dram_start_nxt[0] = dram_start_r[0] + dram_stride_r[0];
+        dram_start_nxt[0] = dram_step[0];
         umem_start_nxt[0] = umem_start_r[0] + umem_stride_r[0];
       end else if (!at_last[1]) begin
         index_nxt[0] = '0;
         index_nxt[1] = index_r[1] + 1'b1;
-        dram_start_nxt[0] = dram_start_r[1] + dram_stride_r[1];
-        dram_start_nxt[1] = dram_start_r[1] + dram_stride_r[1];
+        dram_start_nxt[0] = dram_step[1];
+        dram_start_nxt[1] = dram_step[1];
         umem_start_nxt[0] = umem_start_r[1] + umem_stride_r[1];
         umem_start_nxt[1] = umem_start_r[1] + umem_stride_r[1];
       end else if (!at_last[2]) begin
         index_nxt = '0;
         index_nxt[2] = index_r[2] + 1'b1;
         for (int dim = 0; dim < DIMS; dim++) begin
-          dram_start_nxt[dim] = dram_start_r[2] + dram_stride_r[2];
+          dram_start_nxt[dim] = dram_step[2];
           umem_start_nxt[dim] = umem_start_r[2] + umem_stride_r[2];
         end
       end else begin
