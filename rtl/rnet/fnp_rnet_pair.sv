@@ -70,32 +70,6 @@ module fnp_rnet_pair
     end
   end
 
-  // Sideband delay
-  logic [FADD_LATENCY-1:0] valid_r;
-  acc_update_t update_r[FADD_LATENCY];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      valid_r <= '0;
-    end else begin
-      valid_r <= {valid_r[FADD_LATENCY-2:0], pass_valid};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (pass_valid) begin
-      update_r[0] <= i_update;
-    end
-    for (int depth = 1; depth < FADD_LATENCY; depth++) begin
-      if (valid_r[depth-1]) begin
-        update_r[depth] <= update_r[depth-1];
-      end
-    end
-  end
-
-  assign o_valid  = valid_r[FADD_LATENCY-1];
-  assign o_update = update_r[FADD_LATENCY-1];
-
   // The second half plus the held lanes, or the lane alone. The held lanes
   // take the b side although they are the earlier operand, which keeps a
   // multiplexer and its wide select off the adder inputs. A rounded add is
@@ -123,27 +97,21 @@ module fnp_rnet_pair
 `endif
   end
 
-  // Upper lanes through registers
-  for (genvar lane = HELD_LANES; lane < LANES; lane++) begin : g_delay
-    logic [FP32_W-1:0] value_r[FADD_LATENCY];
-    logic [FADD_LATENCY-1:0] present_r;
-
-    always_ff @(posedge i_clk) begin
-      if (pass_valid) begin
-        value_r[0]   <= i_lanes[lane];
-        present_r[0] <= i_present[lane];
-      end
-      for (int depth = 1; depth < FADD_LATENCY; depth++) begin
-        if (valid_r[depth-1]) begin
-          value_r[depth]   <= value_r[depth-1];
-          present_r[depth] <= present_r[depth-1];
-        end
-      end
-    end
-
-    assign o_lanes[lane]   = value_r[FADD_LATENCY-1];
-    assign o_present[lane] = present_r[FADD_LATENCY-1];
-  end
+  // Upper lanes and the sideband through registers
+  fnp_rnet_delay #(
+      .LANES(LANES - HELD_LANES)
+  ) u_delay (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (pass_valid),
+      .i_lanes  (i_lanes[LANES-1:HELD_LANES]),
+      .i_present(i_present[LANES-1:HELD_LANES]),
+      .i_update (i_update),
+      .o_valid  (o_valid),
+      .o_lanes  (o_lanes[LANES-1:HELD_LANES]),
+      .o_present(o_present[LANES-1:HELD_LANES]),
+      .o_update (o_update)
+  );
 
 `ifndef SYNTHESIS
   // Checks

@@ -35,32 +35,6 @@ module fnp_rnet_stage
 
   assign fold = CAN_FOLD && (int'(i_update.reduce_log2) >= FOLD_LEVEL);
 
-  // Sideband delay
-  logic [FADD_LATENCY-1:0] valid_r;
-  acc_update_t update_r[FADD_LATENCY];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      valid_r <= '0;
-    end else begin
-      valid_r <= {valid_r[FADD_LATENCY-2:0], i_valid};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      update_r[0] <= i_update;
-    end
-    for (int depth = 1; depth < FADD_LATENCY; depth++) begin
-      if (valid_r[depth-1]) begin
-        update_r[depth] <= update_r[depth-1];
-      end
-    end
-  end
-
-  assign o_valid  = valid_r[FADD_LATENCY-1];
-  assign o_update = update_r[FADD_LATENCY-1];
-
   // Lower lanes through the adders
   for (genvar lane = 0; lane < ADDERS; lane++) begin : g_adder
     logic adder_valid;
@@ -85,30 +59,32 @@ module fnp_rnet_stage
 `endif
   end
 
-  // Other lanes through registers; a folded upper lane leaves absent
-  for (genvar lane = ADDERS; lane < LANES; lane++) begin : g_delay
-    logic [FP32_W-1:0] value_r[FADD_LATENCY];
-    logic [FADD_LATENCY-1:0] present_r;
-    logic present_in;
+  // Other lanes and the sideband through registers, with a folded upper
+  // lane marked absent
+  localparam int PASSED = LANES - ADDERS;
 
-    assign present_in = i_present[lane] && !(fold && lane < 2 * STRIDE);
+  logic [PASSED-1:0] passed_present;
 
-    always_ff @(posedge i_clk) begin
-      if (i_valid) begin
-        value_r[0]   <= i_lanes[lane];
-        present_r[0] <= present_in;
-      end
-      for (int depth = 1; depth < FADD_LATENCY; depth++) begin
-        if (valid_r[depth-1]) begin
-          value_r[depth]   <= value_r[depth-1];
-          present_r[depth] <= present_r[depth-1];
-        end
-      end
+  always_comb begin
+    for (int lane = ADDERS; lane < LANES; lane++) begin
+      passed_present[lane-ADDERS] = i_present[lane] && !(fold && lane < 2 * STRIDE);
     end
-
-    assign o_lanes[lane]   = value_r[FADD_LATENCY-1];
-    assign o_present[lane] = present_r[FADD_LATENCY-1];
   end
+
+  fnp_rnet_delay #(
+      .LANES(PASSED)
+  ) u_delay (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (i_valid),
+      .i_lanes  (i_lanes[LANES-1:ADDERS]),
+      .i_present(passed_present),
+      .i_update (i_update),
+      .o_valid  (o_valid),
+      .o_lanes  (o_lanes[LANES-1:ADDERS]),
+      .o_present(o_present[LANES-1:ADDERS]),
+      .o_update (o_update)
+  );
 
 `ifndef SYNTHESIS
   // Checks

@@ -14,12 +14,13 @@ depth 20
 abc bmc3
 
 [script]
-read_slang -D SYNTHESIS --top rnet_lanes fnp_pkg.sv fnp_fp32_add.sv fnp_rnet_stage.sv fnp_rnet_pair.sv fnp_rnet.sv rnet_lanes.sv
+read_slang -D SYNTHESIS --top rnet_lanes fnp_pkg.sv fnp_fp32_add.sv fnp_rnet_delay.sv fnp_rnet_stage.sv fnp_rnet_pair.sv fnp_rnet.sv rnet_lanes.sv
 prep -top rnet_lanes
 
 [files]
 ../../../rtl/common/fnp_pkg.sv
 ../../../rtl/rnet/fnp_fp32_add.sv
+../../../rtl/rnet/fnp_rnet_delay.sv
 ../../../rtl/rnet/fnp_rnet_stage.sv
 ../../../rtl/rnet/fnp_rnet_pair.sv
 ../../../rtl/rnet/fnp_rnet.sv
