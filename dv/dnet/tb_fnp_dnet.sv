@@ -26,6 +26,7 @@ module tb_fnp_dnet #(
   logic step_valid;
   operand_step_t step;
   logic invalidate;
+  logic abort;
   logic out_valid;
   logic [LANES-1:0][BF16_W-1:0] out_lanes;
   logic [LANES-1:0] out_present;
@@ -40,6 +41,7 @@ module tb_fnp_dnet #(
       .i_step_valid (step_valid),
       .i_step       (step),
       .i_invalidate (invalidate),
+      .i_abort      (abort),
       .o_valid      (out_valid),
       .o_lanes      (out_lanes),
       .o_present    (out_present)
@@ -207,6 +209,7 @@ module tb_fnp_dnet #(
     @(negedge clk);
     block_valid = 1'b0;
     step_valid  = 1'b0;
+    abort       = 1'b0;
     invalidate  = want_invalidate;
     if (want_invalidate) begin
       for (int entry = 0; entry < HOLD_ENTRIES; entry++) hold_valid[entry] = 1'b0;
@@ -350,12 +353,52 @@ module tb_fnp_dnet #(
     end
   endtask
 
+  // Aborts of 1 to 6 cycles between steps, with blocks still arriving that
+  // must be dropped. Steps already issued still leave on time, and the
+  // first steps after an abort must install fresh blocks.
+  task automatic abort_cycle(bit want_block);
+    vector_t dropped;
+    @(negedge clk);
+    block_valid = 1'b0;
+    step_valid  = 1'b0;
+    invalidate  = 1'b0;
+    abort       = 1'b1;
+    staged.delete();
+    for (int entry = 0; entry < HOLD_ENTRIES; entry++) hold_valid[entry] = 1'b0;
+    if (want_block) begin
+      dropped = random_vector();
+      block_valid = 1'b1;
+      for (int lane = 0; lane < LANES; lane++) block[lane/8][(lane%8)*16+:16] = dropped[lane];
+    end
+  endtask
+
+  task automatic abort_sequences();
+    operand_step_t s;
+    int aborts;
+    aborts = 0;
+    for (int index = 0; index < RANDOM_STEPS / 4; index++) begin
+      if ($urandom_range(39) == 0) begin
+        repeat ($urandom_range(1, 6)) abort_cycle($urandom_range(1) == 0);
+        aborts++;
+      end
+      s = random_shape(s);
+      s.route = random_route();
+      s.entry = 2'($urandom_range(3));
+      s.install = ($urandom_range(3) == 0);
+      cycle_drive($urandom_range(2) != 0 && staged.size() < STAGE_DEPTH - 1, $urandom_range(3) != 0,
+                  s, 1'b0);
+    end
+    if (aborts == 0) fail("no abort was driven");
+    $display("abort sequences: %0d aborts", aborts);
+  endtask
+
   initial begin
     errors = 0;
     checked = 0;
     block_valid = 1'b0;
     step_valid = 1'b0;
     invalidate = 1'b0;
+    abort = 1'b0;
     step = '0;
     block = '0;
     for (int entry = 0; entry < HOLD_ENTRIES; entry++) hold_valid[entry] = 1'b0;
@@ -373,6 +416,8 @@ module tb_fnp_dnet #(
     $display("masks: %0d steps checked", checked);
     hold_sequences();
     $display("hold sequences: %0d steps checked", checked);
+    abort_sequences();
+    $display("after aborts: %0d steps checked", checked);
 
     @(negedge clk);
     block_valid = 1'b0;

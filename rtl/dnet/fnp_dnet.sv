@@ -4,7 +4,8 @@
 // staging head into its hold entry and routes it in the same step, any other
 // step routes the entry as it stands. The vector is read in the cycle after
 // the step and routed in three register stages, so lanes leave DNET_LATENCY
-// cycles after the step.
+// cycles after the step. Abort empties the staging FIFO and the hold entries
+// and drops the blocks that still arrive while it is held.
 module fnp_dnet #(
     parameter int LANES = 128
 ) (
@@ -17,6 +18,7 @@ module fnp_dnet #(
     input logic                   i_step_valid,
     input fnp_pkg::operand_step_t i_step,
     input logic                   i_invalidate,
+    input logic                   i_abort,
 
     output logic                                  o_valid,
     output logic [LANES-1:0][fnp_pkg::BF16_W-1:0] o_lanes,
@@ -39,6 +41,7 @@ module fnp_dnet #(
   logic [STAGE_COUNT_W-1:0] stage_count_r;
   logic stage_ready;
   logic stage_valid;
+  logic stage_push;
   vector_t stage_rdata;
   logic install;
 
@@ -60,6 +63,10 @@ module fnp_dnet #(
 
   assign install = i_step_valid && i_step.install;
 
+  // The fetches that the unified memory still serves under abort land here,
+  // so blocks are dropped for as long as the abort is held
+  assign stage_push = i_block_valid && !i_abort;
+
   // Staging FIFO in a RAM. The head is read in the step's cycle and arrives
   // with the registered step, and the FIFO is never full on the cycle its
   // head is read, so a write never meets the read of its own word.
@@ -71,14 +78,18 @@ module fnp_dnet #(
       stage_write_ptr_r <= '0;
       stage_read_ptr_r  <= '0;
       stage_count_r     <= '0;
+    end else if (i_abort) begin
+      stage_write_ptr_r <= '0;
+      stage_read_ptr_r  <= '0;
+      stage_count_r     <= '0;
     end else begin
-      if (i_block_valid) begin
+      if (stage_push) begin
         stage_write_ptr_r <= stage_write_ptr_r + 1'b1;
       end
       if (install) begin
         stage_read_ptr_r <= stage_read_ptr_r + 1'b1;
       end
-      stage_count_r <= stage_count_r + STAGE_COUNT_W'(i_block_valid) - STAGE_COUNT_W'(install);
+      stage_count_r <= stage_count_r + STAGE_COUNT_W'(stage_push) - STAGE_COUNT_W'(install);
     end
   end
 
@@ -90,7 +101,7 @@ module fnp_dnet #(
       .i_ren  (install),
       .i_raddr(stage_read_ptr_r),
       .o_rdata(stage_rdata),
-      .i_wen  (i_block_valid),
+      .i_wen  (stage_push),
       .i_waddr(stage_write_ptr_r),
       .i_wdata(i_block)
   );
@@ -100,6 +111,9 @@ module fnp_dnet #(
     hold_valid_nxt = i_invalidate ? '0 : hold_valid_r;
     if (install) begin
       hold_valid_nxt[i_step.entry] = 1'b1;
+    end
+    if (i_abort) begin
+      hold_valid_nxt = '0;
     end
   end
 
@@ -175,17 +189,22 @@ module fnp_dnet #(
   end
 
   a_staging_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_block_valid |-> stage_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_push |-> stage_ready)
   else $error("fnp_dnet: block arrived with %0d blocks staged", stage_count_r);
 
   a_install_has_block :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) install |-> stage_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) install |-> stage_valid)
   else $error("fnp_dnet: install with an empty staging FIFO");
 
   a_step_uses_valid_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
       i_step_valid && !i_step.install |-> hold_valid_r[i_step.entry] && !i_invalidate)
   else $error("fnp_dnet: step reads empty hold entry %0d", i_step.entry);
+
+  a_abort_empties :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_abort |=> stage_count_r == '0 && hold_valid_r == '0)
+  else $error("fnp_dnet: staging or hold entries kept through an abort");
 
   a_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == $past(
@@ -195,9 +214,9 @@ module fnp_dnet #(
 
   a_step_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {i_step_valid, i_invalidate}
+      {i_step_valid, i_invalidate, i_abort}
   ))
-  else $error("fnp_dnet: unknown step or invalidate");
+  else $error("fnp_dnet: unknown step, invalidate or abort");
 `endif
 
 endmodule
