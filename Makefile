@@ -223,12 +223,19 @@ synth: check-filelists
 
 # PNR_LIST can name a copy of the file list, to lay out a tree that stood
 # still. The run passes only with every report present and clean at both
-# corners (scripts/check_layout_reports).
-PNR_ENGINES := 4
-PNR_LIST    ?= $(ROOT)/$(TOP_F)
-PNR_CORNERS := WC BC
-PNR_SYNTH   := $(BUILD)/synth/engines$(PNR_ENGINES)
-PNR_ROUTED  := $(BUILD)/pnr/results/asap7/fnp_top_engines$(PNR_ENGINES)/base/6_final.v
+# corners, and with a minimum and a maximum delay on every port
+# (scripts/check_layout_reports).
+#
+# The vector unit is built with eight lanes, as in its port proof, because
+# with 32 lanes the four-engine build is 1,050,144 cells and its placement ran
+# out of memory on an eight-core machine with 23 GB.
+PNR_ENGINES   := 4
+PNR_VPU_LANES := 8
+PNR_PARAMS    := -G NUM_ENGINES=$(PNR_ENGINES) -G VPU_LANES=$(PNR_VPU_LANES)
+PNR_LIST      ?= $(ROOT)/$(TOP_F)
+PNR_CORNERS   := WC BC
+PNR_SYNTH     := $(BUILD)/synth/engines$(PNR_ENGINES)
+PNR_ROUTED    := $(BUILD)/pnr/results/asap7/fnp_top_engines$(PNR_ENGINES)/base/6_final.v
 
 # The four-engine netlist, with the file list it was built from, which the
 # equivalence check and the gate-level tests read
@@ -238,8 +245,8 @@ synth-engines: check-filelists
 	@[ -n "$(TOP_SOURCE)$(TOP_LIST)" ] || { echo "synth: rtl/top/fnp_top.sv does not exist yet"; exit 1; }
 	@[ -d "$(FLOW_HOME)" ] || { echo "synth: FLOW_HOME does not name the layout flow"; exit 1; }
 	@rm -f $(PNR_SYNTH)/filelist.txt
-	@SYNTH_KEEP="$(SYNTH_KEEP)" $(SYNTH_ENV) bash $(SYNTH_SCRIPT) $(ROOT) $(PNR_SYNTH) fnp_top \
-	  $(PNR_LIST) -G NUM_ENGINES=$(PNR_ENGINES)
+	@SYNTH_KEEP="$(SYNTH_TOP_KEEP)" SYNTH_KEEP_APART=1 SYNTH_HIER_NETLIST=1 SYNTH_UNITS="$(SYNTH_UNITS)" \
+	  $(SYNTH_ENV) bash $(SYNTH_SCRIPT) $(ROOT) $(PNR_SYNTH) fnp_top $(PNR_LIST) $(PNR_PARAMS)
 	@echo $(abspath $(PNR_LIST)) > $(PNR_SYNTH)/filelist.txt
 
 pnr: synth-engines
@@ -249,26 +256,35 @@ pnr: synth-engines
 .PHONY: pnr-layout
 pnr-layout:
 	@$(call require_tools,$(ROUTER))
-	@[ -s $(PNR_SYNTH)/fnp_top.v ] || { echo "pnr: no four-engine netlist, run make pnr"; exit 1; }
+	@[ -s $(PNR_SYNTH)/fnp_top.hier.v ] || { echo "pnr: no four-engine netlist, run make pnr"; exit 1; }
 	@rm -rf $(BUILD)/pnr; mkdir -p $(BUILD)/pnr
 	$(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
 	  OPENROAD_EXE=$(ROUTER_EXE) FNP_ROOT=$(ROOT) \
-	  SYNTH_NETLIST_FILES=$(PNR_SYNTH)/fnp_top.v \
+	  SYNTH_NETLIST_FILES=$(PNR_SYNTH)/fnp_top.hier.v \
 	  NUM_CORES=$(FLOW_JOBS) WORK_HOME=$(BUILD)/pnr
 	@$(PYTHON) scripts/check_layout_reports $(BUILD)/pnr $(PNR_CORNERS)
 
-# Equivalence of the routed netlist of make pnr with its RTL. The stages of
-# synthesis guide the search, and a run without an answer within EQ_WALL_S
-# seconds fails.
-EQ_WALL_S ?= 3600
+# Equivalence of the routed netlist of make pnr with its RTL, unit by unit:
+# the top level with every unit in EQ_UNITS as a black box, then each unit
+# module of the netlist alone, EQ_PARALLEL jobs at a time. EQ_NETLIST=synth
+# proves the synthesized netlist instead. The stages of synthesis guide the
+# search, and a job without an answer within EQ_WALL_S seconds fails.
+EQ_UNITS    := fnp_csr fnp_cmd fnp_dma fnp_umem fnp_dnet fnp_ce fnp_rnet fnp_acc fnp_vpu
+EQ_WALL_S   ?= 3600
+EQ_RSS_GB   ?= 6
+EQ_PARALLEL ?= 1
+EQ_NETLIST  ?= routed
+EQ_NETLIST_FILE = $(if $(filter synth,$(EQ_NETLIST)),$(PNR_SYNTH)/fnp_top.hier.v,$(PNR_ROUTED))
 eqcheck:
 	@$(call require_tools,$(SYNTH) $(EQCHECK))
 	@list=$$(cat $(PNR_SYNTH)/filelist.txt 2>/dev/null); \
 	[ -f "$$list" ] || { echo "eqcheck: no four-engine netlist with its file list, run make pnr"; exit 1; }; \
-	[ -s $(PNR_ROUTED) ] || { echo "eqcheck: no routed netlist $(PNR_ROUTED), run make pnr"; exit 1; }; \
-	[ $(PNR_ROUTED) -nt $(PNR_SYNTH)/fnp_top.v ] || { echo "eqcheck: the routed netlist is older than synthesis"; exit 1; }; \
-	EQCHECK_WALL_S=$(EQ_WALL_S) EQCHECK_THREADS=$(FLOW_JOBS) bash $(EQCHECK_SCRIPT) $(ROOT) $(BUILD)/eqcheck fnp_top \
-	  $$list $(PNR_ROUTED) $(PNR_SYNTH)/stages -G NUM_ENGINES=$(PNR_ENGINES)
+	[ -s $(EQ_NETLIST_FILE) ] || { echo "eqcheck: no netlist $(EQ_NETLIST_FILE), run make pnr"; exit 1; }; \
+	[ ! $(PNR_SYNTH)/fnp_top.hier.v -nt $(EQ_NETLIST_FILE) ] || { echo "eqcheck: the routed netlist is older than synthesis"; exit 1; }; \
+	EQCHECK_UNITS="$(EQ_UNITS)" EQCHECK_WALL_S=$(EQ_WALL_S) EQCHECK_RSS_GB=$(EQ_RSS_GB) EQCHECK_THREADS=$(FLOW_JOBS) \
+	  EQCHECK_PARALLEL=$(EQ_PARALLEL) \
+	  bash $(EQCHECK_SCRIPT) $(ROOT) $(BUILD)/eqcheck/$(EQ_NETLIST) fnp_top $$list $(EQ_NETLIST_FILE) $(PNR_SYNTH)/stages \
+	  $(PNR_PARAMS)
 
 # Gate-level tests of the four-engine netlist (dv/gate), which is synthesized
 # first where it is missing

@@ -9,6 +9,11 @@ export DESIGN_NICKNAME = fnp_top_engines4
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
 export SDC_FILE      = $(FNP_ROOT)/syn/fnp_top.sdc
 
+# The units stay modules through layout, so that the routed netlist can be
+# proved unit by unit. The hook keeps their ports.
+export OPENROAD_HIERARCHICAL = 1
+export PRE_SYNTH_TCL         = $(FNP_ROOT)/tools/pnr_keep_units.tcl
+
 # Macros behind the RAM wrappers
 FNP_MACROS = fakeram_256x128 fakeram_256x64 fakeregfile_128x64 fakeregfile_64x64
 export ADDITIONAL_LEFS = $(foreach macro,$(FNP_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)

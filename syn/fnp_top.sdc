@@ -22,19 +22,26 @@ set_clock_uncertainty -hold 10 [get_clocks core_clock]
 
 # Port delays count from the clock at the registers outside, which a tree
 # like ours drives. Synthesis takes the tree into account by itself. In layout
-# they count from the arrival of our clock at one of our registers, the first
-# that drives an output (-reference_pin), so they follow the tree at each
-# corner. A virtual clock with one fixed latency left outputs 55 ps short of
-# hold at BC, whose tree is shorter. Timed from the clock pin instead, the
-# 100 ps hold budget of an input would miss by the full depth of the tree.
+# they count from the arrival of our clock at one of our registers, the one
+# that starts the longest path to an output (-reference_pin), so they follow
+# the tree at each corner. A virtual clock with one fixed latency left outputs
+# 55 ps short of hold at BC, whose tree is shorter. Timed from the clock pin
+# instead, the 100 ps hold budget of an input would miss by the full depth of
+# the tree.
+#
+# The register is found from a timing path, because a fan-in walk stops at
+# module ports when the layout keeps the units as modules.
 proc port_reference_pin { } {
-  set registers {}
-  foreach pin [all_registers -edge_triggered -clock_pins] {
-    dict set registers [get_full_name $pin] 1
+  set clock_pins [all_registers -edge_triggered -clock_pins]
+  set register_clocks {}
+  foreach pin $clock_pins {
+    dict set register_clocks [get_full_name [get_cells -of_objects $pin]] $pin
   }
-  foreach pin [get_fanin -to [all_outputs] -startpoints_only] {
-    if { [dict exists $registers [get_full_name $pin]] } {
-      return $pin
+  set paths [find_timing_paths -from $clock_pins -to [all_outputs] -unconstrained -group_path_count 1]
+  foreach path $paths {
+    set register [get_full_name [get_cells -of_objects [get_property $path startpoint]]]
+    if { [dict exists $register_clocks $register] } {
+      return [dict get $register_clocks $register]
     }
   }
   return ""

@@ -6,7 +6,7 @@ module fnp_top
     parameter int unsigned NUM_ENGINES = 4,
     parameter int unsigned UMEM_BANK_WORDS = 2048,
     parameter int unsigned ACC_ROWS = 512,
-    parameter int unsigned VPU_LANES = 32
+    parameter int unsigned VPU_LANES = 8
 ) (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
@@ -59,7 +59,7 @@ module fnp_top
   localparam int unsigned NETLIST_ENGINES = 4;
   localparam int unsigned NETLIST_UMEM_BANK_WORDS = 2048;
   localparam int unsigned NETLIST_ACC_ROWS = 512;
-  localparam int unsigned NETLIST_VPU_LANES = 32;
+  localparam int unsigned NETLIST_VPU_LANES = 8;
 
   fnp_top_netlist u_netlist (
       .i_clk(i_clk),

@@ -3,6 +3,7 @@ module tb_fnp_gate_reset;
   import fnp_pkg::*;
 
   parameter int unsigned NUM_ENGINES = 4;
+  parameter int unsigned VPU_LANES = 8;
   parameter int unsigned RESET_CYCLES = 16;
   parameter int unsigned IDLE_CYCLES = 200;
 
@@ -68,7 +69,8 @@ module tb_fnp_gate_reset;
   always #(CLOCK_PERIOD / 2) clk = ~clk;
 
   fnp_top #(
-      .NUM_ENGINES(NUM_ENGINES)
+      .NUM_ENGINES(NUM_ENGINES),
+      .VPU_LANES  (VPU_LANES)
   ) u_dut (
       .i_clk(clk),
       .i_rst_n(rst_n),

@@ -42,9 +42,9 @@ test-gate_smoke: gate-list
 	@mkdir -p $(GATE_BUILD) $(BUILD)/results
 	$(PYTHON) $(call top_generator,$(GATE_CASE)) $(GATE_CASE) $(GATE_BUILD)/$(GATE_CASE)
 	$(call sim_test,gate_smoke,$(GATE_BUILD)/gate.f,tb_fnp_top,$(GATE_SEED),+case=$(GATE_BUILD)/$(GATE_CASE) \
-	  -GNUM_ENGINES=$(PNR_ENGINES) $(SIM_GATE_ARGS) $(call sim_register_start,$(GATE_SEED)))
+	  -GNUM_ENGINES=$(PNR_ENGINES) -GVPU_LANES=$(PNR_VPU_LANES) $(SIM_GATE_ARGS) $(call sim_register_start,$(GATE_SEED)))
 
 test-gate_reset: gate-list
 	@mkdir -p $(GATE_BUILD) $(BUILD)/results
 	$(call sim_test,gate_reset,$(GATE_BUILD)/gate.f,tb_fnp_gate_reset,$(GATE_SEED),\
-	  -GNUM_ENGINES=$(PNR_ENGINES) $(SIM_GATE_ARGS))
+	  -GNUM_ENGINES=$(PNR_ENGINES) -GVPU_LANES=$(PNR_VPU_LANES) $(SIM_GATE_ARGS))
