@@ -15,6 +15,8 @@ budget_wall_s=${EQCHECK_WALL_S:-3600}
 budget_rss_gb=${EQCHECK_RSS_GB:-10}
 threads=${EQCHECK_THREADS:-4}
 clocks=${EQCHECK_CLOCKS:-i_clk}
+units=${EQCHECK_UNITS:-}
+parallel=${EQCHECK_PARALLEL:-1}
 platform=${FLOW_HOME:?FLOW_HOME must name the layout flow}/platforms/asap7
 libs=$(realpath "$platform/lib/NLDM")
 for tool in gatesyn eqcheck; do
@@ -24,6 +26,9 @@ for input in "$filelist" "$netlist"; do
   [ -f "$input" ] || { echo "eqcheck: $input does not exist" >&2; exit 1; }
 done
 [ -d "$stages" ] || { echo "eqcheck: $stages does not exist" >&2; exit 1; }
+filelist=$(realpath "$filelist")
+netlist=$(realpath "$netlist")
+stages=$(realpath "$stages")
 
 parameters=()
 while [ $# -gt 0 ]; do
@@ -51,35 +56,41 @@ for lib in "${lib_files[@]}"; do
   lib_options+=(--lib "$lib")
 done
 
-# eqcheck refuses inputs in its working folder and paths through links, so
-# the inputs are copied one folder below a real working folder.
 mkdir -p "$work"
 work=$(realpath "$work")
-rm -rf "$work/in" "$work/report.json" "$work/eqcheck.log" "$work/job.yaml"
-mkdir -p "$work/in"
-cp "$netlist" "$work/in/net.v"
-cp -r "$stages" "$work/in/stages"
+summary=$work/summary.txt
+rm -rf "$work"/job_* "$summary"
 
-start=$(date +%s)
-if ! gatesyn ref --top "$top" "${parameters[@]}" "${lib_options[@]}" \
-    --findings "$work/in/ref.findings" -o "$work/in/ref.v" -F "$(realpath "$filelist")" \
-    > "$work/ref.log" 2>&1; then
-  echo "eqcheck: the reference of $top was not written (log $work/ref.log)" >&2
-  exit 1
-fi
+# Reference of one module: reference JOB_FOLDER TOP [gatesyn ref options]
+reference() {
+  local folder=$1 module=$2
+  shift 2
+  if ! gatesyn ref --top "$module" "$@" "${lib_options[@]}" --findings "$folder/in/ref.findings" \
+      -o "$folder/in/ref.v" -F "$filelist" > "$folder/ref.log" 2>&1; then
+    echo "eqcheck: the reference of $module was not written (log $folder/ref.log)" >&2
+    return 1
+  fi
+  # Under golden_x: free an x of the reference is no licence: the netlist must
+  # agree whatever value it takes, so such findings are only listed here.
+  grep -E '^(x|z|undriven|full_case|parallel_case)\b' "$folder/in/ref.findings" \
+    | sed -e "s/^/eqcheck: $module reference finding: /" || true
+}
 
-# Under golden_x: free an x of the reference is no licence: the netlist must
-# agree whatever value it takes, so such findings are only listed here.
-grep -E '^(x|z|undriven|full_case|parallel_case)\b' "$work/in/ref.findings" | sed -e 's/^/eqcheck: reference finding: /' || true
-
-quoted_libs=$(printf "'%s', " "${lib_files[@]}")
-quoted_clocks=$(printf "'%s', " $clocks)
-cat > "$work/job.yaml" << EOF
+# One job: prove JOB_FOLDER NAME REF_TOP NET_TOP. eqcheck refuses inputs in
+# its working folder and paths through links, so the inputs lie one folder
+# below a real working folder, and the stages are hard links.
+prove() {
+  local folder=$1 name=$2 ref_top=$3 net_top=$4 status=0 start seconds verdict
+  cp -rl "$stages" "$folder/in/stages"
+  local quoted_libs quoted_clocks
+  quoted_libs=$(printf "'%s', " "${lib_files[@]}")
+  quoted_clocks=$(printf "'%s', " $clocks)
+  cat > "$folder/job.yaml" << EOF
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
   - ['in/net.v', 'in/ref.v.boxes']
-verilog_design1_top: '$top'
-verilog_design2_top: '$top'
+verilog_design1_top: '$ref_top'
+verilog_design2_top: '$net_top'
 liberty_files: [${quoted_libs%, }]
 mode: replace
 golden_x: free
@@ -92,16 +103,183 @@ threads: $threads
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 EOF
+  start=$(date +%s)
+  (cd "$folder" && timeout $((budget_wall_s + 300)) eqcheck --config job.yaml) > "$folder/eqcheck.out" 2>&1 || status=$?
+  seconds=$(($(date +%s) - start))
+  rm -rf "$folder/in/stages"
+  case $status in
+    0) verdict="PASSED, equivalent" ;;
+    1) verdict="FAILED, not equivalent" ;;
+    2) verdict="FAILED, no answer within the budget" ;;
+    124) verdict="FAILED, stopped" ;;
+    *) verdict="FAILED, exit code $status" ;;
+  esac
+  echo "eqcheck: $name $verdict, in $seconds s (log $folder/eqcheck.out)"
+  printf '%-40s %-6s %6d s  %s\n' "$name" "$([ $status -eq 0 ] && echo PASS || echo FAIL)" "$seconds" "$verdict" >> "$summary"
+  return $status
+}
 
-status=0
-(cd "$work" && timeout $((budget_wall_s + 300)) eqcheck --config job.yaml) > "$work/eqcheck.out" 2>&1 || status=$?
-seconds=$(($(date +%s) - start))
-tail -5 "$work/eqcheck.out"
-case $status in
-  0) echo "eqcheck: $top PASSED, equivalent, in $seconds s" ;;
-  1) echo "eqcheck: $top FAILED, not equivalent, in $seconds s (log $work/eqcheck.log)" ;;
-  2) echo "eqcheck: $top FAILED, no answer within the budget, in $seconds s (log $work/eqcheck.log)" ;;
-  124) echo "eqcheck: $top FAILED, stopped after $seconds s" ;;
-  *) echo "eqcheck: $top FAILED, exit code $status after $seconds s (log $work/eqcheck.out)" ;;
-esac
-exit $status
+# Whole design in one job
+if [ -z "$units" ]; then
+  folder=$work/job_$top
+  mkdir -p "$folder/in"
+  cp "$netlist" "$folder/in/net.v"
+  reference "$folder" "$top" "${parameters[@]}"
+  status=0
+  prove "$folder" "$top" "$top" "$top" || status=$?
+  exit $status
+fi
+
+# Unit by unit. The top's own logic is proved with every unit as a black box,
+# whose parameters the reference lists (--boxes-by-parameters). Each unit is
+# then proved alone against a reference with those parameters, and a module
+# that the netlist holds in several places is proved once.
+glue=$work/job_${top}_top
+mkdir -p "$glue/in"
+boxes=()
+for unit in $units; do
+  boxes+=(--blackbox "$unit")
+done
+reference "$glue" "$top" "${parameters[@]}" "${boxes[@]}" --boxes-by-parameters
+
+# The netlist's top with its unit instances renamed to the reference's boxes,
+# and each unit module with the modules below it in a file of its own
+python3 - "$netlist" "$top" "$glue/in/ref.v" "$work" << 'EOF'
+import os
+import re
+import sys
+
+netlist_path, top, reference_path, work = sys.argv[1:]
+boxes_path = reference_path + ".boxes"
+instance_line = re.compile(r"^\s*(\\\S+|[A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(", re.M)
+
+
+def modules_of(text):
+    found = {}
+    for match in re.finditer(r"^module\s+(\\\S+|[\w$]+)\s*\(", text, re.M):
+        end = text.index("endmodule", match.end()) + len("endmodule")
+        found[match.group(1)] = (match.start(), end)
+    return found
+
+
+def plain(name):
+    return name.lstrip("\\").strip()
+
+
+def value(text):
+    match = re.fullmatch(r"(\d*)'s?([hdbo])([0-9a-fA-F_xz]+)", text)
+    if not match:
+        return text
+    base = {"h": 16, "d": 10, "b": 2, "o": 8}[match.group(2)]
+    return str(int(match.group(3).replace("_", ""), base))
+
+
+# Box variants and their parameters
+with open(boxes_path) as handle:
+    boxes_text = handle.read()
+box_names = set(re.findall(r"^module\s+([\w$]+)\s*\(", boxes_text, re.M))
+box_units = {name: (name, []) for name in box_names}
+for name, module, settings in re.findall(r"^//\s*([\w$]+):\s*([\w$]+)\s*#\((.*)\)\s*$", boxes_text, re.M):
+    pairs = re.findall(r"\.(\w+)\(([^)]*)\)", settings)
+    box_units[name] = (module, [f"{key}={value(number.strip())}" for key, number in pairs])
+
+with open(reference_path) as handle:
+    reference_text = handle.read()
+reference_box = {}
+for kind, instance in instance_line.findall(reference_text):
+    if kind in box_names:
+        reference_box[plain(instance)] = kind
+
+with open(netlist_path) as handle:
+    text = handle.read()
+modules = modules_of(text)
+if top not in modules:
+    sys.exit(f"eqcheck: the netlist has no module {top}")
+
+
+def instances(name):
+    start, end = modules[name]
+    return [(kind, instance) for kind, instance in instance_line.findall(text, start, end) if kind in modules]
+
+
+def below(name, seen):
+    if name in seen:
+        return
+    seen.append(name)
+    for kind, _ in instances(name):
+        below(kind, seen)
+
+
+# Top: every boxed instance of the reference must be a module instance here
+start, end = modules[top]
+top_text = text[start:end]
+net_module = {}
+for kind, instance in instances(top):
+    net_module[plain(instance)] = kind
+missing = sorted(set(reference_box) - set(net_module))
+if missing:
+    sys.exit("eqcheck: units flattened in the netlist: " + " ".join(missing))
+
+
+def rename(match):
+    kind, instance = match.group(1), match.group(2)
+    box = reference_box.get(plain(instance))
+    if box is None or kind not in modules:
+        return match.group(0)
+    return match.group(0).replace(kind, box, 1)
+
+
+with open(os.path.join(work, f"job_{top}_top", "in", "net.v"), "w") as handle:
+    handle.write(instance_line.sub(rename, top_text) + "\n")
+
+# One job for each unit module of the netlist, with its reference's module
+# and parameters
+jobs = {}
+for instance, box in sorted(reference_box.items()):
+    jobs.setdefault(net_module[instance], set()).add(box)
+with open(os.path.join(work, "units.txt"), "w") as listing:
+    for module, variants in sorted(jobs.items()):
+        if len(variants) != 1:
+            sys.exit(f"eqcheck: {module} stands for several parameter sets: {' '.join(sorted(variants))}")
+        unit, settings = box_units[variants.pop()]
+        folder = os.path.join(work, "job_" + re.sub(r"[^\w]", "_", module))
+        os.makedirs(os.path.join(folder, "in"), exist_ok=True)
+        order = []
+        below(module, order)
+        with open(os.path.join(folder, "in", "net.v"), "w") as handle:
+            for name in order:
+                start, end = modules[name]
+                handle.write(text[start:end] + "\n")
+        listing.write(" ".join([folder, module, unit] + settings) + "\n")
+EOF
+
+# Unit jobs, EQCHECK_PARALLEL at a time. Every job leaves one line in the
+# summary, and a job that leaves none counts as failed.
+prove_unit() {
+  local folder=$1 module=$2 unit=$3 settings=$4 setting
+  local unit_parameters=()
+  for setting in $settings; do
+    unit_parameters+=(-G "$setting")
+  done
+  if reference "$folder" "$unit" "${unit_parameters[@]}"; then
+    prove "$folder" "$unit ($module)" "$unit" "$module" || true
+  else
+    printf '%-40s %-6s %6d s  %s\n' "$unit ($module)" FAIL 0 "no reference" >> "$summary"
+  fi
+}
+
+prove "$glue" "$top (top level, units as boxes)" "$top" "$top" || true
+while read -r folder module unit settings; do
+  while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do
+    wait -n || true
+  done
+  prove_unit "$folder" "$module" "$unit" "$settings" &
+done < "$work/units.txt"
+wait
+
+echo
+cat "$summary"
+expected=$(($(wc -l < "$work/units.txt") + 1))
+passed=$(grep -c ' PASS ' "$summary" || true)
+echo "eqcheck: $passed of $expected jobs passed"
+[ "$passed" -eq "$expected" ]

@@ -15,6 +15,7 @@ memory_max_bits=${SYNTH_MEMORY_MAX_BITS:-4096}
 keep_modules=${SYNTH_KEEP:-}
 keep_apart=${SYNTH_KEEP_APART:-0}
 units=${SYNTH_UNITS:-}
+hier_netlist=${SYNTH_HIER_NETLIST:-0}
 memory_cap_gb=${SYNTH_MEMORY_CAP_GB:-14}
 platform=${FLOW_HOME:?FLOW_HOME must name the layout flow}/platforms/asap7
 libs=$platform/lib/NLDM
@@ -71,7 +72,7 @@ for lib in "${cell_libs[@]}" "${macro_libs[@]}"; do
 done
 
 mkdir -p "$out"
-rm -f "$out/$top.v" "$out/$top.stat" "$out/$top.paths" "$out/$top.ends" "$out/$top.estimate" \
+rm -f "$out/$top.v" "$out/$top.hier.v" "$out/$top.stat" "$out/$top.paths" "$out/$top.ends" "$out/$top.estimate" \
   "$out/$top.units" "$out/$top.summary" "$out"/unit.*.end
 
 # The run, as a gatesyn script
@@ -101,6 +102,9 @@ script=$out/synth.tcl
   echo "synthesize -stages {$out/stages}"
   echo "report_results"
   echo "write_netlist -flat {$out/$top.v}"
+  if [ "$hier_netlist" = 1 ]; then
+    echo "write_netlist {$out/$top.hier.v}"
+  fi
   echo "report_cell_usage > {$out/$top.stat}"
   echo "report_estimate -path_count 4 > {$out/$top.estimate}"
   echo "report_checks -path_count $path_count > {$out/$top.paths}"
