@@ -90,17 +90,29 @@ unit-lists:
 	@mkdir -p $(BUILD)/lists; for list in $(UNIT_LISTS); do \
 	  { echo "-F $(ROOT)/rtl/common/common.f"; echo "-F $(ROOT)/$$list"; } > $(BUILD)/lists/$$(basename $$list); done
 
-lint: check-filelists unit-lists
+# Each build is linted as a job of its own, so that the builds run side by side
+LINT_BUILDS := $(COMMON_BUILDS) $(DESIGN_BUILDS)
+LINT_NAMES  := $(foreach build,$(LINT_BUILDS),$(call build_field,$(build),1))
+lint_entry   = $(filter $(1):%,$(LINT_BUILDS))
+
+.PHONY: $(addprefix lint-build-,$(LINT_NAMES))
+$(addprefix lint-build-,$(LINT_NAMES)): lint-build-%: unit-lists
+	@mkdir -p $(BUILD)/lint; rm -f $(BUILD)/lint/$*.result; verilator=clean; slang=clean; \
+	$(call lint_verilator,$(call build_field,$(call lint_entry,$*),2),$(call build_field,$(call lint_entry,$*),3),$(call build_params,$(call lint_entry,$*))) \
+	  > $(BUILD)/lint/$*.verilator.log 2>&1 || verilator=FAILED; \
+	$(call lint_slang,$(call build_field,$(call lint_entry,$*),2),$(call build_field,$(call lint_entry,$*),3),$(call build_params,$(call lint_entry,$*))) \
+	  > $(BUILD)/lint/$*.slang.log 2>&1 || slang=FAILED; \
+	echo "$$verilator $$slang" > $(BUILD)/lint/$*.result; [ $$verilator$$slang = cleanclean ]
+
+lint: check-filelists unit-lists pool
 	@$(call require_tools,$(VERILATOR) $(SLANG))
-	@mkdir -p $(BUILD)/lint; status=0; \
-	$(foreach build,$(COMMON_BUILDS) $(DESIGN_BUILDS), \
-	  name=$(call build_field,$(build),1); \
-	  if $(call lint_verilator,$(call build_field,$(build),2),$(call build_field,$(build),3),$(call build_params,$(build))) \
-	       > $(BUILD)/lint/$$name.verilator.log 2>&1; then echo "lint verilator $$name: clean"; \
-	  else echo "lint verilator $$name: FAILED"; grep -E '^%' $(BUILD)/lint/$$name.verilator.log | head -40; status=1; fi; \
-	  if $(call lint_slang,$(call build_field,$(build),2),$(call build_field,$(build),3),$(call build_params,$(build))) \
-	       > $(BUILD)/lint/$$name.slang.log 2>&1; then echo "lint slang $$name: clean"; \
-	  else echo "lint slang $$name: FAILED"; grep -E 'error|warning' $(BUILD)/lint/$$name.slang.log | head -40; status=1; fi;) \
+	@status=0; for name in $(LINT_NAMES); do \
+	  read verilator slang < $(BUILD)/lint/$$name.result || { verilator="FAILED (no result)"; slang=$$verilator; }; \
+	  echo "lint verilator $$name: $$verilator"; \
+	  [ "$$verilator" = clean ] || { grep -E '^%' $(BUILD)/lint/$$name.verilator.log | head -40; status=1; }; \
+	  echo "lint slang $$name: $$slang"; \
+	  [ "$$slang" = clean ] || { grep -E 'error|warning' $(BUILD)/lint/$$name.slang.log | head -40; status=1; }; \
+	done 2> /dev/null; \
 	[ -n "$(DESIGN_BUILDS)" ] || { echo "lint: no unit file list exists yet"; status=1; }; \
 	exit $$status
 
@@ -116,11 +128,8 @@ elab: check-filelists unit-lists
 	exit $$status
 
 # Tests
-test:
+test: pool
 	@$(call require_tools,$(SIM) $(VERILATOR))
-	@mkdir -p $(BUILD)/results
-	@rm -f $(BUILD)/results/*.result
-	-@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-,$(TESTS))
 	@$(PYTHON) dv/summarize.py $(BUILD)/results dv/known_failures.txt $(TESTS)
 
 # Line and branch coverage of the RTL, and the cover points of dv/cover, over
@@ -130,21 +139,19 @@ test:
 # point that no test hits, and on a test that left no coverage data. The
 # exclusions, each with its reason, are listed in dv/cover/README.rst.
 #
-# A build with line and branch counters compiles several times slower, so each
-# build and run gets COVERAGE_TIMEOUT seconds, and dv/cover/unit.mk compiles
-# the models without optimization. The top-level builds, the longest, are
-# asked for first.
+# With test among the goals, the Verilator tests of make test are built with
+# coverage counters and this target reads their data, so each is built once.
+# A build with counters compiles slower, so each build and run gets
+# COVERAGE_TIMEOUT seconds, and dv/cover/unit.mk compiles the models without
+# optimization.
 COVERAGE_MIN     ?= 90
 COVERAGE_TIMEOUT ?= 3600
 COVERAGE_TESTS   := $(filter top_vlt_%,$(TESTS)) $(filter %_vlt,$(TESTS))
 COVERAGE_DATA     = $(foreach test,$(COVERAGE_TESTS),$(BUILD)/test/$(test)/coverage.dat)
-coverage:
+coverage: pool
 	@$(call require_tools,$(VERILATOR) $(VERILATOR_COVERAGE))
 	@[ -n "$(COVERAGE_TESTS)" ] || { echo "coverage: no Verilator test is registered"; exit 1; }
-	@mkdir -p $(BUILD)/results $(BUILD)/coverage
-	@rm -f $(COVERAGE_DATA) $(BUILD)/coverage/coverage.info
-	-@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-,$(COVERAGE_TESTS)) COVERAGE=1 \
-	  TEST_TIMEOUT=$(COVERAGE_TIMEOUT)
+	@mkdir -p $(BUILD)/coverage; rm -f $(BUILD)/coverage/coverage.info
 	@data=$$(ls $(COVERAGE_DATA) 2>/dev/null); \
 	if [ -n "$$data" ]; then \
 	  $(VERILATOR_COVERAGE) --write-info $(BUILD)/coverage/coverage.info $$data || exit 1; \
@@ -154,17 +161,70 @@ coverage:
 	  --cover $(ROOT)/dv/cover --minimum $(COVERAGE_MIN) $(COVERAGE_DATA) > $(BUILD)/coverage/summary.txt; \
 	status=$$?; cat $(BUILD)/coverage/summary.txt; exit $$status
 
+# One pool of jobs for lint, tests, proofs and coverage
+#
+# Whichever of lint, test, formal and coverage are goals of one make have
+# their jobs run here in one pool of JOBS, and each goal then reads its
+# results. Verilator tests with the same build command share one build
+# (VLT_SHARED in the tool include).
+#
+# POOL_FIRST starts first, the longest jobs of the last CI run ahead. Tests
+# that share a build with an earlier test of their unit start last, because
+# they would only hold a job slot while that build runs. The prerequisites of
+# the jobs (case generators and file lists) are made before the pool and then
+# taken as made (-o), because make starts a goal whose prerequisites are
+# still running only after it has started every later goal.
+POOL_GOALS := $(filter lint test formal coverage,$(patsubst all,lint test,$(or $(MAKECMDGOALS),all)))
+POOL_FIRST := test-top_vlt_% lint-build-top test-rnet128_vlt test-umem_vlt formal-umem_requests \
+  test-vpu_vlt formal-vpu_port test-csr_vlt test-acc128_vlt test-cmd_%_vlt formal-acc_requests \
+  formal-rnet_lanes test-rnet16_vlt lint-build-top4 formal-dnet_route test-top_ttlayer_%
+
+VLT_TESTS   := $(filter top_vlt_% %_vlt,$(TESTS))
+vlt_unit     = $(firstword $(subst _, ,$(1)))
+VLT_LATE    :=
+VLT_UNITS   :=
+$(foreach test,$(VLT_TESTS),$(if $(filter $(call vlt_unit,$(test)),$(VLT_UNITS)),\
+  $(eval VLT_LATE += $(test)),$(eval VLT_UNITS += $(call vlt_unit,$(test)))))
+
+uniq = $(if $(1),$(firstword $(1)) $(call uniq,$(filter-out $(firstword $(1)),$(1))))
+
+POOL_JOBS = $(if $(filter lint,$(POOL_GOALS)),$(addprefix lint-build-,$(LINT_NAMES))) \
+  $(addprefix test-,$(if $(filter test,$(POOL_GOALS)),$(TESTS),$(if $(filter coverage,$(POOL_GOALS)),$(COVERAGE_TESTS)))) \
+  $(if $(filter formal,$(POOL_GOALS)),$(addprefix formal-,$(FORMAL)))
+POOL_LATE  = $(filter $(addprefix test-,$(VLT_LATE)),$(POOL_JOBS))
+POOL_EARLY = $(filter-out $(POOL_LATE),$(POOL_JOBS))
+POOL_ORDER = $(call uniq,$(foreach job,$(POOL_FIRST),$(filter $(job),$(POOL_EARLY))) $(POOL_EARLY) $(POOL_LATE))
+POOL_TOOLS = $(if $(filter lint,$(POOL_GOALS)),$(VERILATOR) $(SLANG)) \
+  $(if $(filter test,$(POOL_GOALS)),$(SIM) $(VERILATOR)) $(if $(filter formal,$(POOL_GOALS)),$(SBY)) \
+  $(if $(filter coverage,$(POOL_GOALS)),$(VERILATOR) $(VERILATOR_COVERAGE))
+POOL_COVERAGE = $(if $(filter coverage,$(POOL_GOALS)),COVERAGE=1 VLT_TIMEOUT=$(COVERAGE_TIMEOUT))
+
+.PHONY: pool
+pool: check-filelists unit-lists
+	@$(call require_tools,$(POOL_TOOLS))
+	@mkdir -p $(BUILD)/lint $(BUILD)/results $(BUILD)/formal $(BUILD)/formal_results
+	@rm -rf $(BUILD)/vlt $(if $(filter lint,$(POOL_GOALS)),$(BUILD)/lint/*.result) \
+	  $(if $(filter test,$(POOL_GOALS)),$(BUILD)/results/*.result) \
+	  $(if $(filter formal,$(POOL_GOALS)),$(BUILD)/formal_results/*.result) \
+	  $(if $(filter coverage,$(POOL_GOALS)),$(COVERAGE_DATA))
+	-@start=$$(date +%s); needed=; \
+	[ -z "$(strip $(POOL_ORDER))" ] || needed=$$($(MAKE) -pq --no-print-directory $(POOL_ORDER) 2> /dev/null | awk -v jobs=" $(POOL_ORDER) " \
+	  '/^[^#\t].*:/ && !/=/ { split($$0, rule, ":"); if (index(jobs, " " rule[1] " ")) print rule[2] }' | tr ' ' '\n' | sort -u); \
+	[ -z "$$needed" ] || $(MAKE) --no-print-directory -k -j $(JOBS) $$needed; \
+	[ -z "$(strip $(POOL_ORDER))" ] || $(MAKE) --no-print-directory -k -j $(JOBS) \
+	  $$(for target in $$needed; do printf -- '-o %s ' $$target; done) $(POOL_ORDER) $(POOL_COVERAGE) VLT_SHARED=$(BUILD)/vlt; \
+	status=$$?; echo "$(POOL_GOALS): $(words $(POOL_ORDER)) jobs in $$(( $$(date +%s) - start )) s"; \
+	[ "$(KEEP_OBJ)" = 1 ] || rm -rf $(BUILD)/vlt; exit $$status
+
 # Proofs: dv/<unit>/formal/NAME.sby, registered with FORMAL += NAME. A proof
 # listed in dv/known_proof_failures.txt as formal_NAME is reported without
-# failing. The proofs run in parallel, JOBS at a time, and a proof that is not
-# decided within FORMAL_TIMEOUT seconds fails. FORMAL_TIMEOUT_NAME, where set,
-# takes its place for proof NAME. A proof file with tasks passes only when
-# every task passes.
-formal:
+# failing. The proofs run in the pool beside the other jobs, and a proof that
+# is not decided within FORMAL_TIMEOUT seconds fails. FORMAL_TIMEOUT_NAME,
+# where set, takes its place for proof NAME. A proof file with tasks passes
+# only when every task passes.
+formal: pool
 	@$(call require_tools,$(SBY))
 	@[ -n "$(FORMAL)" ] || { echo "formal: no proof is registered"; exit 1; }
-	@mkdir -p $(BUILD)/formal $(BUILD)/formal_results; rm -f $(BUILD)/formal_results/*.result
-	-@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix formal-,$(FORMAL))
 	@$(PYTHON) dv/summarize.py $(BUILD)/formal_results dv/known_proof_failures.txt $(addprefix formal_,$(FORMAL))
 
 .PHONY: $(addprefix formal-,$(FORMAL))
@@ -201,12 +261,12 @@ mutants-check:
 # runs, uses at most FLOW_JOBS threads and stops past SYNTH_MEMORY_CAP_GB of
 # virtual memory. Flop arrays above SYNTH_MEMORY_MAX_BITS stop synthesis,
 # because they belong in macros. SYNTH_UNITS names the instances whose worst
-# slack the summary lists. The four-engine layout keeps only SYNTH_KEEP.
+# slack the summary lists. The four-engine build keeps the same units, and
+# also writes them as modules for layout and the unit-by-unit equivalence.
 FLOW_JOBS  := 4
 SYNTH_TOPS := fnp_top
 SYNTH_MEMORY_MAX_BITS := 4096
 SYNTH_MEMORY_CAP_GB := 14
-SYNTH_KEEP := fnp_ce
 SYNTH_TOP_KEEP := fnp_csr fnp_cmd fnp_dma fnp_umem* fnp_dnet fnp_ce fnp_rnet fnp_acc fnp_vpu*
 SYNTH_UNITS := u_csr u_cmd u_dma u_umem u_dnet_a u_dnet_b g_engine* u_rnet u_acc u_vpu
 SYNTH_LIST ?= $(ROOT)/$(TOP_F)
