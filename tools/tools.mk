@@ -14,7 +14,7 @@ EQY                ?= eqy
 VERIBLE_FORMAT     ?= verible-verilog-format
 
 # Tools that the CI targets need on PATH
-CI_TOOLS := $(SIM) $(SYNTH) $(VERILATOR) $(SLANG) $(EQY) $(SBY)
+CI_TOOLS := $(SIM) $(SYNTH) $(VERILATOR) $(VERILATOR_COVERAGE) $(SLANG) $(EQY) $(SBY)
 
 JOBS         ?= $(shell nproc 2>/dev/null || echo 2)
 TEST_TIMEOUT ?= 1800
@@ -23,8 +23,9 @@ TEST_TIMEOUT ?= 1800
 # not fill the disk with its log; the run still fails.
 SIM_ERROR_LIMIT ?= 100
 
-# Verilator's object folder of a test is removed once the test has run
-# (every run rebuilds it); KEEP_OBJ=1 keeps it for debugging.
+# Verilator's object folder of a test is removed once the test has run, or
+# for a shared build once the whole run has ended (every run rebuilds it);
+# KEEP_OBJ=1 keeps it for debugging.
 KEEP_OBJ ?= 0
 
 TIMESCALE    := 1ns/1ps
@@ -44,7 +45,7 @@ define judge_test
 if [ $$status -eq 0 ] && grep -q 'TEST PASSED' $(BUILD)/test/$(1)/sim.log \
    && ! grep -Eq '$(2)' $(BUILD)/test/$(1)/sim.log; then result=PASS; else result=FAIL; fi; \
 echo $$result > $(BUILD)/results/$(1).result; \
-echo "$$result $(1) (exit $$status, log $(patsubst $(ROOT)/%,%,$(BUILD))/test/$(1)/sim.log)"; \
+echo "$$result $(1) (exit $$status, $$(( $$(date +%s) - start )) s, log $(patsubst $(ROOT)/%,%,$(BUILD))/test/$(1)/sim.log)"; \
 [ $$result = PASS ]
 endef
 
@@ -57,7 +58,7 @@ endef
 sim_args = --timescale $(TIMESCALE) --stop-after-errors $(SIM_ERROR_LIMIT) -F $(MODELS_F) -F $(abspath $(2)) --top $(3) --seed $(4) $(5)
 
 define sim_test
-@rm -rf $(BUILD)/test/$(1); mkdir -p $(BUILD)/test/$(1) $(BUILD)/results; \
+@start=$$(date +%s); rm -rf $(BUILD)/test/$(1); mkdir -p $(BUILD)/test/$(1) $(BUILD)/results; \
 rm -f $(BUILD)/results/$(1).result; cd $(BUILD)/test/$(1); \
 timeout $(TEST_TIMEOUT) $(SIM) sim --status run_status.txt --status-ended \
   $(call sim_args,$(1),$(2),$(3),$(4),$(5)) > sim.log 2>&1; status=$$?; \
@@ -95,18 +96,37 @@ endif
 
 # $(call vlt_test,NAME,FILELIST,TOP,SEED,EXTRA)
 # Registers and memories start from random values drawn from SEED.
+#
+# Where VLT_SHARED names a folder, tests with the same build command share one
+# build there, made by the first of them under a lock while the others wait.
+# The folder is named after a hash of the command, so only identical builds
+# meet, and whoever sets VLT_SHARED empties it before and after its run so
+# that a build never outlives the sources it came from. Without VLT_SHARED
+# each test builds in its own folder.
+VLT_SHARED  ?=
+VLT_TIMEOUT ?= $(TEST_TIMEOUT)
+
+vlt_build = $(VERILATOR) --binary --timing --assert --timescale $(TIMESCALE) \
+  -j $(JOBS) --x-assign unique --x-initial unique $(VLT_TB_WAIVERS) $(VLT_COVERAGE_BUILD) \
+  --top-module $(2) -F $(MODELS_F) -F $(abspath $(1)) $(call vlt_build_args,$(3))
+
 define vlt_test
-@rm -rf $(BUILD)/test/$(1); mkdir -p $(BUILD)/test/$(1) $(BUILD)/results; \
+@start=$$(date +%s); rm -rf $(BUILD)/test/$(1); mkdir -p $(BUILD)/test/$(1) $(BUILD)/results; \
 rm -f $(BUILD)/results/$(1).result; cd $(BUILD)/test/$(1); \
-if timeout $(TEST_TIMEOUT) $(VERILATOR) --binary --timing --assert --timescale $(TIMESCALE) \
-     -j $(JOBS) --x-assign unique --x-initial unique $(VLT_TB_WAIVERS) $(VLT_COVERAGE_BUILD) \
-     -Mdir obj --top-module $(3) -F $(MODELS_F) -F $(abspath $(2)) $(call vlt_build_args,$(5)) \
-     > sim.log 2>&1; then \
-  timeout $(TEST_TIMEOUT) ./obj/V$(3) +verilator+seed+$(4) +verilator+rand+reset+2 \
+command='$(strip $(call vlt_build,$(2),$(3),$(5)))'; place=$$PWD; \
+if [ -n "$(VLT_SHARED)" ]; then \
+  place=$(VLT_SHARED)/$$(printf '%s' "$$command" | md5sum | cut -c1-16); mkdir -p $$place; fi; \
+( flock 9; [ -f $$place/build_status ] || { \
+    (cd $$place && timeout $(VLT_TIMEOUT) $$command -Mdir obj > build.log 2>&1); \
+    echo $$? > $$place/build_status; } ) 9> $$place/build.lock; \
+cp $$place/build.log sim.log; \
+if [ "$$(cat $$place/build_status)" = 0 ]; then \
+  timeout $(VLT_TIMEOUT) $$place/obj/V$(3) +verilator+seed+$(4) +verilator+rand+reset+2 \
     $(call VLT_COVERAGE_RUN,$(1)) $(call vlt_run_args,$(5)) >> sim.log 2>&1; status=$$?; \
   if [ $$status -eq 124 ]; then echo timeout > outcome; else echo ran > outcome; fi; \
-else status=$$?; echo build > outcome; fi; \
-if [ "$(KEEP_OBJ)" != 1 ]; then rm -rf obj; fi; cd $(ROOT); \
+else status=1; echo build > outcome; fi; \
+if [ -z "$(VLT_SHARED)" ]; then rm -f build.log build.lock build_status; \
+  [ "$(KEEP_OBJ)" = 1 ] || rm -rf obj; fi; cd $(ROOT); \
 $(call judge_test,$(1),$(VLT_FAIL_PATTERN))
 endef
 
