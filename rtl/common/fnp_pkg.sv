@@ -242,8 +242,8 @@ package fnp_pkg;
   localparam int unsigned VEC_PARAMS = 8;
   localparam int unsigned PARAM_WORDS = 15;
   localparam int unsigned VEC_GROUP = 32;
-  localparam int unsigned VPU_FMA_LATENCY = 3;
-  localparam int unsigned VPU_DIVSQRT_LATENCY = 8;
+  localparam int unsigned VPU_FMA_LATENCY = 5;
+  localparam int unsigned VPU_DIVSQRT_LATENCY = 15;
 
   typedef enum logic [3:0] {
     VOP_COPY    = 4'd0,

@@ -3,9 +3,9 @@
 // Both operations run the same radix-2 SRT recurrence on a carry-save
 // residual. The first stage settles zeros, infinities and NaNs, normalizes
 // subnormal operands and takes the digits left over from whole stages, and
-// each later stage takes the same number of digits. The last stage reads the
-// sign of the final residual to pick the quotient or root or the value one
-// unit below it, and rounds once at the precision of the result, subnormal or
+// each later stage takes the same number of digits. The last two stages read
+// the sign of the final residual to pick the quotient or root or the value one
+// unit below it, and round once at the precision of the result, subnormal or
 // normal.
 module fnp_vpu_divsqrt
   import fnp_pkg::*;
@@ -24,10 +24,10 @@ module fnp_vpu_divsqrt
   // Pipeline shape
   //
   // The package latency sets the number of digit stages, and the digits that
-  // do not fill a whole stage go into stage 0. Latency 8 gives four steps a
-  // stage, the depth that synthesis was timed at, and latency 7 gives five.
+  // do not fill a whole stage go into stage 0. Latency 15 gives two steps a
+  // stage for 2.78 ns at the slow corner, where three steps missed by 172 ps.
   localparam int unsigned LATENCY = VPU_DIVSQRT_LATENCY;
-  localparam int unsigned LOOP_STAGES = LATENCY - 2;
+  localparam int unsigned LOOP_STAGES = LATENCY - 3;
   localparam int unsigned STEPS_PER_STAGE = DIGITS / LOOP_STAGES;
   localparam int unsigned HEAD_STEPS = DIGITS - LOOP_STAGES * STEPS_PER_STAGE;
   localparam int unsigned HEAD_STEPS_MAX = 2;
@@ -195,45 +195,37 @@ module fnp_vpu_divsqrt
   // -----------------------------------------------------------------------
   // Stages 1 to LOOP_STAGES: STEPS_PER_STAGE digits each
 
-  recurrence_t head[HEAD_STEPS+1];
-  recurrence_t stage_r[LOOP_STAGES+1];
+  recurrence_t head;
+  recurrence_t stage_r  [LOOP_STAGES+1];
+  recurrence_t stage_nxt[  LOOP_STAGES];
 
-  assign head[0] = start;
-
-  for (genvar step = 0; step < HEAD_STEPS; step++) begin : g_head_step
-    fnp_vpu_divsqrt_step #(
-        .DIGIT(step + 1)
-    ) u_step (
-        .i_state(head[step]),
-        .o_state(head[step+1])
-    );
+  always_comb begin
+    head = start;
+    for (int unsigned step = 0; step < HEAD_STEPS; step++) begin
+      head = digit_step(head, step + 1);
+    end
   end
 
   always_ff @(posedge i_clk) begin
-    stage_r[0] <= head[HEAD_STEPS];
+    stage_r[0] <= head;
   end
 
   for (genvar stage = 0; stage < LOOP_STAGES; stage++) begin : g_stage
-    recurrence_t chain[STEPS_PER_STAGE+1];
-
-    assign chain[0] = stage_r[stage];
-
-    for (genvar step = 0; step < STEPS_PER_STAGE; step++) begin : g_step
-      fnp_vpu_divsqrt_step #(
-          .DIGIT(HEAD_STEPS + stage * STEPS_PER_STAGE + step + 1)
-      ) u_step (
-          .i_state(chain[step]),
-          .o_state(chain[step+1])
-      );
+    always_comb begin
+      stage_nxt[stage] = stage_r[stage];
+      for (int unsigned step = 0; step < STEPS_PER_STAGE; step++) begin
+        stage_nxt[stage] =
+            digit_step(stage_nxt[stage], HEAD_STEPS + stage * STEPS_PER_STAGE + step + 1);
+      end
     end
 
     always_ff @(posedge i_clk) begin
-      stage_r[stage+1] <= chain[STEPS_PER_STAGE];
+      stage_r[stage+1] <= stage_nxt[stage];
     end
   end
 
   // -----------------------------------------------------------------------
-  // Last stage: residual sign, normalize, denormalize, round, pack
+  // Last two stages: residual sign and normalize, then denormalize, round, pack
 
   // The estimate of the final residual picks no digit
   /* verilator lint_off UNUSEDSIGNAL */
@@ -307,6 +299,26 @@ module fnp_vpu_divsqrt
     end
   end
 
+  // The residual sign reaches every result bit through the normalize choice,
+  // so the shift and the rounding wait for the next stage
+  logic [SIG_W-1:0] norm_sig_r;
+  logic norm_round_r;
+  logic norm_sticky_r;
+  wide_exp_t norm_exp_r;
+  logic [SHIFT_W-1:0] norm_shift_r;
+  logic sign_r;
+  result_class_e result_class_r;
+
+  always_ff @(posedge i_clk) begin
+    norm_sig_r     <= norm_sig;
+    norm_round_r   <= norm_round;
+    norm_sticky_r  <= norm_sticky;
+    norm_exp_r     <= norm_exp;
+    norm_shift_r   <= norm_shift;
+    sign_r         <= last.sign;
+    result_class_r <= last.result_class;
+  end
+
   // A result below the normal range is shifted right first, so that it is
   // rounded once at the subnormal precision
   logic tiny;
@@ -319,28 +331,28 @@ module fnp_vpu_divsqrt
   logic [MAG_W-1:0] magnitude;
   logic [FP32_W-1:0] result;
 
-  assign tiny = norm_exp <= wide_exp_t'(0);
-  assign overflow = norm_exp >= EXP_INF;
-  assign shifted = (2 * ROUND_W - 1)'({norm_sig, norm_round, ROUND_W'(0)} >> norm_shift);
+  assign tiny = norm_exp_r <= wide_exp_t'(0);
+  assign overflow = norm_exp_r >= EXP_INF;
+  assign shifted = (2 * ROUND_W - 1)'({norm_sig_r, norm_round_r, ROUND_W'(0)} >> norm_shift_r);
   assign kept = shifted[2*ROUND_W-2-:ROUND_W-1];
-  assign sticky = norm_sticky || (shifted[ROUND_W-1:0] != '0);
+  assign sticky = norm_sticky_r || (shifted[ROUND_W-1:0] != '0);
   assign round_up = kept[0] && (sticky || kept[1]);
-  assign exp_field = tiny ? '0 : norm_exp[EXP_W-1:0];
+  assign exp_field = tiny ? '0 : norm_exp_r[EXP_W-1:0];
 
   // A carry out of the mantissa moves the exponent, from subnormal to normal
   // or from the largest finite value to infinity
   assign magnitude = {exp_field, kept[MAN_W:1]} + MAG_W'(round_up);
 
   always_comb begin
-    case (last.result_class)
+    case (result_class_r)
       CLASS_NAN:  result = FP32_CANONICAL_NAN;
-      CLASS_INF:  result = {last.sign, EXP_ONES, MAN_W'(0)};
-      CLASS_ZERO: result = {last.sign, MAG_W'(0)};
+      CLASS_INF:  result = {sign_r, EXP_ONES, MAN_W'(0)};
+      CLASS_ZERO: result = {sign_r, MAG_W'(0)};
       default: begin
         if (overflow) begin
-          result = {last.sign, EXP_ONES, MAN_W'(0)};
+          result = {sign_r, EXP_ONES, MAN_W'(0)};
         end else begin
-          result = {last.sign, magnitude};
+          result = {sign_r, magnitude};
         end
       end
     endcase

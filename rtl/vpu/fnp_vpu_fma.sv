@@ -1,14 +1,14 @@
 // FP32 fused multiply-add, RN(a * b + c) with one round-to-nearest-even
 //
-// The first stage builds the product in carry-save form, shifts the addend
-// into a 77-bit window beside it and merges the three rows into two, the
-// second adds them and takes the magnitude, and the third normalizes, rounds
-// and packs. The product sits
-// three bits above the window's sticky bit, so a subnormal factor still leaves
-// room for the guard bit whenever addend bits fall out of the window. When the
-// addend lies far above the product we keep it at the top and leave the
-// product in place, below a quarter of the addend's last place, where only
-// whether it is zero can change the rounding.
+// The first stage builds the product in carry-save form and shifts the addend
+// into a 77-bit window beside it. The second merges the three rows into two
+// and adds their low halves, the third adds the high halves and takes the
+// magnitude, the fourth counts leading zeros, and the fifth normalizes, rounds
+// and packs. The product sits three bits above the window's sticky bit, so a
+// subnormal factor still leaves room for the guard bit whenever addend bits
+// fall out of the window. When the addend lies far above the product we keep
+// it at the top and leave the product in place, below a quarter of the
+// addend's last place, where only whether it is zero can change the rounding.
 module fnp_vpu_fma
   import fnp_pkg::*;
 (
@@ -37,6 +37,7 @@ module fnp_vpu_fma
   localparam int WINDOW_W = ADDEND_LSB + SIG_W;
   localparam int SUM_W = WINDOW_W + 1;
   localparam int UPPER_W = SUM_W - PROD_LSB - PROD_W;
+  localparam int LOW_W = SUM_W / 2;
   localparam int ADDEND_FIELD_W = WINDOW_W - 1;
   localparam int SHIFT_W = 7;
   localparam int DROP_W = 5;
@@ -233,29 +234,11 @@ module fnp_vpu_fma
   assign addend_sticky = |(c_sig & drop_mask);
   assign addend_window = {addend_field, addend_sticky} ^ {WINDOW_W{effective_sub}};
 
-  // The three rows are merged into two before the register, because stage 1
-  // has time left after the multiplier and stage 2 has none. The product
-  // rows may carry once out of bit PROD_W-1, and the ones above the product
-  // cancel that carry modulo 2^SUM_W.
-  logic [SUM_W-1:0] prod_row;
-  logic [SUM_W-1:0] carry_row;
-  logic [SUM_W-1:0] addend_row;
-  logic [SUM_W-1:0] merged_sum;
-  logic [SUM_W-1:0] merged_carry;
-
-  assign prod_row = {{UPPER_W{prod_overflow}}, prod_sum, PROD_LSB'(0)};
-  assign carry_row = {UPPER_W'(0), prod_carry, PROD_LSB'(0)};
-  assign addend_row = {effective_sub, addend_window};
-  assign merged_sum = prod_row ^ carry_row ^ addend_row;
-  assign merged_carry = {
-    (prod_row[SUM_W-2:0] & carry_row[SUM_W-2:0]) | (prod_row[SUM_W-2:0] & addend_row[SUM_W-2:0]) |
-        (carry_row[SUM_W-2:0] & addend_row[SUM_W-2:0]),
-    1'b0
-  };
-
   logic s1_valid_r;
-  logic [SUM_W-1:0] s1_sum_r;
-  logic [SUM_W-1:0] s1_carry_r;
+  logic [PROD_W-1:0] s1_prod_sum_r;
+  logic [PROD_W-1:0] s1_prod_carry_r;
+  logic s1_prod_overflow_r;
+  logic [WINDOW_W-1:0] s1_addend_r;
   logic [ANCHOR_W-1:0] s1_anchor_r;
   logic s1_prod_sign_r;
   logic s1_sub_r;
@@ -272,36 +255,103 @@ module fnp_vpu_fma
   end
 
   always_ff @(posedge i_clk) begin
-    s1_sum_r       <= merged_sum;
-    s1_carry_r     <= merged_carry;
-    s1_anchor_r    <= anchor;
-    s1_prod_sign_r <= prod_sign;
-    s1_sub_r       <= effective_sub;
-    s1_nan_r       <= force_nan;
-    s1_inf_r       <= force_inf;
-    s1_inf_sign_r  <= inf_sign;
+    s1_prod_sum_r      <= prod_sum;
+    s1_prod_carry_r    <= prod_carry;
+    s1_prod_overflow_r <= prod_overflow;
+    s1_addend_r        <= addend_window;
+    s1_anchor_r        <= anchor;
+    s1_prod_sign_r     <= prod_sign;
+    s1_sub_r           <= effective_sub;
+    s1_nan_r           <= force_nan;
+    s1_inf_r           <= force_inf;
+    s1_inf_sign_r      <= inf_sign;
   end
 
   // -----------------------------------------------------------------------
-  // Stage 2: add and take the magnitude
+  // Stage 2: merge the rows, add the low half
+
+  // The product rows may carry once out of bit PROD_W-1, and the ones above
+  // the product cancel that carry modulo 2^SUM_W.
+  logic [SUM_W-1:0] prod_row;
+  logic [SUM_W-1:0] carry_row;
+  logic [SUM_W-1:0] addend_row;
+  logic [SUM_W-1:0] merged_sum;
+  logic [SUM_W-1:0] merged_carry;
+
+  assign prod_row = {{UPPER_W{s1_prod_overflow_r}}, s1_prod_sum_r, PROD_LSB'(0)};
+  assign carry_row = {UPPER_W'(0), s1_prod_carry_r, PROD_LSB'(0)};
+  assign addend_row = {s1_sub_r, s1_addend_r};
+  assign merged_sum = prod_row ^ carry_row ^ addend_row;
+  assign merged_carry = {
+    (prod_row[SUM_W-2:0] & carry_row[SUM_W-2:0]) | (prod_row[SUM_W-2:0] & addend_row[SUM_W-2:0]) |
+        (carry_row[SUM_W-2:0] & addend_row[SUM_W-2:0]),
+    1'b0
+  };
 
   // A subtraction adds the inverted addend, so the difference is the sum plus
-  // one. When that is negative its magnitude is the inverted sum.
+  // one. The merged carry row's bit 0 is always clear, so the +1 goes in
+  // there. Both sums are split at LOW_W and the low halves are added here,
+  // because one 78-bit carry chain does not fit in a cycle.
+  logic [LOW_W:0] low_plain;
+  logic [LOW_W:0] low_plus_one;
+
+  assign low_plain = {1'b0, merged_sum[LOW_W-1:0]} + {1'b0, merged_carry[LOW_W-1:0]};
+  assign low_plus_one = {1'b0, merged_sum[LOW_W-1:0]} + {1'b0, merged_carry[LOW_W-1:1], 1'b1};
+
+  logic s2_valid_r;
+  logic [LOW_W:0] s2_low_plain_r;
+  logic [LOW_W:0] s2_low_plus_one_r;
+  logic [SUM_W-LOW_W-1:0] s2_high_sum_r;
+  logic [SUM_W-LOW_W-1:0] s2_high_carry_r;
+  logic [ANCHOR_W-1:0] s2_anchor_r;
+  logic s2_prod_sign_r;
+  logic s2_sub_r;
+  logic s2_nan_r;
+  logic s2_inf_r;
+  logic s2_inf_sign_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+    end else begin
+      s2_valid_r <= s1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s2_low_plain_r    <= low_plain;
+    s2_low_plus_one_r <= low_plus_one;
+    s2_high_sum_r     <= merged_sum[SUM_W-1:LOW_W];
+    s2_high_carry_r   <= merged_carry[SUM_W-1:LOW_W];
+    s2_anchor_r       <= s1_anchor_r;
+    s2_prod_sign_r    <= s1_prod_sign_r;
+    s2_sub_r          <= s1_sub_r;
+    s2_nan_r          <= s1_nan_r;
+    s2_inf_r          <= s1_inf_r;
+    s2_inf_sign_r     <= s1_inf_sign_r;
+  end
+
+  // -----------------------------------------------------------------------
+  // Stage 3: add the high half and take the magnitude
+
+  // When the difference is negative its magnitude is the inverted sum
   logic [SUM_W-1:0] sum_plain;
   logic [SUM_W-1:0] sum_plus_one;
   logic negative;
   logic [WINDOW_W-1:0] magnitude;
   logic result_sign;
 
-  // The carry row's bit 0 is always clear, so the +1 goes in there and both
-  // sums stay two-operand adds
-  assign sum_plain = s1_sum_r + s1_carry_r;
-  assign sum_plus_one = s1_sum_r + (s1_carry_r | SUM_W'(1));
-  assign negative = s1_sub_r && sum_plus_one[SUM_W-1];
-  assign result_sign = s1_prod_sign_r ^ negative;
+  assign sum_plain[LOW_W-1:0] = s2_low_plain_r[LOW_W-1:0];
+  assign sum_plus_one[LOW_W-1:0] = s2_low_plus_one_r[LOW_W-1:0];
+  assign sum_plain[SUM_W-1:LOW_W] = s2_high_sum_r + s2_high_carry_r
+      + (SUM_W - LOW_W)'(s2_low_plain_r[LOW_W]);
+  assign sum_plus_one[SUM_W-1:LOW_W] = s2_high_sum_r + s2_high_carry_r
+      + (SUM_W - LOW_W)'(s2_low_plus_one_r[LOW_W]);
+  assign negative = s2_sub_r && sum_plus_one[SUM_W-1];
+  assign result_sign = s2_prod_sign_r ^ negative;
 
   always_comb begin
-    if (!s1_sub_r) begin
+    if (!s2_sub_r) begin
       magnitude = sum_plain[WINDOW_W-1:0];
     end else if (negative) begin
       magnitude = ~sum_plain[WINDOW_W-1:0];
@@ -314,54 +364,88 @@ module fnp_vpu_fma
   logic zero_sign;
   logic nonzero_sign;
 
-  assign zero_sign = !s1_sub_r && s1_prod_sign_r;
-  assign nonzero_sign = s1_inf_r ? s1_inf_sign_r : result_sign;
+  assign zero_sign = !s2_sub_r && s2_prod_sign_r;
+  assign nonzero_sign = s2_inf_r ? s2_inf_sign_r : result_sign;
 
-  // A marker bit at the anchor stops the leading-zero count of stage 3 where
+  // A marker bit at the anchor stops the leading-zero count of stage 4 where
   // the result turns subnormal, so the count is already the left shift. It
   // only needs the anchor and is placed here, beside the adders.
   logic [WINDOW_W-1:0] limit_marker;
 
-  assign limit_marker = (s1_anchor_r < ANCHOR_W'(WINDOW_W)) ?
-      (WINDOW_W'(1) << (WINDOW_W - 1 - int'(s1_anchor_r))) : '0;
+  assign limit_marker = (s2_anchor_r < ANCHOR_W'(WINDOW_W)) ?
+      (WINDOW_W'(1) << (WINDOW_W - 1 - int'(s2_anchor_r))) : '0;
 
-  logic s2_valid_r;
-  logic [WINDOW_W-1:0] s2_magnitude_r;
-  logic [WINDOW_W-1:0] s2_marker_r;
-  logic [ANCHOR_W-1:0] s2_anchor_r;
-  logic s2_sign_r;
-  logic s2_zero_sign_r;
-  logic s2_nan_r;
-  logic s2_inf_r;
+  logic s3_valid_r;
+  logic [WINDOW_W-1:0] s3_magnitude_r;
+  logic [WINDOW_W-1:0] s3_marker_r;
+  logic [ANCHOR_W-1:0] s3_anchor_r;
+  logic s3_sign_r;
+  logic s3_zero_sign_r;
+  logic s3_nan_r;
+  logic s3_inf_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s2_valid_r <= 1'b0;
+      s3_valid_r <= 1'b0;
     end else begin
-      s2_valid_r <= s1_valid_r;
+      s3_valid_r <= s2_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    s2_magnitude_r <= magnitude;
-    s2_marker_r    <= limit_marker;
-    s2_anchor_r    <= s1_anchor_r;
-    s2_sign_r      <= nonzero_sign;
-    s2_zero_sign_r <= zero_sign;
-    s2_nan_r       <= s1_nan_r;
-    s2_inf_r       <= s1_inf_r;
+    s3_magnitude_r <= magnitude;
+    s3_marker_r    <= limit_marker;
+    s3_anchor_r    <= s2_anchor_r;
+    s3_sign_r      <= nonzero_sign;
+    s3_zero_sign_r <= zero_sign;
+    s3_nan_r       <= s2_nan_r;
+    s3_inf_r       <= s2_inf_r;
   end
 
   // -----------------------------------------------------------------------
-  // Stage 3: count leading zeros, normalize, round and pack
+  // Stage 4: count leading zeros
+
+  logic [LZC_W-1:0] lead_zeros;
+
+  assign lead_zeros = leading_zeros(
+      {s3_magnitude_r | s3_marker_r, 1'b1, (LZC_IN_W - WINDOW_W - 1)'(0)}
+  );
+
+  logic s4_valid_r;
+  logic [WINDOW_W-1:0] s4_magnitude_r;
+  logic [LZC_W-1:0] s4_shift_r;
+  logic [ANCHOR_W-1:0] s4_anchor_r;
+  logic s4_sign_r;
+  logic s4_zero_sign_r;
+  logic s4_nan_r;
+  logic s4_inf_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s4_valid_r <= 1'b0;
+    end else begin
+      s4_valid_r <= s3_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s4_magnitude_r <= s3_magnitude_r;
+    s4_shift_r     <= lead_zeros;
+    s4_anchor_r    <= s3_anchor_r;
+    s4_sign_r      <= s3_sign_r;
+    s4_zero_sign_r <= s3_zero_sign_r;
+    s4_nan_r       <= s3_nan_r;
+    s4_inf_r       <= s3_inf_r;
+  end
+
+  // -----------------------------------------------------------------------
+  // Stage 5: normalize, round and pack
 
   logic [LZC_W-1:0] norm_shift;
   logic exact_zero;
 
-  assign norm_shift = leading_zeros(
-      {s2_magnitude_r | s2_marker_r, 1'b1, (LZC_IN_W - WINDOW_W - 1)'(0)}
-  );
-  assign exact_zero = s2_magnitude_r == '0;
+  assign norm_shift = s4_shift_r;
+  assign exact_zero = s4_magnitude_r == '0;
 
   // Normalize, largest step first, so that each step only keeps the bits
   // that can still reach the significand or the guard bit. The bits that land
@@ -376,7 +460,7 @@ module fnp_vpu_fma
 
   always_comb begin
     logic [WINDOW_W-1:0] value;
-    value = s2_magnitude_r;
+    value = s4_magnitude_r;
     for (int step = LZC_W - 1; step >= 0; step--) begin
       if (norm_shift[step]) begin
         value = value << (1 << step);
@@ -387,9 +471,9 @@ module fnp_vpu_fma
 
   assign sticky_mask = (norm_shift > LZC_W'(GUARD_BIT)) ? '0 :
       ~({GUARD_BIT{1'b1}} << (LZC_W'(GUARD_BIT) - norm_shift));
-  assign exp_base = s2_anchor_r - ANCHOR_W'(norm_shift);
+  assign exp_base = s4_anchor_r - ANCHOR_W'(norm_shift);
   assign {sig, guard} = normalized;
-  assign sticky = |(s2_magnitude_r[GUARD_BIT-1:0] & sticky_mask);
+  assign sticky = |(s4_magnitude_r[GUARD_BIT-1:0] & sticky_mask);
   assign round_up = guard && (sticky || sig[0]);
 
   // The significand's leading one adds one to the exponent field, so a
@@ -403,14 +487,14 @@ module fnp_vpu_fma
   assign overflow = packed_result[PACK_W-1:MAN_W] >= ANCHOR_W'(EXP_ONES);
 
   always_comb begin
-    if (s2_nan_r) begin
+    if (s4_nan_r) begin
       result = FP32_CANONICAL_NAN;
-    end else if (s2_inf_r || overflow) begin
-      result = {s2_sign_r, EXP_ONES, MAN_W'(0)};
+    end else if (s4_inf_r || overflow) begin
+      result = {s4_sign_r, EXP_ONES, MAN_W'(0)};
     end else if (exact_zero) begin
-      result = {s2_zero_sign_r, (FP32_W - 1)'(0)};
+      result = {s4_zero_sign_r, (FP32_W - 1)'(0)};
     end else begin
-      result = {s2_sign_r, packed_result[FP32_W-2:0]};
+      result = {s4_sign_r, packed_result[FP32_W-2:0]};
     end
   end
 
@@ -421,7 +505,7 @@ module fnp_vpu_fma
     if (!i_rst_n) begin
       out_valid_r <= 1'b0;
     end else begin
-      out_valid_r <= s2_valid_r;
+      out_valid_r <= s4_valid_r;
     end
   end
 
@@ -434,7 +518,7 @@ module fnp_vpu_fma
 
 `ifndef SYNTHESIS
   // Checks
-  localparam int STAGES = 3;
+  localparam int STAGES = 5;
 
   initial begin
     if (STAGES != VPU_FMA_LATENCY) begin
@@ -473,7 +557,7 @@ module fnp_vpu_fma
   // The two merged rows add up to the three
   a_rows_merged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid |-> merged_sum + merged_carry == prod_row + carry_row + addend_row)
+      s1_valid_r |-> merged_sum + merged_carry == prod_row + carry_row + addend_row)
   else $error("fnp_vpu_fma: merged rows differ from the product and addend rows");
 
   a_canonical_nan :
@@ -484,12 +568,12 @@ module fnp_vpu_fma
 
   // An exact zero has its anchor below 255 + WINDOW_W, so it cannot look like an overflow
   a_zero_not_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_valid_r && exact_zero |-> !overflow)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s4_valid_r && exact_zero |-> !overflow)
   else $error("fnp_vpu_fma: exact zero with an overflowing exponent");
 
   a_magnitude_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s1_valid_r && !s1_sub_r |-> !sum_plain[SUM_W-1])
+      s2_valid_r && !s2_sub_r |-> !sum_plain[SUM_W-1])
   else $error("fnp_vpu_fma: sum of an addition left the window");
 `endif
 

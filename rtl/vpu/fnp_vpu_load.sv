@@ -294,12 +294,26 @@ module fnp_vpu_load
   );
 
   // Read data into the input buffers
+  //
+  // Reads return in order and every read of a beat carries the same slot, so
+  // the slot being filled is a counter that follows the beats' last reads. It
+  // replaces the FIFO head's slot field on the buffers' write address, which
+  // fans out to every RAM macro.
+  logic [SLOT_W-1:0] fill_ptr_r;
   logic [UMEM_WORD_W-1:0] scale_word_r;
   logic [FP32_W-1:0] group_scale;
   logic [BEAT_W-1:0] raw;
 
   assign raw = BEAT_W'(i_data);
   assign group_scale = scale_word_r[32*track_head.group+:FP32_W];
+
+  always_ff @(posedge i_clk) begin
+    if (!track_rst_n) begin
+      fill_ptr_r <= '0;
+    end else if (track_pop && track_head.last) begin
+      fill_ptr_r <= fill_ptr_r + SLOT_W'(1);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (track_pop && track_head.scale) begin
@@ -309,7 +323,7 @@ module fnp_vpu_load
 
   always_comb begin
     o_buffer_we   = '0;
-    o_buffer_slot = track_head.slot;
+    o_buffer_slot = fill_ptr_r;
     for (int operand = 0; operand < VEC_INPUTS; operand++) begin
       o_buffer_data[operand] = raw;
     end
@@ -372,6 +386,12 @@ module fnp_vpu_load
   a_track_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(track_count) <= TRACK_DEPTH)
   else $error("fnp_vpu_load: tracking FIFO overfull");
+
+  a_fill_slot :
+  assert property (@(posedge i_clk) disable iff (!track_rst_n)
+      track_valid |-> track_head.slot == fill_ptr_r)
+  else
+    $error("fnp_vpu_load: return for slot %0d filled into slot %0d", track_head.slot, fill_ptr_r);
 `endif
 
 endmodule

@@ -1,5 +1,4 @@
 fnp_vpu_divsqrt_pkg.sv
-fnp_vpu_divsqrt_step.sv
 fnp_vpu_divsqrt.sv
 fnp_vpu_fma_mul.sv
 fnp_vpu_fma.sv
