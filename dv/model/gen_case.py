@@ -18,6 +18,7 @@ import sys
 import cases
 import perf_cases  # noqa: F401, registers the perf_ cases
 import tiling_cases  # noqa: F401, registers the tiling_ cases
+import signoff_cases  # noqa: F401, registers the abort_ and counters_ cases
 import vector_cases  # noqa: F401, registers the vector_ cases
 
 

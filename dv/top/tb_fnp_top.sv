@@ -362,8 +362,10 @@ module tb_fnp_top;
 
   function automatic int unsigned compare_either();
     int unsigned differing;
+    int unsigned changed;
     logic [8*GRANULE_BYTES-1:0] seen;
     differing = 0;
+    changed   = 0;
     foreach (either_address[i]) begin
       for (int b = 0; b < GRANULE_BYTES; b++) begin
         seen[8*b+:8] = u_axi_mem.peek_byte(either_address[i] + longint'(b));
@@ -375,10 +377,11 @@ module tb_fnp_top;
         end
         differing++;
       end
+      if (seen === either_second[i] && seen !== either_first[i]) changed++;
     end
     if (either_count != 0) begin
-      $display("Compared %0d two-valued DRAM granules, %0d differ", either_address.size(),
-               differing);
+      $display("Compared %0d two-valued DRAM granules, %0d differ, %0d hold the second value",
+               either_address.size(), differing, changed);
     end
     return differing;
   endfunction
@@ -461,6 +464,61 @@ module tb_fnp_top;
       $display("TEST FAILED");
     end
     $finish;
+  end
+
+  // Counters between two reads of the same LO register. CYCLES must have grown by
+  // exactly the cycles between the two access phases and every other counter by
+  // at most that many. A reset or a COUNTER_CLEAR write starts over.
+  localparam logic [APB_ADDR_W-1:0] CTRL_OFFSET = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] COUNTER_OFFSET = 12'h080;
+  localparam int unsigned COUNTER_CLEAR_BIT = 2;
+  localparam int unsigned COUNTERS = 4;
+  localparam string COUNTER_NAMES[COUNTERS] = '{"CYCLES", "MAC_BUSY", "CONFLICT", "DMA_STALL"};
+
+  longint unsigned cycle_count = 0;
+  logic [COUNTERS-1:0] counter_seen;
+  logic [APB_DATA_W-1:0] counter_value[COUNTERS];
+  longint unsigned counter_cycle[COUNTERS];
+  int unsigned counter_reads_checked = 0;
+
+  always @(posedge clk) begin
+    int unsigned counter;
+    logic [APB_DATA_W-1:0] grown;
+    logic [APB_DATA_W-1:0] elapsed;
+    cycle_count <= cycle_count + 1;
+    if (!rst_n) begin
+      counter_seen <= '0;
+    end else if (psel && penable && pready && !pslverr) begin
+      if (pwrite && paddr[APB_ADDR_W-1:2] == CTRL_OFFSET[APB_ADDR_W-1:2] &&
+          pwdata[COUNTER_CLEAR_BIT]) begin
+        counter_seen <= '0;
+      end else if (!pwrite && paddr[APB_ADDR_W-1:5] == COUNTER_OFFSET[APB_ADDR_W-1:5] &&
+                   paddr[2] == 1'b0) begin
+        counter = int'(paddr[4:3]);
+        if ($isunknown(prdata)) begin
+          fnp_tb_pkg::tb_error($sformatf("%s_LO read holds unknown bits", COUNTER_NAMES[counter]));
+        end else if (counter_seen[counter]) begin
+          grown   = prdata - counter_value[counter];
+          elapsed = APB_DATA_W'(cycle_count - counter_cycle[counter]);
+          if (counter == 0 ? grown != elapsed : grown > elapsed) begin
+            fnp_tb_pkg::tb_error(
+                $sformatf("%s_LO grew by %0d in %0d cycles", COUNTER_NAMES[counter], grown, elapsed
+                ));
+          end
+          counter_reads_checked <= counter_reads_checked + 1;
+        end
+        counter_seen[counter]  <= 1'b1;
+        counter_value[counter] <= prdata;
+        counter_cycle[counter] <= cycle_count;
+      end
+    end
+  end
+
+  final begin
+    if (counter_reads_checked != 0) begin
+      $display("Checked %0d counter reads against the cycles since the last read",
+               counter_reads_checked);
+    end
   end
 
   // AXI goes quiet within the abort bound

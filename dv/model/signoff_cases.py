@@ -1,0 +1,361 @@
+"""Sign-off cases: aborts with bursts and accumulations in flight, and exact counter values."""
+
+import copy
+
+import fnp_model as fm
+import fnp_plan as fp
+from cases import IS, OS, WS, build_contraction, case, copy_job, finish, padded, prefill, start
+from fnp_case import Session
+from perf_cases import CTRL_COUNTER_CLEAR, CTRL_ENABLE, resident_session
+
+CTRL_ABORT = 1 << 1
+
+# The abort cases also run in the four-engine build, whose unified memory has
+# 4 x 2048 words. Addresses above it alias, so every word they use stays below.
+FOUR_ENGINE_WORDS = 4 * 2048
+
+# DMA traffic of an abort: 64 rows of 1 KiB each way, all on the same 64 words of
+# the unified memory, so the AXI port is busy for thousands of cycles while the
+# unified memory holds only two small areas.
+FLIGHT_ROWS = 64
+FLIGHT_ROW_BYTES = 1024
+FLIGHT_WORDS = FLIGHT_ROW_BYTES // 16
+
+
+def four_engine_layout(lay):
+    if lay.umem > FOUR_ENGINE_WORDS:
+        raise fm.CaseError("unified memory in use up to word %x, above the four-engine build"
+                           % lay.umem)
+
+
+def area(s, lay, words):
+    """A unified-memory area loaded with random words."""
+    source = lay.take_dram(words * 16)
+    s.place(source, s.random_bytes(words * 16))
+    base = lay.take_umem(words)
+    return base, fm.dma_load(source, base, words * 16)
+
+
+def flight_dma(s, lay, load_target, store_source):
+    """A long load whose rows all carry the same data, and a long store of one area.
+
+    Each word of the load target and each DRAM granule of the store therefore ends
+    either as it was or as the command leaves it, wherever the abort cuts them.
+    """
+    row = s.random_bytes(FLIGHT_ROW_BYTES)
+    source = lay.take_dram(FLIGHT_ROWS * FLIGHT_ROW_BYTES)
+    for number in range(FLIGHT_ROWS):
+        s.place(source + number * FLIGHT_ROW_BYTES, row)
+    target = lay.take_dram(FLIGHT_ROWS * FLIGHT_ROW_BYTES + 256) + 64
+    prefill(s, target, FLIGHT_ROWS * FLIGHT_ROW_BYTES)
+    shape = dict(counts=(FLIGHT_ROWS, 1, 1), umem_strides=(0, 0, 0),
+                 dram_strides=(FLIGHT_ROW_BYTES, 0, 0))
+    load = fm.dma_load(source, load_target, FLIGHT_ROW_BYTES, **shape)
+    store = fm.dma_store(target, store_source, FLIGHT_ROW_BYTES, **shape)
+    return load, store, target
+
+
+def completed(s, commands):
+    """The model state as the commands would leave it if they all ran to the end."""
+    scratch = copy.deepcopy(s.model)
+    index = s.head
+    for words in commands:
+        scratch.execute(index, words)
+        index = (index + 1) & 0xFFFFFFFF
+    return scratch
+
+
+def cut_short(s, commands, cycles):
+    """Start commands and abort them after the given cycles from the RING_HEAD write."""
+    scratch = completed(s, commands)
+    s.kick_unfinished(commands)
+    for words in commands:
+        if words[0] & 0xF in (fm.OP_CONTRACT, fm.OP_DMA_LOAD, fm.OP_DMA_STORE):
+            s.forget_writes(words)
+    s.idle(cycles)
+    abort(s)
+    return scratch
+
+
+def abort(s):
+    """Abort, check what the specification defines afterwards, and return to idle."""
+    barriers = s.model.reg["BARRIER_COUNT"]
+    s.write("CTRL", CTRL_ENABLE | CTRL_ABORT)
+    s.poll("STATUS", fm.STATUS_ABORT_DONE, fm.STATUS_ABORT_DONE, 2100)
+    s.read("STATUS", fm.STATUS_ABORT_DONE, fm.STATUS_ABORT_DONE | fm.STATUS_ABORTING
+           | fm.STATUS_NAN_SEEN)
+    s.read("IRQ_STATUS", fm.IRQ_ABORT_DONE, 0xF)
+    s.read("CTRL", CTRL_ENABLE | CTRL_ABORT, 0x7)
+    s.read("RING_TAIL", s.head)
+    s.read("RING_HEAD", s.head)
+    s.read("ERR_CODE", 0)
+    s.read("BARRIER_COUNT", barriers)
+    for name in ("RING_BASE_LO", "RING_BASE_HI", "RING_SIZE", "IRQ_ENABLE", "PREC",
+                 "BARRIER_INDEX", "ERR_INDEX", "ERR_NEXT", "NAN_INDEX"):
+        s.read(name)
+    s.write("CTRL", 0)
+    s.model.reg["CTRL"] = 0
+    s.read("CTRL", 0, 0x7)
+    s.read("STATUS", fm.STATUS_IDLE, 0x1F)
+    s.write("IRQ_STATUS", fm.IRQ_ABORT_DONE)
+    s.model.reg["IRQ_STATUS"] = 0
+    s.read("IRQ_STATUS", 0)
+    s.ring_setup(tail=s.head)
+    s.enable()
+
+
+def either_area(s, scratch, base, words, dram):
+    """After a store of an area to DRAM, each word that a cut command may have written
+    holds its old value or the one the command leaves."""
+    for offset in range(words):
+        word = (base + offset) % fm.UMEM_WORDS
+        if not s.model.umem.unknown[word].any():
+            continue
+        old = s.model.umem.data[word]
+        # A word the command never writes stays undefined in the scratch model
+        new = old if scratch.umem.unknown[word].any() else scratch.umem.data[word]
+        s.either_word(dram + 16 * offset, old, new)
+
+
+def either_dram(s, scratch, address, length):
+    """Every DRAM granule of a cut store holds its old or its new value."""
+    first = address // 16
+    last = (address + length - 1) // 16
+    for granule in range(first, last + 1):
+        old, _ = s.model.dram.read(granule * 16, 16)
+        new, new_unknown = scratch.dram.read(granule * 16, 16)
+        if new_unknown.any():
+            raise fm.CaseError("granule %x has no defined outcome" % (granule * 16))
+        s.either_word(granule * 16, old, new)
+
+
+def store_area(s, lay, base, words):
+    dram = lay.take_dram(words * 16 + 256) + 64
+    prefill(s, dram, words * 16)
+    return fm.dma_store(dram, base, words * 16), dram
+
+
+# Aborts in flight
+
+
+@case
+def abort_bursts(seed):
+    """Abort with read and write bursts outstanding, then a clean four-engine run."""
+    s = Session("abort_bursts", seed)
+    lay = fp.Layout(s, 0x0100_0000)
+    load_target, load_background = area(s, lay, FLIGHT_WORDS)
+    store_source, store_data = area(s, lay, FLIGHT_WORDS)
+    load, store, store_target = flight_dma(s, lay, load_target, store_source)
+    check_store, check_dram = store_area(s, lay, load_target, FLIGHT_WORDS)
+    start(s, fm.IRQ_BARRIER | fm.IRQ_ABORT_DONE)
+    s.mark("operands")
+    s.run([load_background, store_data])
+
+    s.mark("abort with bursts in flight")
+    scratch = cut_short(s, [load, store], 700)
+    s.mark("run after abort")
+    s.run([check_store])
+    either_area(s, scratch, load_target, FLIGHT_WORDS, check_dram)
+    either_dram(s, scratch, store_target, FLIGHT_ROWS * FLIGHT_ROW_BYTES)
+
+    copy_load, copy_store, _ = copy_job(s, lay, 700, rows=2)
+    plan, loads, stores = build_contraction(s, lay, (OS, "km", "kn", 12, 10, 40, 0, False), 0)
+    four_engine_layout(lay)
+    s.run([copy_load, copy_store] + loads + plan.commands + stores)
+    s.errors = [plan.check(s.model)]
+    return finish(s)
+
+
+def stationary_stream(s, lay, rows, fp32=False):
+    """WS contraction of a long A (rows x 16, K-last) with a 16 x 16 B held in the
+    engines. Every compute step updates one accumulation row, so updates stream into
+    the accumulation memory for as long as the command runs."""
+    a, load_a = lay.matrix(fp.random_bf16(s.rng, (rows, 16)), alloc_rows=padded(rows))
+    b, load_b = lay.matrix(fp.random_bf16(s.rng, (16, 16)), alloc_rows=32)
+    c, load_c = lay.output(rows, 16, fp32)
+    plan = fp.plan_stationary(WS, a, "mk", b, "kn", c, row0=0, fp32=fp32)
+    return plan, load_a + load_b + load_c, c
+
+
+def accumulate_setup(name, seed):
+    s = Session(name, seed)
+    lay = fp.Layout(s, 0x0100_0000)
+    plan, loads, c = stationary_stream(s, lay, 448)
+    load_target, load_background = area(s, lay, FLIGHT_WORDS)
+    store_source, store_data = area(s, lay, FLIGHT_WORDS)
+    load, store, store_target = flight_dma(s, lay, load_target, store_source)
+    four_engine_layout(lay)
+    start(s, fm.IRQ_BARRIER | fm.IRQ_ABORT_DONE)
+    s.mark("operands")
+    s.run(loads + [load_background, store_data])
+    return s, lay, plan, c, (load, store, load_target, store_target)
+
+
+def restart(s):
+    s.reset()
+    start(s, fm.IRQ_BARRIER | fm.IRQ_ABORT_DONE, tail=s.head)
+
+
+@case
+def abort_accumulate(seed):
+    """Abort while a contraction updates the accumulation memory, once with DMA bursts
+    in flight beside it and once alone, each checked through DMA stores afterwards.
+    A reset follows each abort, and the contraction then runs again on the operands
+    left in the unified memory."""
+    s, lay, plan, c, (load, store, load_target, store_target) = accumulate_setup(
+        "abort_accumulate", seed)
+
+    s.mark("abort with accumulations and bursts in flight")
+    scratch = cut_short(s, plan.commands + [load, store], 800)
+    s.mark("drained rows and loaded words after the abort")
+    output, output_dram = store_area(s, lay, c.base, c.words)
+    loaded, loaded_dram = store_area(s, lay, load_target, FLIGHT_WORDS)
+    s.run([output, loaded])
+    either_area(s, scratch, c.base, c.words, output_dram)
+    either_area(s, scratch, load_target, FLIGHT_WORDS, loaded_dram)
+    either_dram(s, scratch, store_target, FLIGHT_ROWS * FLIGHT_ROW_BYTES)
+
+    restart(s)
+    s.mark("abort with accumulations in flight")
+    scratch = cut_short(s, plan.commands, 800)
+    s.mark("drained rows after the abort")
+    output, output_dram = store_area(s, lay, c.base, c.words)
+    s.run([output])
+    either_area(s, scratch, c.base, c.words, output_dram)
+
+    restart(s)
+    s.mark("the contraction again after a reset")
+    s.run(plan.commands + [lay.store(c)])
+    s.errors = [plan.check(s.model)]
+    return finish(s)
+
+
+@case
+def abort_rerun(seed):
+    """Abort while a WS contraction streams, then the same contraction again with no
+    reset between. Nothing of the aborted command may reach the new one."""
+    s, lay, plan, c, _ = accumulate_setup("abort_rerun", seed)
+    s.mark("abort with accumulations in flight")
+    cut_short(s, plan.commands, 800)
+    s.mark("the contraction again after the abort")
+    s.run(plan.commands + [lay.store(c)])
+    s.errors = [plan.check(s.model)]
+    return finish(s)
+
+
+# Counters
+
+COUNTERS = ("MAC_BUSY", "CONFLICT", "DMA_STALL")
+HELD_A = 0x0000
+HELD_B = 0x0010
+HELD_OUT = 0x1000
+
+
+def held_blocks(s, lay):
+    """One A block in banks 0 to 15 and one B block in banks 16 to 31.
+
+    Both blocks sit in bank row 0, where the hash leaves the bank bits as they are,
+    so the two fetches of a contraction never meet on a bank.
+    """
+    source = lay.take_dram(32 * 16)
+    s.place_bf16(source, fp.random_bf16(s.rng, (32 * 8,)))
+    return fm.dma_load(source, HELD_A, 32 * 16)
+
+
+def held_contract(steps, offset, row, drain):
+    """OS contraction on the held blocks: four slots and steps / 4 products each, every
+    step on the same two blocks, so each operand is fetched once. A walks its groups of
+    four lanes by its route offset. Every tile ends in the last four steps, so the
+    drains start only after both fetches are done."""
+    return [
+        fm.loop(0, 4, slot_inc=1, row_inc=4, drain_inc=64),
+        fm.loop(1, steps // 4, pe_reduce=1, a_off_inc=4),
+        fm.contract(mode=OS, drain=1, depth=2, a_addr=HELD_A, b_addr=HELD_B,
+                    a_pattern=fm.ROW_MCAST, a_group=2, a_offset=offset, a_rows=1,
+                    a_cols=fm.LANES, b_rows=1, b_cols=fm.LANES, out_lanes=fm.LANES, row=row,
+                    drain_addr=drain, drain_pitch=16, r0=fm.umem_region(HELD_A, 16),
+                    r1=fm.umem_region(HELD_B, 16), w0=fm.acc_region(row, 16),
+                    w1=fm.umem_region(drain, 256)),
+    ]
+
+
+def counter_window(s, commands, clear):
+    """Run commands up to a barrier interrupt, with CYCLES read before and after."""
+    s.push(list(commands) + [fm.barrier(irq=True)])
+    s.write("CTRL", CTRL_ENABLE | (CTRL_COUNTER_CLEAR if clear else 0))
+    s.read("CYCLES_LO", 0, 0)
+    first = len(s.model.contract_log)
+    budget = s.kick()
+    s.wait_irq(budget)
+    s.read("CYCLES_LO", 0, 0)
+    s.read("IRQ_STATUS", fm.IRQ_BARRIER, fm.IRQ_BARRIER)
+    s.write("IRQ_STATUS", fm.IRQ_BARRIER)
+    s.model.reg["IRQ_STATUS"] &= ~fm.IRQ_BARRIER
+    s.read("ERR_CODE", 0)
+    return sum(entry["compute_steps"] for entry in s.model.contract_log[first:])
+
+
+def expect_counters(s, mac_busy, conflict=0, dma_stall=0):
+    """Both halves of each counter. None leaves a counter unchecked."""
+    for name, value in zip(COUNTERS, (mac_busy, conflict, dma_stall)):
+        if value is None:
+            continue
+        s.read(name + "_LO", value)
+        s.read(name + "_HI", 0)
+
+
+@case
+def counters_exact(seed):
+    """Counter values that the specification fixes: MAC_BUSY of known command streams,
+    no conflict on a conflict-free pattern, no DMA stall with operands resident, and
+    nothing counted while idle or without a contraction."""
+    s = resident_session("counters_exact", seed)
+    lay = fp.Layout(s, 0x0100_0000, umem_base=0x2000)
+    out_source = lay.take_dram(512 * 16)
+    s.place(out_source, s.random_bytes(512 * 16))
+    outputs = fm.dma_load(out_source, HELD_OUT, 512 * 16)
+    stationary, stationary_loads, stationary_out = stationary_stream(s, lay, 40, fp32=True)
+    input_stationary, is_loads, is_stores = build_contraction(
+        s, lay, (IS, "km", "nk", 24, 9, 40, 0, True), 64)
+    copy_load, copy_store, _ = copy_job(s, lay, 3000, rows=2)
+    start(s)
+    s.mark("operands")
+    s.run([held_blocks(s, lay), outputs] + stationary_loads + is_loads)
+
+    # MAC_BUSY adds up over windows until a clear
+    s.mark("held blocks, 256 steps")
+    steps = counter_window(s, held_contract(256, 0, 0, HELD_OUT), clear=True)
+    assert steps == 256
+    expect_counters(s, steps)
+    s.mark("held blocks, 400 more steps without a clear")
+    more = counter_window(s, held_contract(400, 12, 16, HELD_OUT + 256), clear=False)
+    assert more == 400
+    expect_counters(s, steps + more)
+
+    # Preload steps are not compute steps. The drains of a WS or IS stream meet its
+    # own fetches, so CONFLICT is left open in these windows.
+    s.mark("WS stream with preload")
+    steps = counter_window(s, stationary.commands, clear=True)
+    expect_counters(s, steps, conflict=None)
+
+    s.mark("IS with preload")
+    steps = counter_window(s, input_stationary.commands, clear=True)
+    expect_counters(s, steps, conflict=None)
+
+    s.mark("DMA only")
+    counter_window(s, [copy_load, copy_store], clear=True)
+    expect_counters(s, 0)
+
+    s.mark("clear while idle")
+    s.idle(50)
+    s.write("CTRL", CTRL_ENABLE | CTRL_COUNTER_CLEAR)
+    expect_counters(s, 0)
+    s.read("CYCLES_HI", 0)
+    s.read("CTRL", CTRL_ENABLE, 0x7)
+
+    s.mark("results")
+    stores = [fm.dma_store(lay.take_dram(512 * 16 + 64) + 32, HELD_OUT, 512 * 16),
+              lay.store(stationary_out)] + is_stores
+    s.run(stores)
+    s.errors = [stationary.check(s.model), input_stationary.check(s.model)]
+    return finish(s)
