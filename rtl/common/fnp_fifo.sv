@@ -1,7 +1,7 @@
 // Synchronous FIFO with valid/ready on both sides
 //
-// The storage is a flop array read through a mux, so the head entry is
-// visible on o_data in the same cycle it becomes valid. The input side is
+// Each entry is a register of its own, read through a mux, so the head entry
+// is visible on o_data in the same cycle it becomes valid. The input side is
 // ready whenever the FIFO is not full, and a push and a pop may happen in
 // the same cycle at any fill level except a push when full.
 module fnp_fifo #(
@@ -29,7 +29,7 @@ module fnp_fifo #(
   localparam logic [PTR_WIDTH-1:0] LAST_SLOT = PTR_WIDTH'(DEPTH - 1);
   localparam logic [COUNT_WIDTH-1:0] FULL_COUNT = COUNT_WIDTH'(DEPTH);
 
-  logic [WIDTH-1:0] slot_r[DEPTH];
+  logic [DEPTH-1:0][WIDTH-1:0] slot_r;
   logic [PTR_WIDTH-1:0] write_ptr_r;
   logic [PTR_WIDTH-1:0] write_ptr_nxt;
   logic [PTR_WIDTH-1:0] read_ptr_r;
@@ -80,10 +80,14 @@ module fnp_fifo #(
     end
   end
 
-  // Storage, not reset
+  // Storage, not reset. The entries are one packed vector written slot by
+  // slot, because synthesis takes an unpacked array for a memory and refuses
+  // a wide one.
   always_ff @(posedge i_clk) begin
-    if (push) begin
-      slot_r[write_ptr_r] <= i_data;
+    for (int slot = 0; slot < DEPTH; slot++) begin
+      if (push && write_ptr_r == PTR_WIDTH'(slot)) begin
+        slot_r[slot] <= i_data;
+      end
     end
   end
 
