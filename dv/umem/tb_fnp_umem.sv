@@ -71,6 +71,7 @@ module tb_fnp_umem #(
   word_t [BW-1:0] fb_block;
   logic fb_conflict;
   logic fb_dma_loss;
+  logic fetch_idle;
   logic wb_valid;
   addr_t [WBW-1:0] wb_addr;
   logic [WBW-1:0] wb_en;
@@ -120,6 +121,7 @@ module tb_fnp_umem #(
       .o_fb_block      (fb_block),
       .o_fb_conflict   (fb_conflict),
       .o_fb_dma_loss   (fb_dma_loss),
+      .o_fetch_idle    (fetch_idle),
       .i_wb_valid      (wb_valid),
       .i_wb_addr       (wb_addr),
       .i_wb_en         (wb_en),
@@ -471,6 +473,19 @@ module tb_fnp_umem #(
                    + (block / columns) * (1 << sweep_rows_log2) * sweep_stride);
   endfunction
 
+  // Writeback requests whose last word wins a bank that a fetch head also
+  // asked for, so the fetch port's loss and the buffer's pop share a cycle
+  int wb_finish_over_fetch;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wb_finish_over_fetch = 0;
+    end else if (u_dut.wb_out_valid && u_dut.wb_buffer_ready
+        && (u_dut.port_grant[P_WB] & (u_dut.port_req[P_FA] | u_dut.port_req[P_FB])) != '0) begin
+      wb_finish_over_fetch++;
+    end
+  end
+
   // Directed blocks of fetch A, sent ahead of any other traffic
   fetch_req_t directed_fetch[$];
   int reused_blocks;
@@ -478,7 +493,7 @@ module tb_fnp_umem #(
   always @(posedge clk) begin
     if (!rst_n) begin
       reused_blocks = 0;
-    end else if (u_dut.fa_gen_valid && u_dut.fa_gen_ready && u_dut.fa_reuse) begin
+    end else if (u_dut.gen_valid[P_FA] && u_dut.gen_ready[P_FA] && u_dut.gen_reuse[P_FA]) begin
       reused_blocks++;
     end
   end
@@ -717,6 +732,9 @@ module tb_fnp_umem #(
       fail("requests still outstanding after the drain limit");
     end
     repeat (4) @(posedge clk);
+    if (!fetch_idle) begin
+      fail("fetch ports not idle after the drain");
+    end
   endtask
 
   task automatic set_modes(mode_e value);
@@ -1149,6 +1167,11 @@ module tb_fnp_umem #(
       min_words = 1000;
     end
     $display("%0d writeback requests with two words on one bank", wb_same_bank);
+    $display("%0d writeback requests finished over a fetch head at the same bank",
+             wb_finish_over_fetch);
+    if (wb_finish_over_fetch == 0) begin
+      fail("no writeback request finished over a fetch head");
+    end
     if (wb_same_bank == 0) begin
       fail("no writeback request put two words on one bank");
     end

@@ -48,6 +48,7 @@ module fnp_umem #(
     output logic                [NUM_BANKS/2-1:0][fnp_pkg::UMEM_WORD_W-1:0] o_fb_block,
     output logic                                                            o_fb_conflict,
     output logic                                                            o_fb_dma_loss,
+    output logic                                                            o_fetch_idle,
 
     // Writeback
     input  logic                                           i_wb_valid,
@@ -87,6 +88,7 @@ module fnp_umem #(
   localparam int PORT_DR = 3;
   localparam int PORT_DW = 4;
   localparam int PORT_VP = 5;
+  localparam int NUM_FETCH = 2;
 
   // Tags, queue depths and lanes of the reading ports
   localparam int FETCH_TAGS = 32;
@@ -111,26 +113,30 @@ module fnp_umem #(
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0] port_grant;
   word_t [NUM_BANKS-1:0] bank_rdata;
 
-  logic [NUM_BANKS-1:0][FETCH_TAG_W-1:0] fa_age;
-  logic [NUM_BANKS-1:0][FETCH_TAG_W-1:0] fb_age;
+  logic [NUM_FETCH-1:0][NUM_BANKS-1:0][FETCH_TAG_W-1:0] fetch_bank_age;
   logic [NUM_BANKS-1:0][NARROW_TAG_W-1:0] dr_age_unused;
   logic [NUM_BANKS-1:0][NARROW_TAG_W-1:0] vp_age;
-  logic [NUM_BANKS-1:0] fa_queued;
-  logic [NUM_BANKS-1:0] fb_queued;
+  logic [NUM_FETCH-1:0][NUM_BANKS-1:0] fetch_queued;
   logic [NUM_BANKS-1:0] dr_queued_unused;
   logic [NUM_BANKS-1:0] vp_queued;
-  logic fa_collision;
-  logic fb_collision;
+  logic [NUM_FETCH-1:0] fetch_collision;
   logic dr_collision_unused;
+  logic dr_busy_unused;
+  logic vp_busy_unused;
+  logic [NUM_FETCH-1:0] fetch_busy;
   logic vp_collision_unused;
 
-  // Fetch address stages
-  logic fa_gen_valid;
-  logic fa_gen_ready;
-  logic [BLOCK_WORDS_P-1:0][UMEM_ADDR_W-1:0] fa_gen_addr;
-  logic fb_gen_valid;
-  logic fb_gen_ready;
-  logic [BLOCK_WORDS_P-1:0][UMEM_ADDR_W-1:0] fb_gen_addr;
+  // Fetch ports, indexed by their requester numbers
+  logic [NUM_FETCH-1:0] fetch_valid;
+  fetch_req_t [NUM_FETCH-1:0] fetch_req;
+  logic [NUM_FETCH-1:0] fetch_ready;
+  logic [NUM_FETCH-1:0] fetch_block_valid;
+  logic [NUM_FETCH-1:0][BLOCK_WORDS_P-1:0][UMEM_WORD_W-1:0] fetch_block;
+  logic [NUM_FETCH-1:0] fetch_conflict;
+  logic [NUM_FETCH-1:0] fetch_dma_loss;
+  logic [NUM_FETCH-1:0] gen_valid;
+  logic [NUM_FETCH-1:0] gen_ready;
+  logic [NUM_FETCH-1:0][BLOCK_WORDS_P-1:0][UMEM_ADDR_W-1:0] gen_addr;
 
   // Write buffers
   localparam int WB_BUFFER_W = WB_WORDS_P * (UMEM_ADDR_W + 1 + UMEM_WORD_W);
@@ -163,10 +169,8 @@ module fnp_umem #(
   localparam int BLOCK_IDX_W = (BLOCK_WORDS_P > 1) ? $clog2(BLOCK_WORDS_P) : 1;
   logic write_grant;
   logic write_grant_r;
-  logic fa_reuse;
-  logic [BLOCK_IDX_W-1:0] fa_reuse_shift;
-  logic fb_reuse;
-  logic [BLOCK_IDX_W-1:0] fb_reuse_shift;
+  logic [NUM_FETCH-1:0] gen_reuse;
+  logic [NUM_FETCH-1:0][BLOCK_IDX_W-1:0] gen_reuse_shift;
 
   // Vector port, split into its reading and writing sides
   logic vp_read_valid;
@@ -183,167 +187,109 @@ module fnp_umem #(
   word_t [NUM_BANKS-1:0] vp_write_wdata;
 
   // Unused completions of one-way ports
-  logic fa_done_unused;
-  logic fb_done_unused;
+  logic [NUM_FETCH-1:0] fetch_done_unused;
   logic dr_done_unused;
   logic vp_write_done_unused;
-  logic fa_write_allowed_unused;
-  logic fb_write_allowed_unused;
+  logic [NUM_FETCH-1:0] fetch_write_allowed_unused;
   logic dr_write_allowed_unused;
-  logic [BLOCK_WORDS_P-1:0] fa_write_hold_unused;
-  logic [BLOCK_WORDS_P-1:0] fb_write_hold_unused;
+  logic [NUM_FETCH-1:0][BLOCK_WORDS_P-1:0] fetch_write_hold_unused;
   logic [DMA_PORT_WORDS-1:0] dr_write_hold_unused;
 
-  // Fetch A
-  fnp_umem_fetch_gen #(
-      .BLOCK_WORDS_P(BLOCK_WORDS_P)
-  ) u_fa_gen (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_valid      (i_fa_valid),
-      .o_ready      (o_fa_ready),
-      .i_req        (i_fa_req),
-      .o_valid      (fa_gen_valid),
-      .i_ready      (fa_gen_ready),
-      .o_addr       (fa_gen_addr),
-      .o_reuse      (fa_reuse),
-      .o_reuse_shift(fa_reuse_shift),
-      .i_write_grant(write_grant_r),
-      .i_abort      (i_abort)
-  );
+  // Fetch ports A and B
+  assign fetch_valid[PORT_FA] = i_fa_valid;
+  assign fetch_valid[PORT_FB] = i_fb_valid;
+  assign fetch_req[PORT_FA] = i_fa_req;
+  assign fetch_req[PORT_FB] = i_fb_req;
+  assign o_fa_ready = fetch_ready[PORT_FA];
+  assign o_fb_ready = fetch_ready[PORT_FB];
+  assign o_fa_block_valid = fetch_block_valid[PORT_FA];
+  assign o_fb_block_valid = fetch_block_valid[PORT_FB];
+  assign o_fa_block = fetch_block[PORT_FA];
+  assign o_fb_block = fetch_block[PORT_FB];
+  assign o_fa_conflict = fetch_conflict[PORT_FA];
+  assign o_fb_conflict = fetch_conflict[PORT_FB];
+  assign o_fa_dma_loss = fetch_dma_loss[PORT_FA];
+  assign o_fb_dma_loss = fetch_dma_loss[PORT_FB];
 
-  fnp_umem_read_port #(
-      .NUM_BANKS  (NUM_BANKS),
-      .BANK_WORDS (BANK_WORDS),
-      .WORDS      (BLOCK_WORDS_P),
-      .TAGS       (FETCH_TAGS),
-      .QUEUE_DEPTH(FETCH_QUEUE_DEPTH),
-      .WAYS       (FETCH_WAYS),
-      .LANES      (FETCH_LANES),
-      .HAS_WRITE  (1'b0),
-      .HAS_REUSE  (1'b1)
-  ) u_fa_port (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_valid        (fa_gen_valid),
-      .o_ready        (fa_gen_ready),
-      .i_addr         (fa_gen_addr),
-      .i_en           ('1),
-      .i_reuse        (fa_reuse),
-      .i_reuse_shift  (fa_reuse_shift),
-      .o_write_allowed(fa_write_allowed_unused),
-      .i_write_accept (1'b0),
-      .i_write_addr   ('0),
-      .o_write_hold   (fa_write_hold_unused),
-      .o_data_valid   (o_fa_block_valid),
-      .o_data         (o_fa_block),
-      .o_done         (fa_done_unused),
-      .o_collision    (fa_collision),
-      .o_bank_req     (port_req[PORT_FA]),
-      .o_bank_row     (port_row[PORT_FA]),
-      .o_bank_age     (fa_age),
-      .o_bank_queued  (fa_queued),
-      .i_bank_grant   (port_grant[PORT_FA]),
-      .i_bank_rdata   (bank_rdata)
-  );
+  for (genvar fetch = 0; fetch < NUM_FETCH; fetch++) begin : g_fetch
+    fnp_umem_fetch_gen #(
+        .BLOCK_WORDS_P(BLOCK_WORDS_P)
+    ) u_gen (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_valid      (fetch_valid[fetch]),
+        .o_ready      (fetch_ready[fetch]),
+        .i_req        (fetch_req[fetch]),
+        .o_valid      (gen_valid[fetch]),
+        .i_ready      (gen_ready[fetch]),
+        .o_addr       (gen_addr[fetch]),
+        .o_reuse      (gen_reuse[fetch]),
+        .o_reuse_shift(gen_reuse_shift[fetch]),
+        .i_write_grant(write_grant_r),
+        .i_abort      (i_abort)
+    );
 
-  // Fetch B
-  fnp_umem_fetch_gen #(
-      .BLOCK_WORDS_P(BLOCK_WORDS_P)
-  ) u_fb_gen (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_valid      (i_fb_valid),
-      .o_ready      (o_fb_ready),
-      .i_req        (i_fb_req),
-      .o_valid      (fb_gen_valid),
-      .i_ready      (fb_gen_ready),
-      .o_addr       (fb_gen_addr),
-      .o_reuse      (fb_reuse),
-      .o_reuse_shift(fb_reuse_shift),
-      .i_write_grant(write_grant_r),
-      .i_abort      (i_abort)
-  );
+    fnp_umem_read_port #(
+        .NUM_BANKS  (NUM_BANKS),
+        .BANK_WORDS (BANK_WORDS),
+        .WORDS      (BLOCK_WORDS_P),
+        .TAGS       (FETCH_TAGS),
+        .QUEUE_DEPTH(FETCH_QUEUE_DEPTH),
+        .WAYS       (FETCH_WAYS),
+        .LANES      (FETCH_LANES),
+        .HAS_WRITE  (1'b0),
+        .HAS_REUSE  (1'b1)
+    ) u_port (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_valid        (gen_valid[fetch]),
+        .o_ready        (gen_ready[fetch]),
+        .i_addr         (gen_addr[fetch]),
+        .i_en           ('1),
+        .i_reuse        (gen_reuse[fetch]),
+        .i_reuse_shift  (gen_reuse_shift[fetch]),
+        .o_write_allowed(fetch_write_allowed_unused[fetch]),
+        .i_write_accept (1'b0),
+        .i_write_addr   ('0),
+        .o_write_hold   (fetch_write_hold_unused[fetch]),
+        .o_data_valid   (fetch_block_valid[fetch]),
+        .o_data         (fetch_block[fetch]),
+        .o_done         (fetch_done_unused[fetch]),
+        .o_collision    (fetch_collision[fetch]),
+        .o_busy         (fetch_busy[fetch]),
+        .o_bank_req     (port_req[fetch]),
+        .o_bank_row     (port_row[fetch]),
+        .o_bank_age     (fetch_bank_age[fetch]),
+        .o_bank_queued  (fetch_queued[fetch]),
+        .i_bank_grant   (port_grant[fetch]),
+        .i_bank_rdata   (bank_rdata)
+    );
 
-  fnp_umem_read_port #(
-      .NUM_BANKS  (NUM_BANKS),
-      .BANK_WORDS (BANK_WORDS),
-      .WORDS      (BLOCK_WORDS_P),
-      .TAGS       (FETCH_TAGS),
-      .QUEUE_DEPTH(FETCH_QUEUE_DEPTH),
-      .WAYS       (FETCH_WAYS),
-      .LANES      (FETCH_LANES),
-      .HAS_WRITE  (1'b0),
-      .HAS_REUSE  (1'b1)
-  ) u_fb_port (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_valid        (fb_gen_valid),
-      .o_ready        (fb_gen_ready),
-      .i_addr         (fb_gen_addr),
-      .i_en           ('1),
-      .i_reuse        (fb_reuse),
-      .i_reuse_shift  (fb_reuse_shift),
-      .o_write_allowed(fb_write_allowed_unused),
-      .i_write_accept (1'b0),
-      .i_write_addr   ('0),
-      .o_write_hold   (fb_write_hold_unused),
-      .o_data_valid   (o_fb_block_valid),
-      .o_data         (o_fb_block),
-      .o_done         (fb_done_unused),
-      .o_collision    (fb_collision),
-      .o_bank_req     (port_req[PORT_FB]),
-      .o_bank_row     (port_row[PORT_FB]),
-      .o_bank_age     (fb_age),
-      .o_bank_queued  (fb_queued),
-      .i_bank_grant   (port_grant[PORT_FB]),
-      .i_bank_rdata   (bank_rdata)
-  );
-
-  assign port_we[PORT_FA] = '0;
-  assign port_we[PORT_FB] = '0;
-  assign port_wdata[PORT_FA] = '0;
-  assign port_wdata[PORT_FB] = '0;
-
-  // Writeback buffer, a two-entry FIFO in two named registers, because the
-  // request is too wide for a flop array. The late grants only move the read
-  // pointer and the count, and never the enables of the wide data registers.
-  // Words of one request can share a bank, and the port writes them one
-  // after another.
-  logic [WB_BUFFER_W-1:0] wb_slot0_r;
-  logic [WB_BUFFER_W-1:0] wb_slot1_r;
-  logic wb_write_ptr_r;
-  logic wb_read_ptr_r;
-  logic [1:0] wb_count_r;
-  logic wb_push;
-  logic wb_pop;
-
-  assign o_wb_ready = wb_count_r != 2'd2;
-  assign wb_out_valid = wb_count_r != 2'd0;
-  assign wb_out = wb_read_ptr_r ? wb_slot1_r : wb_slot0_r;
-  assign wb_push = i_wb_valid && o_wb_ready;
-  assign wb_pop = wb_out_valid && wb_buffer_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wb_write_ptr_r <= 1'b0;
-      wb_read_ptr_r <= 1'b0;
-      wb_count_r <= 2'd0;
-    end else begin
-      wb_write_ptr_r <= wb_write_ptr_r ^ wb_push;
-      wb_read_ptr_r <= wb_read_ptr_r ^ wb_pop;
-      wb_count_r <= wb_count_r + 2'(wb_push) - 2'(wb_pop);
-    end
+    assign port_we[fetch] = '0;
+    assign port_wdata[fetch] = '0;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (wb_push && !wb_write_ptr_r) begin
-      wb_slot0_r <= {i_wb_addr, i_wb_en, i_wb_data};
-    end
-    if (wb_push && wb_write_ptr_r) begin
-      wb_slot1_r <= {i_wb_addr, i_wb_en, i_wb_data};
-    end
-  end
+  // Writeback buffer. Words of one request can share a bank, and the port
+  // writes them one after another.
+  // The fill level is not needed beside valid and ready
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] wb_buffer_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  fnp_fifo #(
+      .DEPTH(2),
+      .WIDTH(WB_BUFFER_W)
+  ) u_wb_buffer (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_wb_valid),
+      .o_ready(o_wb_ready),
+      .i_data ({i_wb_addr, i_wb_en, i_wb_data}),
+      .o_valid(wb_out_valid),
+      .i_ready(wb_buffer_ready),
+      .o_data (wb_out),
+      .o_count(wb_buffer_count)
+  );
 
   assign {wb_buffer_addr, wb_buffer_en, wb_buffer_data} = wb_out;
 
@@ -397,6 +343,7 @@ module fnp_umem #(
       .o_data         (o_dr_data),
       .o_done         (dr_done_unused),
       .o_collision    (dr_collision_unused),
+      .o_busy         (dr_busy_unused),
       .o_bank_req     (port_req[PORT_DR]),
       .o_bank_row     (port_row[PORT_DR]),
       .o_bank_age     (dr_age_unused),
@@ -508,6 +455,7 @@ module fnp_umem #(
       .o_data         (o_vp_data),
       .o_done         (o_vp_done),
       .o_collision    (vp_collision_unused),
+      .o_busy         (vp_busy_unused),
       .o_bank_req     (vp_read_req),
       .o_bank_row     (vp_read_row),
       .o_bank_age     (vp_age),
@@ -582,8 +530,8 @@ module fnp_umem #(
       assign port_grant[port][bank] = grant[port];
     end
 
-    assign fetch_age[PORT_FA] = fa_age[bank];
-    assign fetch_age[PORT_FB] = fb_age[bank];
+    assign fetch_age[PORT_FA] = fetch_bank_age[PORT_FA][bank];
+    assign fetch_age[PORT_FB] = fetch_bank_age[PORT_FB][bank];
 
     fnp_umem_bank #(
         .NUM_PORTS (NUM_PORTS),
@@ -605,45 +553,57 @@ module fnp_umem #(
   end
 
   // Lost banks of the fetch ports, own collisions and lane waits included
-  logic [NUM_BANKS-1:0] fa_lost;
-  logic [NUM_BANKS-1:0] fb_lost;
   logic [NUM_BANKS-1:0] dma_won;
-  logic fa_conflict_r;
-  logic fa_dma_loss_r;
-  logic fb_conflict_r;
-  logic fb_dma_loss_r;
 
-  assign fa_lost = fa_queued & ~port_grant[PORT_FA];
-  assign fb_lost = fb_queued & ~port_grant[PORT_FB];
   assign dma_won = port_grant[PORT_DR] | port_grant[PORT_DW];
+
+  for (genvar fetch = 0; fetch < NUM_FETCH; fetch++) begin : g_fetch_flags
+    logic [NUM_BANKS-1:0] lost;
+    logic conflict_r;
+    logic dma_loss_r;
+
+    assign lost = fetch_queued[fetch] & ~port_grant[fetch];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        conflict_r <= 1'b0;
+        dma_loss_r <= 1'b0;
+      end else begin
+        conflict_r <= (lost != '0) || fetch_collision[fetch];
+        dma_loss_r <= (lost & dma_won) != '0;
+      end
+    end
+
+    assign fetch_conflict[fetch] = conflict_r;
+    assign fetch_dma_loss[fetch] = dma_loss_r;
+  end
+
+  // Fetch idle
+  // A request taken in this cycle counts as busy, so that the flag is never
+  // high while a block it asked for can still come out.
+  logic [NUM_FETCH-1:0] fetch_accept;
+  logic fetch_idle_r;
+
+  assign fetch_accept = fetch_valid & fetch_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fa_conflict_r <= 1'b0;
-      fa_dma_loss_r <= 1'b0;
-      fb_conflict_r <= 1'b0;
-      fb_dma_loss_r <= 1'b0;
+      fetch_idle_r <= 1'b1;
     end else begin
-      fa_conflict_r <= (fa_lost != '0) || fa_collision;
-      fa_dma_loss_r <= (fa_lost & dma_won) != '0;
-      fb_conflict_r <= (fb_lost != '0) || fb_collision;
-      fb_dma_loss_r <= (fb_lost & dma_won) != '0;
+      fetch_idle_r <= (fetch_accept | gen_valid | ~fetch_ready | fetch_busy) == '0;
     end
   end
 
-  assign o_fa_conflict = fa_conflict_r;
-  assign o_fa_dma_loss = fa_dma_loss_r;
-  assign o_fb_conflict = fb_conflict_r;
-  assign o_fb_dma_loss = fb_dma_loss_r;
+  assign o_fetch_idle = fetch_idle_r;
 
   // Keep the one-way outputs of the shared port modules visible to lint as
   // intentionally unused
   logic unused_ok;
-  assign unused_ok = ^{fa_done_unused, fb_done_unused, dr_done_unused, vp_write_done_unused,
-                       fa_write_allowed_unused, fb_write_allowed_unused, dr_write_allowed_unused,
-                       fa_write_hold_unused, fb_write_hold_unused, dr_write_hold_unused,
+  assign unused_ok = ^{fetch_done_unused, dr_done_unused, vp_write_done_unused,
+                       fetch_write_allowed_unused, dr_write_allowed_unused,
+                       fetch_write_hold_unused, dr_write_hold_unused,
                        dr_age_unused, dr_queued_unused, dr_collision_unused,
-                       vp_collision_unused};
+                       vp_collision_unused, dr_busy_unused, vp_busy_unused};
 
 `ifndef SYNTHESIS
   // Checks
@@ -676,22 +636,6 @@ module fnp_umem #(
   )))
   else $error("fnp_umem: writeback request dropped or changed before it was taken");
 
-  a_wb_count_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_count_r <= 2'd2)
-  else $error("fnp_umem: writeback buffer count %0d past two entries", wb_count_r);
-
-  a_wb_pointers_track :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (wb_write_ptr_r ^ wb_read_ptr_r) == wb_count_r[0])
-  else $error("fnp_umem: writeback buffer pointers disagree with the count");
-
-  a_wb_buffer_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wb_out_valid && !wb_buffer_ready |=> wb_out_valid && $stable(
-      wb_out
-  ))
-  else $error("fnp_umem: writeback buffer changed before the port took it");
-
   a_dw_request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && i_dw_valid && !o_dw_ready |=> i_abort || (i_dw_valid && $stable(
@@ -712,6 +656,22 @@ module fnp_umem #(
         vp_take_write[bank] && vp_queued[bank] |-> vp_write_row[bank] != vp_read_row[bank])
     else $error("fnp_umem: vector write passes a queued vector read at bank %0d", bank);
   end
+
+  // Fetch blocks after idle
+  logic fetch_idle_held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_idle_held_r <= 1'b0;
+    end else begin
+      fetch_idle_held_r <= (o_fetch_idle || fetch_idle_held_r) && fetch_accept == '0;
+    end
+  end
+
+  a_no_block_after_fetch_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_fetch_idle || fetch_idle_held_r |-> fetch_block_valid == '0)
+  else $error("fnp_umem: fetch block after the fetch ports were idle, with no request since");
 `endif
 
 endmodule

@@ -92,12 +92,12 @@ module fnp_umem_bank #(
     end
   end
 
+  // The access register loads in every cycle, since the RAM enable already
+  // ignores it when nothing was granted and an enable would cost a mux a bit
   always_ff @(posedge i_clk) begin
-    if (i_req != '0) begin
-      access_we_r    <= winner_we;
-      access_row_r   <= winner_row;
-      access_wdata_r <= winner_wdata;
-    end
+    access_we_r    <= winner_we;
+    access_row_r   <= winner_row;
+    access_wdata_r <= winner_wdata;
   end
 
   // A write is dropped at the RAM in every cycle that abort is high. Reset

@@ -46,6 +46,7 @@ module fnp_umem_read_port #(
     output logic [WORDS-1:0][fnp_pkg::UMEM_WORD_W-1:0] o_data,
     output logic                                       o_done,
     output logic                                       o_collision,
+    output logic                                       o_busy,
 
     // Bank side
     output logic [NUM_BANKS-1:0]                           o_bank_req,
@@ -60,7 +61,6 @@ module fnp_umem_read_port #(
 
   localparam int BANK_W = $clog2(NUM_BANKS);
   localparam int LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
-  localparam int RANK_W = $clog2(WORDS + 1);
   localparam int ENTRY_W = ROW_W + TAG_W + WORD_IDX_W;
   localparam int COUNT_W = $clog2(QUEUE_DEPTH) + 1;
 
@@ -68,7 +68,6 @@ module fnp_umem_read_port #(
   typedef logic [ROW_W-1:0] row_t;
   typedef logic [TAG_W-1:0] tag_t;
   typedef logic [WORD_IDX_W-1:0] word_idx_t;
-  typedef logic [RANK_W-1:0] rank_t;
   typedef logic [COUNT_W-1:0] count_t;
 
   typedef struct packed {
@@ -80,9 +79,12 @@ module fnp_umem_read_port #(
   // Tag ring
   logic [TAG_W:0] alloc_ptr_r;
   logic [TAG_W:0] oldest_ptr_r;
+  logic [TAG_W:0] alloc_ptr_nxt;
+  logic [TAG_W:0] oldest_ptr_nxt;
   logic [TAG_W:0] outstanding;
-  logic tag_free;
-  logic oldest_valid;
+  logic [TAG_W:0] outstanding_nxt;
+  logic tag_free_r;
+  logic oldest_valid_r;
   tag_t oldest_tag;
   logic release_oldest;
   logic accept;
@@ -96,6 +98,7 @@ module fnp_umem_read_port #(
   logic reuse;
   logic [WORDS-1:0] reused;
   logic [WORDS-1:0] fetched;
+  logic skid_held;
 
   // Dispatch register
   logic dispatch_valid_r;
@@ -103,22 +106,26 @@ module fnp_umem_read_port #(
   bank_t [WORDS-1:0] dispatch_bank_r;
   row_t [WORDS-1:0] dispatch_row_r;
   tag_t dispatch_tag_r;
-  rank_t [WORDS-1:0] pending_rank;
+  logic [WORDS-1:0][WAYS-1:0] ahead_at_least;
+  logic [WORDS-1:0][WAYS-1:0] rank_is;
+  logic [NUM_BANKS-1:0][WAYS-1:0] free_at_least;
   logic [WORDS-1:0] push_word;
   logic dispatch_done;
 
   // Queues
-  count_t [NUM_BANKS-1:0] push_count;
+  logic [NUM_BANKS-1:0][WAYS-1:0] push_ways;
   entry_t [NUM_BANKS-1:0][WAYS-1:0] push_entry;
   count_t [NUM_BANKS-1:0] queue_free;
   logic [NUM_BANKS-1:0] head_valid;
   entry_t [NUM_BANKS-1:0] head;
+  logic [NUM_BANKS-1:0] second_valid;
+  entry_t [NUM_BANKS-1:0] second;
   logic [NUM_BANKS-1:0][QUEUE_DEPTH-1:0] entry_valid;
   entry_t [NUM_BANKS-1:0][QUEUE_DEPTH-1:0] entry;
 
   // Lanes
-  localparam int LANE_COUNT_W = $clog2(LANES + 1);
-  tag_t [NUM_BANKS-1:0] age;
+  tag_t oldest_tag_nxt;
+  tag_t [NUM_BANKS-1:0] age_r;
   logic [NUM_BANKS-1:0][NUM_BANKS-1:0] older_head;
   logic [NUM_BANKS-1:0] holds_lane;
   logic [NUM_BANKS-1:0][LANE_W-1:0] head_lane;
@@ -133,10 +140,12 @@ module fnp_umem_read_port #(
   word_idx_t [NUM_BANKS-1:0] return_word_r;
   logic [NUM_BANKS-1:0][LANE_W-1:0] return_lane_r;
 
-  // Tag ring
+  // Tag ring. The free and busy flags are registers, because a vector write
+  // asks the banks in the cycle it takes a tag.
   assign outstanding = alloc_ptr_r - oldest_ptr_r;
-  assign tag_free = outstanding != (TAG_W + 1)'(TAGS);
-  assign oldest_valid = outstanding != '0;
+  assign alloc_ptr_nxt = alloc_ptr_r + (TAG_W + 1)'(accept || (HAS_WRITE && i_write_accept));
+  assign oldest_ptr_nxt = oldest_ptr_r + (TAG_W + 1)'(release_oldest);
+  assign outstanding_nxt = alloc_ptr_nxt - oldest_ptr_nxt;
   assign oldest_tag = oldest_ptr_r[TAG_W-1:0];
 
   // Words that the previous block holds are not read again. The previous
@@ -163,7 +172,7 @@ module fnp_umem_read_port #(
   assign fetched = source_en & ~reused;
 
   // The dispatch register takes the skid register first, then the input
-  assign take = tag_free && (!dispatch_valid_r || dispatch_done);
+  assign take = tag_free_r && (!dispatch_valid_r || dispatch_done);
   assign accept = source_valid && take;
   assign o_write_allowed = HAS_WRITE && take;
 
@@ -173,6 +182,7 @@ module fnp_umem_read_port #(
     logic [WORDS-1:0] skid_en_r;
 
     assign o_ready = !skid_valid_r;
+    assign skid_held = skid_valid_r;
     assign source_valid = skid_valid_r || i_valid;
     assign source_addr = skid_valid_r ? skid_addr_r : i_addr;
     assign source_en = skid_valid_r ? skid_en_r : i_en;
@@ -195,6 +205,7 @@ module fnp_umem_read_port #(
     end
   end else begin : g_no_skid
     assign o_ready = take;
+    assign skid_held = 1'b0;
     assign source_valid = i_valid;
     assign source_addr = i_addr;
     assign source_en = i_en;
@@ -202,35 +213,71 @@ module fnp_umem_read_port #(
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      alloc_ptr_r  <= '0;
+      alloc_ptr_r <= '0;
       oldest_ptr_r <= '0;
+      tag_free_r <= 1'b1;
+      oldest_valid_r <= 1'b0;
     end else begin
-      if (accept || (HAS_WRITE && i_write_accept)) begin
-        alloc_ptr_r <= alloc_ptr_r + 1'b1;
+      alloc_ptr_r <= alloc_ptr_nxt;
+      oldest_ptr_r <= oldest_ptr_nxt;
+      tag_free_r <= outstanding_nxt != (TAG_W + 1)'(TAGS);
+      oldest_valid_r <= outstanding_nxt != '0;
+    end
+  end
+
+  // Place of each pending word among the pending words of its bank. Only
+  // places below WAYS can enter, so each count is a thermometer that
+  // saturates at WAYS, merged as a tree: bit k-1 is set when at least k
+  // pending words of the same bank are ahead.
+  function automatic logic [WAYS-1:0] ways_at_least(input logic [WORDS-1:0] bits);
+    logic [WORDS-1:0][WAYS-1:0] node;
+    for (int index = 0; index < WORDS; index++) begin
+      node[index] = WAYS'(bits[index]);
+    end
+    for (int span = 1; span < WORDS; span = span * 2) begin
+      for (int index = 0; index + span < WORDS; index = index + 2 * span) begin
+        logic [WAYS-1:0] merged;
+        for (int level = 0; level < WAYS; level++) begin
+          merged[level] = node[index][level] || node[index+span][level];
+          for (int left = 0; left < level; left++) begin
+            merged[level] = merged[level] || (node[index][left] && node[index+span][level-1-left]);
+          end
+        end
+        node[index] = merged;
       end
-      if (release_oldest) begin
-        oldest_ptr_r <= oldest_ptr_r + 1'b1;
+    end
+    return node[0];
+  endfunction
+
+  always_comb begin
+    for (int word = 0; word < WORDS; word++) begin
+      logic [WORDS-1:0] ahead;
+      logic [WAYS:0] place_at_least;
+      for (int older = 0; older < WORDS; older++) begin
+        ahead[older] = older < word && pending_r[older]
+            && dispatch_bank_r[older] == dispatch_bank_r[word];
+      end
+      ahead_at_least[word] = ways_at_least(ahead);
+      place_at_least = {ahead_at_least[word], 1'b1};
+      for (int way = 0; way < WAYS; way++) begin
+        rank_is[word][way] = place_at_least[way] && !place_at_least[way+1];
       end
     end
   end
 
-  // Place of each pending word among the pending words of its bank, as
-  // counts of masks so that synthesis builds adder trees
   always_comb begin
-    for (int word = 0; word < WORDS; word++) begin
-      logic [WORDS-1:0] ahead;
-      for (int older = 0; older < WORDS; older++) begin
-        ahead[older] = older < word && dispatch_bank_r[older] == dispatch_bank_r[word];
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int way = 0; way < WAYS; way++) begin
+        free_at_least[bank][way] = int'(queue_free[bank]) > way;
       end
-      pending_rank[word] = rank_t'($countones(pending_r & ahead));
     end
   end
 
   // A word enters when the words ahead of it in its bank enter too
   always_comb begin
     for (int word = 0; word < WORDS; word++) begin
-      push_word[word] = dispatch_valid_r && pending_r[word] && int'(pending_rank[word]) < WAYS
-          && int'(pending_rank[word]) < int'(queue_free[dispatch_bank_r[word]]);
+      push_word[word] = dispatch_valid_r && pending_r[word]
+          && (rank_is[word] & free_at_least[dispatch_bank_r[word]]) != '0;
     end
   end
 
@@ -239,7 +286,7 @@ module fnp_umem_read_port #(
   always_comb begin
     o_collision = 1'b0;
     for (int word = 0; word < WORDS; word++) begin
-      if (dispatch_valid_r && pending_r[word] && pending_rank[word] != '0) begin
+      if (dispatch_valid_r && pending_r[word] && ahead_at_least[word][0]) begin
         o_collision = 1'b1;
       end
     end
@@ -270,25 +317,24 @@ module fnp_umem_read_port #(
     end
   end
 
-  // Request crossbar, the word of rank k into way k of its bank
+  // Request crossbar, the word of place k into way k of its bank, which
+  // takes it when the queue has room for k + 1. Every way carries the
+  // dispatch tag, since a queue loads only the ways it is told to.
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      logic [WORDS-1:0] entering;
-      push_entry[bank] = '0;
-      for (int word = 0; word < WORDS; word++) begin
-        entering[word] = push_word[word] && dispatch_bank_r[word] == bank_t'(bank);
-      end
-      push_count[bank] = count_t'($countones(entering));
-      for (int word = 0; word < WORDS; word++) begin
-        for (int way = 0; way < WAYS; way++) begin
-          if (entering[word] && int'(pending_rank[word]) == way) begin
-            push_entry[bank][way] = push_entry[bank][way] | entry_t'{
-                row: dispatch_row_r[word],
-                tag: dispatch_tag_r,
-                word: word_idx_t'(word)
-            };
+      for (int way = 0; way < WAYS; way++) begin
+        logic placed;
+        placed = 1'b0;
+        push_entry[bank][way] = entry_t'{row: '0, tag: dispatch_tag_r, word: '0};
+        for (int word = 0; word < WORDS; word++) begin
+          if (dispatch_valid_r && pending_r[word] && dispatch_bank_r[word] == bank_t'(bank)
+              && rank_is[word][way]) begin
+            placed = 1'b1;
+            push_entry[bank][way].row = push_entry[bank][way].row | dispatch_row_r[word];
+            push_entry[bank][way].word = push_entry[bank][way].word | word_idx_t'(word);
           end
         end
+        push_ways[bank][way] = placed && free_at_least[bank][way];
       end
     end
   end
@@ -299,26 +345,48 @@ module fnp_umem_read_port #(
         .WAYS   (WAYS),
         .ENTRY_W(ENTRY_W)
     ) u_queue (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_push_count (push_count[bank]),
-        .i_push_entry (push_entry[bank]),
-        .o_free       (queue_free[bank]),
-        .o_valid      (head_valid[bank]),
-        .o_head       (head[bank]),
-        .i_pop        (i_bank_grant[bank]),
-        .o_entry_valid(entry_valid[bank]),
-        .o_entry      (entry[bank])
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_push_ways   (push_ways[bank]),
+        .i_push_entry  (push_entry[bank]),
+        .o_free        (queue_free[bank]),
+        .o_valid       (head_valid[bank]),
+        .o_head        (head[bank]),
+        .o_second_valid(second_valid[bank]),
+        .o_second      (second[bank]),
+        .i_pop         (i_bank_grant[bank]),
+        .o_entry_valid (entry_valid[bank]),
+        .o_entry       (entry[bank])
     );
   end
 
   // Lanes. Every tag has one word in a column, so the heads of one column
   // have distinct ages, and a head holds a lane when fewer than LANES heads
-  // of its column are older. Pairs of banks are compared once, and the count
-  // saturates at LANES.
-  always_comb begin
+  // of its column are older. Pairs of banks are compared once.
+  //
+  // The bank grants close a loop through the queue heads and this lane
+  // choice in every cycle. We keep each head's age (its tag less the oldest
+  // tag) in a register beside the head register of its queue, loaded from
+  // the next head and the oldest tag after this cycle's release, so the
+  // loop starts at the compares. The ages of the three possible next heads
+  // are formed before the grant, which then only picks one.
+  assign oldest_tag_nxt = oldest_tag + tag_t'(release_oldest);
+
+  always_ff @(posedge i_clk) begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      age[bank] = head[bank].tag - oldest_tag;
+      tag_t kept_age;
+      tag_t second_age;
+      tag_t push_age;
+      kept_age   = age_r[bank] - tag_t'(release_oldest);
+      second_age = second[bank].tag - oldest_tag_nxt;
+      push_age   = dispatch_tag_r - oldest_tag_nxt;
+      if (i_bank_grant[bank] ? !second_valid[bank] : !head_valid[bank]) begin
+        age_r[bank] <= push_age;
+      end else if (i_bank_grant[bank]) begin
+        age_r[bank] <= second_age;
+      end else begin
+        age_r[bank] <= kept_age;
+      end
     end
   end
 
@@ -328,37 +396,45 @@ module fnp_umem_read_port #(
       for (int other = bank + 1; other < NUM_BANKS; other++) begin
         logic same_column;
         same_column = head_valid[bank] && head_valid[other] && head[bank].word == head[other].word;
-        older_head[bank][other] = same_column && age[other] < age[bank];
-        older_head[other][bank] = same_column && age[bank] < age[other];
+        older_head[bank][other] = same_column && age_r[other] < age_r[bank];
+        older_head[other][bank] = same_column && age_r[bank] < age_r[other];
       end
     end
   end
 
+  // Older heads of each column as a thermometer that saturates at LANES,
+  // merged as a tree. Bit k-1 of a node is set when at least k of its banks
+  // hold an older head.
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_lane
-    logic [NUM_BANKS-1:0][LANE_COUNT_W-1:0] count;
+    logic [NUM_BANKS-1:0][LANES-1:0] at_least;
 
-    // Saturating count of the older heads, as a tree
     always_comb begin
       for (int other = 0; other < NUM_BANKS; other++) begin
-        count[other] = LANE_COUNT_W'(older_head[bank][other]);
+        at_least[other] = LANES'(older_head[bank][other]);
       end
       for (int span = 1; span < NUM_BANKS; span = span * 2) begin
         for (int other = 0; other + span < NUM_BANKS; other = other + 2 * span) begin
-          logic [LANE_COUNT_W:0] sum;
-          sum = {1'b0, count[other]} + {1'b0, count[other+span]};
-          count[other] = (sum > (LANE_COUNT_W + 1)'(LANES)) ? LANE_COUNT_W'(LANES) : LANE_COUNT_W'(sum);
+          logic [LANES-1:0] merged;
+          for (int level = 0; level < LANES; level++) begin
+            merged[level] = at_least[other][level] || at_least[other+span][level];
+            for (int left = 0; left < level; left++) begin
+              merged[level] = merged[level]
+                  || (at_least[other][left] && at_least[other+span][level-1-left]);
+            end
+          end
+          at_least[other] = merged;
         end
       end
     end
 
-    assign holds_lane[bank] = count[0] < LANE_COUNT_W'(LANES);
-    assign head_lane[bank]  = LANE_W'(count[0]);
+    assign holds_lane[bank] = !at_least[0][LANES-1];
+    assign head_lane[bank]  = LANE_W'($countones(at_least[0]));
   end
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_side
     assign o_bank_req[bank] = head_valid[bank] && holds_lane[bank];
     assign o_bank_row[bank] = head[bank].row;
-    assign o_bank_age[bank] = age[bank];
+    assign o_bank_age[bank] = age_r[bank];
   end
 
   assign o_bank_queued = head_valid;
@@ -401,6 +477,10 @@ module fnp_umem_read_port #(
     assign o_write_hold = '0;
   end
 
+  // Queued and returning words all belong to outstanding tags, and the
+  // assembly only emits a block in the cycle after its tag is released
+  assign o_busy = skid_held || dispatch_valid_r || oldest_valid_r || o_data_valid;
+
   // Tag, column and lane of each granted word, on to its read data
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -439,7 +519,7 @@ module fnp_umem_read_port #(
       .i_alloc_write (!accept),
       .i_alloc_reuse (accept && reuse),
       .i_alloc_shift (i_reuse_shift),
-      .i_oldest_valid(oldest_valid),
+      .i_oldest_valid(oldest_valid_r),
       .i_oldest_tag  (oldest_tag),
       .o_release     (release_oldest),
       .i_return_valid(return_valid_r),
@@ -481,16 +561,26 @@ module fnp_umem_read_port #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (push_word & ~pending_r) == '0)
   else $error("fnp_umem_read_port: word pushed twice");
 
+  a_tag_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tag_free_r == (int'(outstanding) != TAGS) && oldest_valid_r == (outstanding != '0))
+  else $error("fnp_umem_read_port: tag flags disagree with the ring pointers");
+
   a_outstanding_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(outstanding) <= TAGS)
   else $error("fnp_umem_read_port: %0d requests outstanding", outstanding);
 
   a_release_needs_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) release_oldest |-> oldest_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) release_oldest |-> oldest_valid_r)
   else $error("fnp_umem_read_port: release with nothing outstanding");
 
   // The oldest request holds lane 0 in every column it still needs
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_oldest_check
+    a_age_register :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        head_valid[bank] |-> age_r[bank] == tag_t'(head[bank].tag - oldest_tag))
+    else $error("fnp_umem_read_port: age register of bank %0d is stale", bank);
+
     a_oldest_holds_lane :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         head_valid[bank] && head[bank].tag == oldest_tag |-> holds_lane[bank]
@@ -503,7 +593,7 @@ module fnp_umem_read_port #(
   int head_age;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !oldest_valid || release_oldest) begin
+    if (!i_rst_n || !oldest_valid_r || release_oldest) begin
       head_age <= 0;
     end else begin
       head_age <= head_age + 1;
