@@ -152,6 +152,7 @@ module fnp_top
   logic abort;
   logic dma_quiet;
   logic acc_quiet;
+  logic umem_fetch_idle;
   logic fetch_valid;
   dram_addr_t fetch_addr;
   logic [2:0] fetch_count;
@@ -250,7 +251,7 @@ module fnp_top
       .o_dma_stall       (dma_stall),
       .o_abort           (abort),
       .i_dma_quiet       (dma_quiet),
-      .i_datapath_quiet  (acc_quiet),
+      .i_datapath_quiet  (acc_quiet && umem_fetch_idle),
       .o_fetch_valid     (fetch_valid),
       .o_fetch_addr      (fetch_addr),
       .o_fetch_count     (fetch_count),
@@ -470,6 +471,7 @@ module fnp_top
       .o_fb_block      (block_b),
       .o_fb_conflict   (fetch_b_conflict),
       .o_fb_dma_loss   (fetch_b_dma_loss),
+      .o_fetch_idle    (umem_fetch_idle),
       .i_wb_valid      (wb_valid),
       .i_wb_addr       (wb_addr),
       .i_wb_en         (wb_en),
@@ -506,6 +508,7 @@ module fnp_top
       .i_step_valid (step_valid),
       .i_step       (step_a),
       .i_invalidate (invalidate),
+      .i_abort      (abort),
       .o_valid      (a_valid),
       .o_lanes      (a_lanes),
       .o_present    (a_present)
@@ -521,6 +524,7 @@ module fnp_top
       .i_step_valid (step_valid),
       .i_step       (step_b),
       .i_invalidate (invalidate),
+      .i_abort      (abort),
       .o_valid      (b_valid),
       .o_lanes      (b_lanes),
       .o_present    (b_present)
