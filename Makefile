@@ -13,6 +13,8 @@ MUTANT_JOBS ?= 4
 FORMAL_TIMEOUT ?= 1800
 # The unified-memory proof takes about 23 minutes with the other proofs beside it
 FORMAL_TIMEOUT_umem_requests ?= 3000
+# The vector-unit proof took 1,641 s on a loaded machine
+FORMAL_TIMEOUT_vpu_port ?= 3000
 -include $(sort $(wildcard dv/*/unit.mk))
 
 .PHONY: all lint test elab formal coverage mutants mutants-check synth pnr clean filelists check-filelists \
@@ -267,7 +269,7 @@ FLOW_JOBS  := 4
 SYNTH_TOPS := fnp_top
 SYNTH_MEMORY_MAX_BITS := 4096
 SYNTH_MEMORY_CAP_GB := 14
-SYNTH_TOP_KEEP := fnp_csr fnp_cmd fnp_dma fnp_umem* fnp_dnet fnp_ce fnp_rnet fnp_acc fnp_vpu*
+SYNTH_TOP_KEEP := fnp_csr fnp_cmd fnp_dma fnp_umem* fnp_dnet fnp_ce fnp_rnet fnp_acc fnp_vpu
 SYNTH_UNITS := u_csr u_cmd u_dma u_umem u_dnet_a u_dnet_b g_engine* u_rnet u_acc u_vpu
 SYNTH_LIST ?= $(ROOT)/$(TOP_F)
 SYNTH_ENV = SYNTH_THREADS=$(FLOW_JOBS) SYNTH_MEMORY_MAX_BITS=$(SYNTH_MEMORY_MAX_BITS) \
