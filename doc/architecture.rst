@@ -168,7 +168,12 @@ lane of its column for that cycle. The heads of one column at different
 banks always have different tags, and a head holds a lane when fewer than two
 heads of its column are older (none for the DMA read and vector ports). Every
 pair of banks is compared once, and a count per bank that stops at two gives
-the lane. The oldest request of a port therefore always holds lane 0. The DMA
+the lane. The oldest request of a port therefore always holds lane 0. Each
+queue keeps its head entry, its free space and its valid flag in registers,
+and the port keeps the age of every head in a register. The ages of the
+three possible next heads (the kept head, the entry behind it and the first
+pushed word) are formed before the grant, which only picks one, so the loop
+from a grant to the next cycle's requests starts at the age compares. The DMA
 read and vector ports have one lane a column, and their assemblies are
 32-row register-file macros.
 
@@ -288,7 +293,7 @@ busy as the banks, and the model stalls several times as often.
 The request queues held 131,072 bits of fetch data at full size, which with
 their multiplexers made the unit about 1.67 million cells. The unit now keeps
 about 20,000 bits of addresses and tags in its fetch queues and synthesizes
-to 678,952 cells, 52,769 of them registers (``make synth
+to 645,756 cells, 57,353 of them registers (``make synth
 SYNTH_TOPS=fnp_umem``), which misses the aim of well under 500,000. About a
 fifth of the cells are the multiplexers that bring a bank's word to an
 assembly lane (64 lanes of 128 bits, each choosing among 32 banks), and about
@@ -300,11 +305,10 @@ instead of four 1,504, and one lane a column 1,936. The fetch assemblies
 add 128 register-file macros of 64 x 64 bits, two for each lane, and the DMA
 read and vector assemblies 20 more.
 
-On the layout estimate of the same run the unit meets the clock with 17 ps
-to spare. With an ideal clock and wires by fan-out the worst path misses by
-394 ps, inside the unit, from a fetch queue head through the lane choice and
-the bank arbitration into the bank's access register. No port is among the
-1,000 worst endpoints.
+On the layout estimate of the same run the unit meets the clock with 5 ps to
+spare. With an ideal clock and wires by fan-out the worst path misses by
+24 ps, from the vector port's dispatch register through its write permission
+and the bank arbitration into a fetch queue's head register.
 
 Distribution networks
 ---------------------
@@ -312,7 +316,9 @@ Distribution networks
 Each ``fnp_dnet`` receives fetched blocks into a staging queue. A step that
 installs a block pops the staging head into its hold entry in the same cycle
 in which it uses it, which is why no earlier step can ever see the new data.
-The held vector passes the transpose layer, seven butterfly stages of per-lane
+Abort empties the staging queue and the hold entries, and blocks that the
+unified memory still returns while the abort is held are dropped, so the
+next command installs only its own blocks. The held vector passes the transpose layer, seven butterfly stages of per-lane
 2:1 multiplexers (strides 64 down to 1) and the mask stage, which is the
 eighth stage of the log2(N) + 1 network. The route bits of every stage come
 from the pattern, group size and offset of the step. A pattern in which each
@@ -358,10 +364,15 @@ difference, which avoids a full magnitude compare in the first stage.
 
 The accumulation memory has one 1R1W bank per eight lanes, so an update of a
 row touches every bank once and never conflicts. An update is registered on
-entry, because its row read drives the read enables of every macro, so a
-drained block reaches the writeback buffer nine cycles after its update. The
-read-modify-write pipeline forwards the newest value of a row until that value has been
-written. Drained rows are converted and packed into a writeback buffer of
+entry, because its row read drives the read enables of every macro, and the
+old row is registered again before the adders, because the macro-row select
+and the forward select leave no time for the adders' first stage. A drained
+block therefore reaches the writeback buffer ten cycles after its update.
+The read-modify-write pipeline forwards the newest value of a row until that
+value has been written. A write that lands in the cycle of the update's row
+read, or in the cycle after, is taken into the old-row register, and a write
+in the cycle in which the update enters the adders is taken straight from
+the adder outputs. Drained rows are converted and packed into a writeback buffer of
 ``WB_ENTRIES`` (64) blocks, whose free entries are returned to the issue
 stage as credits. A drained row of several segments is still one block and
 one credit, because every word carries its own address. The segment bases
@@ -678,10 +689,12 @@ Transposed fetches
 
 A transposed block reads 16 rows, and the bank map bounds its worst bank
 load at 4 words against 1 for a plain block. The issue stage lets the first
-step of a command that starts on idle engines go no earlier than
-``UMEM_READ_LATENCY + 3`` cycles after its first block request, whatever
-the shape, so a plain and a transposed command start alike, and a plain
-block loses up to 3 cycles once per idle start.
+step of a command that starts on idle engines (an empty step queue and no
+step in the engines) go no earlier than ``UMEM_READ_LATENCY + 4`` cycles
+after its first block request, whatever the shape. A plain idle start loses
+one cycle, and a transposed first block that loses one bank cycle starts with
+it. A transposed first block whose worst bank holds n words starts n - 2
+cycles after a plain one, 2 cycles at the worst load of 4.
 
 That evens out the start only. The run-ahead of the expander hides the
 latency of later blocks, not a shortfall of bank bandwidth. When both fetch
@@ -949,7 +962,13 @@ Compute schedule
 
 The lanes (``fnp_vpu_lane``) run in lockstep. Each lane has one FMA
 (``fnp_vpu_fma``), one divide and square-root unit (``fnp_vpu_divsqrt``), a
-min/max comparator and nine result registers. The group maximum of ``QUANT``
+min/max comparator and nine result registers. The FMA takes five stages
+(multiply and align, the low half of the add, the high half with the sign
+select, the leading-zero count, then normalize, round and pack). The divider
+is a radix-2 SRT recurrence with a carry-save remainder in fifteen stages:
+the first digit with the operand set-up, twelve stages of two digits, then
+the remainder sign with the normalization and, last, the round and pack.
+Each is fully pipelined. The group maximum of ``QUANT``
 is a shared two-stage tree over the 32 lanes (``fnp_vpu_amax``). A loaded
 beat enters the lanes only on a cycle of the operation's grid, every ``II``
 cycles, and only when the store side has room for all its records, so
@@ -997,9 +1016,9 @@ F1          ``t1 = (1 - b1) * g``    backward from F2 (g is read again)
 F6          ``w' = delta * w - q``   forward from D1, stored to Z
 =========== ======================== ======================================
 
-With an FMA latency of 3 and a divider latency of 8 the stages are F0 2,
-F3 7, F4 12, D0 17, F1 17, F2 25, F5 27, D1 32 and F6 43, and the stores of
-Z3, Z2 and Z fall at 17, 30 and 48, so about seven beats are in flight.
+With an FMA latency of 5 and a divider latency of 15 the stages are F0 2,
+F3 10, F4 18, D0 25, F1 33, F2 41, F5 42, D1 49 and F6 71, and the stores of
+Z3, Z2 and Z fall at 25, 48 and 78, so about eleven beats are in flight.
 
 ``SGD`` runs ``g1 = lambda * w + g``, ``m' = mu * m + g1`` and
 ``w' = -eta * m' + w`` on three of the five FMA residues. The two-input
@@ -1036,9 +1055,9 @@ word is full or a row ends.
 The store buffer is a 64-entry ``fnp_ram_1r1w`` whose read data is the
 record offered to the port. The next record is read in the cycle the port
 takes one, so records still leave one a cycle. A beat reserves its records
-when it enters the lanes. ``ADAMW`` holds about 21 records reserved at full
-rate with the latencies above, so 64 entries leave room for longer unit
-latencies and for a port that stalls.
+when it enters the lanes. ``ADAMW`` holds about 33 records reserved at full
+rate with the latencies above (eleven beats of three records), so 64 entries
+leave room for a port that stalls.
 
 The port request register takes a write when the store buffer has one and a
 read from the walker otherwise, so written beats free the buffer first. With
@@ -1051,10 +1070,10 @@ a port that is always ready at 6 cycles of latency:
 ============================ ============ ============= ========
 Command                      Port-bound   Cycles        Overhead
 ============================ ============ ============= ========
-``ADAMW`` 4 x 256, FP32      224          295           71
-``ADAMW`` 16 x 256, FP32     896          967           71
-``QUANT`` 4 x 512, BF16      144          189           45
-``QUANT`` 16 x 512, BF16     576          621           45
+``ADAMW`` 4 x 256, FP32      224          325           101
+``ADAMW`` 16 x 256, FP32     896          997           101
+``QUANT`` 4 x 512, BF16      144          219           75
+``QUANT`` 16 x 512, BF16     576          643           67
 ============================ ============ ============= ========
 
 NaN, completion and abort
@@ -1086,3 +1105,16 @@ the sequencer records the failing index and the first index that did not
 issue. Abort is a level that every unit sees. It blocks every memory write
 from the cycle it arrives, empties the queues and waits for the AXI
 responses still owed.
+
+Abort done also waits for the unified memory's two fetch ports. Bank
+conflicts can hold a fetch block back after the abort arrives, and that
+block is still read and sent out, where the distribution networks drop it
+because abort is high. The unified memory raises ``o_fetch_idle`` one cycle
+after a cycle in which neither fetch port took a request, held one in its
+skid, stage or dispatch register, had a tag outstanding or drove a block
+out, and the sequencer counts the datapath as quiet only while that flag and
+the accumulation memory's quiet flag are both high. Without the wait, a late
+block could reach a distribution network after software clears ABORT, and
+the next ``CONTRACT`` would take it as its operand. The wait is bounded by
+the read ports' oldest-request bound of ``6 * WORDS + 8`` cycles for each
+outstanding block.

@@ -8,7 +8,11 @@ vector unit were reviewed the same way before their RTL was taken in
 (rows 27 to 37, the part of it that is built is named in the
 architecture document's section "Engine tiling"). The registered unified-memory readies, the write buffers,
 the vector-write order, the deeper fetch-ahead and the split counters were
-reviewed after their RTL was written (rows 38 to 44). Each row below is a fault that was shown with a concrete
+reviewed after their RTL was written (rows 38 to 44). The re-pipelining of
+the vector unit, the accumulation memory and the unified memory for the
+clock, the sequencer's idle-start floor and the abort of the distribution
+networks and fetch ports were reviewed before their RTL was taken in
+(rows 45 to 51). Each row below is a fault that was shown with a concrete
 case, the fix now in the specification (for rows 27 to 37, in the plan of
 the architecture document's section "Engine tiling"), and
 the test or run that covers it. Tests of parts of the engine tiling that are
@@ -238,10 +242,45 @@ listed in the known issues of the README.
    * - 43
      - The unified memory misses the clock by 394 ps with an ideal clock, from a fetch queue head through the lane choice and bank arbitration into the access register, while the text called the unit timed.
      - medium
-     - None yet. The miss is listed in the README with its path; registering the lane choice a cycle ahead for the entry behind each queue head is the next step.
+     - Each queue keeps its head entry and free space in registers, each head's age is a register formed before the grant from the three possible next heads, and the count of older heads is a saturating AND-OR tree. The unit alone now misses by 24 ps on the path report (from the vector port's dispatch register into a fetch queue head) and meets the layout estimate by 5 ps. The miss is listed in the README.
      - ``make synth SYNTH_TOPS=fnp_umem``, ``make synth``
    * - 44
      - A clear arrives between the two beats of one command. Counted in beats, the first beat would stay in the buffer and pair with a refetched command.
      - low
      - The count is in whole commands: a command whose second beat is still on its way is counted as stale and dropped as a whole. The text now says so.
      - ``cmd_stop_clear_sim``, ``cmd_stop_clear_vlt`` (stop, clear and re-enable with bursts in flight), ``cmd_clear_beat_sim`` and ``_vlt`` (a clear between the two beats of one command)
+   * - 45
+     - A transposed first block that loses one bank cycle starts its first step at request + 10 against + 9 for a plain one. The documented idle-start floor of ``UMEM_READ_LATENCY + 3`` was not built and would hide nothing, since a plain block already starts at + 9.
+     - medium
+     - The issue stage holds the first step of a command on idle engines until ``UMEM_READ_LATENCY + 4`` cycles after its first block request, counted from the step hand-off. A transposed first block whose worst bank holds n words starts n - 2 cycles after a plain one, and the architecture document says so.
+     - ``cmd_idle_start_sim``, ``cmd_idle_start_vlt`` (first blocks staged 4, 7, 8 and 10 cycles after the request give first steps at 10, 10, 10 and 12; the same test fails without the floor), ``top_perf_transpose``
+   * - 46
+     - Three divider digits a stage at the full-size cost of 855 ps a digit come to 2,815 ps, over the 2.78 ns clock, and the plan had no fallback for a loop stage.
+     - medium
+     - Two digits a stage in twelve loop stages, the final stage split in two, divider latency 15. The FMA goes to five stages for its own paths.
+     - ``make synth SYNTH_TOPS=fnp_vpu`` (+5.6 ps), ``divsqrt_sim``, ``divsqrt_vlt``, ``vpu_fma_sim``, ``vpu_fma_vlt`` (bit-exact against SoftFloat), ``make synth``
+   * - 47
+     - The stage count follows the divider latency alone, so a latency of 11 would spread 24 digits over 9 loop stages, which does not divide.
+     - low
+     - The loop stages are the latency less three, and elaboration stops on a latency whose digits do not divide evenly.
+     - The elaboration check, ``divsqrt_sim`` at latency 15
+   * - 48
+     - With the new latencies the last ``ADAMW`` store moves by 30 stages, not the few the plan named, and about eleven beats are in flight.
+     - low
+     - The architecture document gives the stages of the built table and the measured fill and drain.
+     - ``vpu_sim`` (``ADAMW`` overhead 101 cycles), ``top_perf_vector_adamw`` (5,477 cycles, within its bound)
+   * - 49
+     - A writeback word granted in the cycle a fetch head wins the same bank: the write-port ready runs from the grant through the all-granted reduce and the buffer count, which the shortened fetch loop left out of its budget.
+     - low
+     - The ready is one wide AND after the grant, and the vector tag flag at the start of the old path is a register. The buffer count is at -11 ps in the unit's path report, inside the 24 ps miss listed in the README.
+     - ``umem_sim`` (4,220 writeback requests finish while a fetch head asks for the same bank, and the test fails if none does), ``make synth SYNTH_TOPS=fnp_umem``
+   * - 50
+     - After an abort with blocks staged, clearing the distribution network's staging queue would leave the sequencer's staging credits short unless both sides are cleared on the same abort.
+     - medium
+     - The sequencer's operand credits and the network's staging queue are both cleared over the same abort level, and blocks arriving during it are dropped.
+     - ``dnet_sim`` (106 aborts), ``top_abort_rerun``, ``top_vlt_abort_rerun``
+   * - 51
+     - Abort done waits for the DMA engine and the accumulation memory but not for the unified memory's fetch ports. A fetch block held back by bank conflicts after the abort reaches a distribution network after software clears ABORT, and the next ``CONTRACT`` installs it as its own operand.
+     - medium
+     - The unified memory raises ``o_fetch_idle`` once neither fetch port holds a request, a tag or an outgoing block, and the sequencer's abort waits for it beside the accumulation memory's quiet flag.
+     - Assertion ``a_no_block_after_fetch_idle`` in the unified memory (a copy without the outstanding-tag term fails ``umem4_sim`` with it), ``umem_sim``, ``umem4_sim``, ``top_abort_traffic``, ``top_vector_abort``, ``top_abort_rerun``. A top-level case that clears ABORT at once while a fetch block is held back by bank conflicts is planned.
