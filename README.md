@@ -61,34 +61,42 @@ Everything runs on one clock, 360 MHz in the ASAP7 reference flow.
 The test command is
 
 ```
-make lint test elab mutants formal
+make lint test elab mutants formal coverage
 ```
 
 which `.ci/run` calls after installing what it needs (Debian packages and the
-Python packages numpy, ml-dtypes and softfloatpy). `make lint` runs Verilator
+Python packages numpy, ml-dtypes and softfloatpy). Lint, tests, proofs and
+coverage run as one pool of `JOBS` jobs (every core by default), the longest
+first, and each goal then prints its own results. `make lint` runs Verilator
 and slang on every build, `make elab` reads the whole design in synthesis and
 refuses latches, loops and undriven or multiply driven nets, and `make test`
 runs every unit and top-level test in the simulator, most of them also in
 Verilator, and prints one line per test and a closing `N passed, N failed`
 line. Tests that fail for a known reason are listed in
-`dv/known_failures.txt` and reported without failing the run. `make mutants`
-applies each of the 39 deliberate one-line faults of `dv/mutants/mutants.tsv`
-to a copy of the tree and runs the test that must catch it. A row is found by
-its text when other edits have moved its line, and `make mutants-check` lists
-the rows that moved. The three survivors are listed with their reasons in
+`dv/known_failures.txt` and reported without failing the run. Verilator
+tests with the same build share it, and with coverage among the goals they
+are built with coverage counters, so `make coverage` reads their data
+instead of building them again. `make coverage` fails below 90% of the RTL's
+lines or branches, on a cover point that no test hits and on a Verilator
+test that left no coverage data; its exclusions are listed with their
+reasons in `dv/cover/README.rst`. `make mutants` applies each of the 39
+deliberate one-line faults of `dv/mutants/mutants.tsv` to a copy of the tree
+and runs the test that must catch it. A row is found by its text when other
+edits have moved its line, and `make mutants-check` lists the rows that
+moved. The three survivors are listed with their reasons in
 `dv/mutants/equivalent.tsv`: one is proved equivalent by eqy, one by a
 sequential proof from reset, and one is waived. `make formal` runs the
-SymbiYosys proofs in parallel. A proof that is not decided within its time
-limit fails.
+SymbiYosys proofs beside the tests. A proof that is not decided within its
+time limit fails.
 
-Other targets: `make coverage` (Verilator line and branch coverage and the
-test plan's cover points, outside CI because three cover points are still
-missed and the run takes about 50 minutes), `make perf-sweep` (the full
-bank-conflict stride sweep), `make synth` (synthesis of the full-size top in
-one run, units kept apart), `make pnr` (synthesis and layout of the
-four-engine build), `make gate` (a smoke test and an X-reset test of the
-four-engine netlist) and `make eqcheck` (equivalence of the routed netlist
-with its RTL). The tools behind each target are named in `tools/README.rst`.
+Other targets: `make perf-sweep` (the full bank-conflict stride sweep),
+`make synth` (synthesis of the full-size top in one run, units kept apart),
+`make pnr` (synthesis and layout of the four-engine build with eight vector
+lanes, units kept as modules), `make gate` (a smoke test and an X-reset test
+of that build's netlist) and `make eqcheck` (equivalence of that netlist with
+its RTL, unit by unit; `EQ_NETLIST=synth` takes the synthesized netlist,
+otherwise the routed one). The tools behind each target are named in
+`tools/README.rst`.
 
 ## Layout
 
@@ -117,24 +125,27 @@ figures.
 | FP32 add against SoftFloat | about 205,000 of 205,000 cases | every case | `make test-fadd_sim` |
 | Vector FMA against SoftFloat | 461,201 cases a run, simulator and Verilator | every case | `make test-vpu_fma_sim`, `test-vpu_fma_vlt` |
 | Vector divide and square root against SoftFloat | 513,239 and 513,318 cases (two seeds), every special class | every case | `make test-divsqrt_sim`, `test-divsqrt_vlt` |
-| MAC utilization, one dense OS contraction (128 x 128 x 256, operands resident) | 95.9% (8,546 cycles) | at least 85% | `make test-top_perf_dense` |
+| MAC utilization, one dense OS contraction (128 x 128 x 256, operands resident) | 95.8% (8,547 cycles) | at least 85% | `make test-top_perf_dense` |
 | MAC utilization, reference layer forward and backward, in the layer's own 6.59 million MACs | 92.8% (forward 89.2% in 4,807 cycles, backward 94.7% in 9,055 cycles); per step in `doc/reference_layer.rst` | at least 85% | `make test-top_perf_ttlayer` |
-| Back-to-back tiles and commands with operands resident, idle cycles after the pipeline fills | OS 0 (1,536 cycles for 1,536 steps); WS 116 and IS 68 idle cycles for 512 compute steps | none | `make test-top_perf_b2b_os`, `_ws`, `_is` |
-| Cycles of a transposed (K-last) against a plain (M-last) fetch, 64 x 128 x 128 | 2,400 against 2,399 | the same | `make test-top_perf_transpose` |
+| Back-to-back tiles and commands with operands resident, idle cycles after the pipeline fills | OS 0 (1,536 cycles for 1,536 steps); WS 116 and IS 71 idle cycles for 512 compute steps | none | `make test-top_perf_b2b_os`, `_ws`, `_is` |
+| Cycles of a transposed (K-last) against a plain (M-last) fetch, 64 x 128 x 128 | 2,401 against 2,400 | the same | `make test-top_perf_transpose` |
 | Bank-conflict cycles over all cycles, every step fetching new A and B blocks, 12 strides plain and transposed | misses at plain 31 (3.9%) and 33 (7.5%) and transposed 2, 17, 31 and 33 (3.9% to 4.2%); the other 18 cases under 3% | under 3% at every stride | `make test-top_perf_stride` |
 | The same over all 64 strides | 30 of 64 plain and 13 of 64 transposed strides under 3%, worst 10.6% plain (stride 42) and 8.9% transposed (stride 44), measured before the last fetch-path and unified-memory changes | under 3% at every stride | `make perf-sweep` |
-| AdamW, 5,376 port accesses, issue to retirement | 5,447 cycles, 1.013 of the port-bound count | 1.05 times the count plus 200 | `make test-top_perf_vector_adamw` |
-| INT8 quantization, 4,608 port accesses, issue to retirement | 4,653 cycles, 1.010 of the port-bound count | 1.05 times the count plus 200 | `make test-top_perf_vector_quant` |
+| AdamW, 5,376 port accesses, issue to retirement | 5,477 cycles, 1.019 of the port-bound count | 1.05 times the count plus 200 | `make test-top_perf_vector_adamw` |
+| INT8 quantization, 4,608 port accesses, issue to retirement | 4,683 cycles, 1.016 of the port-bound count | 1.05 times the count plus 200 | `make test-top_perf_vector_quant` |
 | DMA read and write bandwidth at 250-cycle latency, concurrent | 29.6 and 31.9 B a cycle | 30.8 and 32 B a cycle (plan budget) | `make test-dma_bandwidth_sim` |
 | DMA-caused compute stalls, 1.125 MiB streamed through ping-pong halves, 250-cycle latency with random backpressure | 3.85% | at most 5% | `make test-top_perf_stream` |
 | Abort with 16 reads and 8 writes outstanding until quiet | 387 to 451 cycles | within 2,000 | `make test-dma_abort_sim` |
-| Full-size synthesis in one run at 2.78 ns, slow corner, units kept apart (tree before the engine tiling) | 4,544,051 cells, 1,001 s, 11.7 GB; worst setup -889 ps in the vector unit's divide/square-root digit step, unified memory -767 ps (inside the unit, from a fetch queue head through the lane choice and bank arbitration), engine -178 ps, DMA -26 ps; sequencer +161 ps, register block +836 ps, networks +923 ps, reduction network +319 ps, accumulation memory +210 ps; the layout estimate misses by 122 ps | no negative slack | `make synth` |
-| Unified memory alone | 670,802 cells; meets the clock by 2 ps on the layout estimate, -333 ps on the path report | well under 500,000 cells (plan aim), no negative slack | `make synth SYNTH_TOPS=fnp_umem` |
-| Units changed by the engine tiling, each alone | reduction network 536,039 cells, +239 ps (layout estimate +124 ps); accumulation memory 338,881 cells, -57 ps on the path report (layout estimate +1 ps); sequencer 101,687 cells, +48 ps (+71 ps); one distribution network 63,537 cells, +961 ps (+782 ps) | no negative slack | `make synth SYNTH_TOPS=fnp_rnet`, `fnp_acc`, `fnp_cmd`, `fnp_dnet` |
-| Vector unit alone | 471,930 cells; worst setup -311 ps on the path report, in the divider's digit loop, +63 ps on the layout estimate | no negative slack | `make synth SYNTH_TOPS=fnp_vpu` |
-| Layout of the four-engine build (RTL at the start of the unified-memory and vector-unit work) | 563,780 cells, every net routed, 0 router DRC violations; WC setup +298 ps and hold +41 ps, BC setup +1,111 ps and hold -54.9 ps at about ten output ports | every net routed, no DRC, no negative slack | `make pnr` |
-| Gate-level tests of the four-engine netlist | DMA smoke case bit-exact (1,668 DRAM bytes in 897 cycles); from X, 8 control outputs known from reset for 212 cycles | pass | `make gate` |
+| Full-size synthesis in one run at 2.78 ns, slow corner, units kept apart (the unified memory's submodules too) | 4,628,646 cells, 1,269 s, 13.5 GB; worst setup -790 ps in the unified memory (from a fetch port's request register in its address generator into the assembly's reuse register, across the kept submodule boundary), vector unit -185 ps (a divider digit stage); sequencer +216 ps, DMA +169 ps, engine +88 ps, reduction network +288 ps, accumulation memory +156 ps, networks +675 ps, register block +981 ps; the layout estimate misses by 138 ps | no negative slack | `make synth` |
+| Unified memory alone | 645,756 cells; meets the clock by 5 ps on the layout estimate, -24 ps on the path report (from the vector port's dispatch register through its write permission and the bank arbitration into a fetch queue head) | well under 500,000 cells (plan aim), no negative slack | `make synth SYNTH_TOPS=fnp_umem` |
+| Other units, each alone, after the re-pipelining | accumulation memory 366,360 cells, +110 ps (layout estimate +7 ps); DMA 56,424 cells, +359 ps (+171 ps); sequencer 102,274 cells, +92 ps (+56 ps); engine 71,025 cells, +207 ps (+213 ps); reduction network 536,039 cells, +239 ps (+124 ps); one distribution network 63,514 cells, +949 ps (+816 ps) | no negative slack | `make synth SYNTH_TOPS=fnp_acc`, `fnp_dma`, `fnp_cmd`, `fnp_ce`, `fnp_rnet`, `fnp_dnet` |
+| Vector unit alone | 524,042 cells; +5.6 ps on the path report (FMA alignment), +188 ps on the layout estimate; with its submodules kept apart -389 ps (group-maximum tree and schedule decode) | no negative slack | `make synth SYNTH_TOPS=fnp_vpu` |
+| Layout of the four-engine build with eight vector lanes (`NUM_ENGINES=4`, `VPU_LANES=8`), units kept as modules | not measured on this tree: the 788,741-cell run reached global placement (4.6 GB peak so far) and needs an estimated 4 to 6 more hours; the last complete layout, of the RTL before the unified-memory and vector-unit work (563,780 cells), routed every net with 0 router DRC violations, WC setup +298 ps and hold +41 ps, BC setup +1,111 ps and hold -54.9 ps at about ten output ports | every net routed, no DRC, no negative slack | `make pnr` |
+| Equivalence of the four-engine synthesized netlist with its RTL, unit by unit | top level with the units as black boxes and eight units equivalent (sequencer the longest, 1,043 s); the vector unit gave no answer (its eight-lane netlist drops 48 register files that nothing reads, which the reference keeps); the routed netlist is not proved | every job equivalent | `make eqcheck EQ_NETLIST=synth` |
+| Gate-level tests of the four-engine netlist with eight vector lanes | DMA smoke case bit-exact (1,668 DRAM bytes in 900 cycles); from X, 8 control outputs known from reset for 212 cycles | pass | `make gate` |
 | Line and branch coverage over 53 Verilator tests, and the test plan's cover points | 99.2% of lines, 99.6% of branches, 95 of 98 cover points (the three top-level abort points missed) | 90% each, every cover point | `make coverage` |
+| Aborts with bursts and accumulations in flight, every word a cut command may write checked as old or new, the registers defined after an abort, and a run afterwards, also the same contraction again without a reset | pass (744 of 6,880 checked granules were written before the abort) | pass | `make test-top_abort_bursts`, `test-top_abort_accumulate`, `test-top_abort_rerun`, `test-top_vlt_abort_bursts`, `test-top_vlt_abort_accumulate`, `test-top_vlt_abort_rerun` |
+| Counters of known command streams | MAC_BUSY equal to the compute steps in OS, WS and IS windows, CONFLICT 0 on held blocks, DMA_STALL 0 with operands resident, CYCLES grows by exactly the cycles between two reads | exact | `make test-top_counters_exact` |
 | Proofs | every proof passes, see below | every proof decided | `make formal` |
 
 The proofs, from one `make formal` run on this tree with eight proofs at a
@@ -147,7 +158,7 @@ time, in which the longest proof took 630 s:
 | `dma_read_return` | unbounded, 4 IDs and 8 landing slots | 48 s |
 | `dnet_route` | unbounded, 16 lanes, every pattern including band and grid | 124 s |
 | `rnet_lanes` | bounded, 20 cycles, every legal group position and PAIR | 148 s |
-| `acc_requests` | bounded, 18 cycles | 168 s |
+| `acc_requests` | bounded, 19 cycles | 168 s |
 | `umem_requests` | bounded, 23 cycles, two banks | 630 s |
 | `vpu_port` | bounded, 25 cycles, 8 lanes | 371 s |
 | `vpu_load` | bounded, 11 cycles, 4 slots | 17 s |
@@ -158,55 +169,53 @@ Tests that fail for a known reason are listed with their cause in
 `dv/known_failures.txt`. They are:
 
 - `top_perf_b2b_ws`, `top_perf_b2b_is`: back-to-back WS and IS preload and
-  compute pairs leave 116 and 68 idle cycles for 512 compute steps, against
+  compute pairs leave 116 and 71 idle cycles for 512 compute steps, against
   none. The preload expander that lets a preload run beside the compute
   before it, and mode changes without emptying the engines, are part of the
   engine-tiling plan (architecture document, section "Engine tiling") but
   are not built. The reference layer does not need them, since its plan is
   output-stationary at ranks 8 and 32. Every result is bit-exact.
 - `top_perf_transpose`: a transposed fetch costs one cycle more than a plain
-  one over a whole contraction. Its plan has one more `LOOP` ahead of the
-  `CONTRACT`, which costs two cycles because decode takes a command only once
-  both of its data beats have arrived, and the transposed first block costs
-  one more, against two stall cycles in the plain run. Decoding a `CONTRACT`
-  from its first beat would close it and is not built.
+  one over a whole contraction (2,401 against 2,400). Its plan has one more
+  `LOOP` ahead of the `CONTRACT`, whose two beats arrive two cycles before
+  the `CONTRACT`'s, and no change after the fetch can win them back. A
+  shorter path from the beats to decode moves both windows alike. From the
+  `CONTRACT`'s arrival the transposed run is one cycle faster.
 - `top_perf_stride`, `umem_offset_sim`: bank-conflict stalls exceed 3% at
   plain strides 31 and 33 and transposed strides 2, 17, 31 and 33 when both
   fetch ports take a new block every cycle. Deepening the fetch-ahead to 32
   steps cleared the other transposed strides. Every data check passes.
-
 Other open points:
 
-- Timing: the full-size run of the tree before the engine tiling still has
-  negative setup slack at the slow corner on the path report (-889 ps in the vector unit's divide/square-root
-  digit step, -767 ps inside the unified memory, -178 ps in the engine,
-  -26 ps in the DMA engine). The cross-unit path from the unified memory's
-  write ready, which set the worst slack before (-2,348 ps), is gone because
-  every ready of the unified memory now comes from a register. Synthesis sizes
-  its cells to its own layout estimate, which misses by 122 ps, so the path
-  report and the estimate differ by several hundred picoseconds. The units
-  that the engine tiling changed were synthesized alone afterwards (table
-  above), and the full-size top was not synthesized again. The accumulation
-  memory alone misses by 57 ps on the path report (the accumulator forward
-  from the RAM read into the adders, the same path as before the change).
-- The unified memory is 678,952 cells, above the aim of well under 500,000.
-  The changes that would cut its lane and bank multiplexers each cost fetch
-  throughput in the cycle model.
-- Layout: with the vector unit in, the four-engine build is 1,050,144 cells,
-  and the layout run of this tree ran out of memory in global placement on
-  this machine. The layout figures above are from the RTL at the start of
-  the unified-memory and vector-unit work. The constraints now time the ports
-  from the clock's arrival at the output registers, which cleared the fast
-  corner's hold on a small test block but is not yet shown on the block
-  itself. The equivalence check of the routed netlist gave no answer on the
-  whole four-engine design (it passed on the register block alone), so it
-  has to be run unit by unit.
-- `make coverage` misses three cover points, all of them aborts at the top
-  level: no four-engine Verilator case aborts with bursts or accumulations
-  in flight. The stimulus each needs is in `dv/cover/README.rst`. The run
-  took 50 minutes on a loaded machine, mostly compiling coverage builds, so it
-  is outside CI. The full-size top does not compile in Verilator within the
-  time limit, so the figures cover the unit builds and the four-engine top.
+- Timing: the full-size run still has negative setup slack at the slow
+  corner on the path report, in two units. In the unified memory (-790 ps)
+  the path runs from a fetch port's request register in its address
+  generator into the assembly's block-reuse register. Synthesized alone and
+  flat, the unit misses by only 24 ps, so most of the loss comes from
+  keeping its submodules apart in the full-size run. In the vector unit
+  (-185 ps) a divider digit stage misses, where the unit alone meets the
+  clock by 5.6 ps. Every other unit meets the clock, and the engine,
+  accumulation memory, sequencer and DMA paths of the earlier run are
+  closed. Synthesis sizes its cells to its own layout estimate, which misses
+  by 138 ps, so the path report and the estimate differ.
+- The unified memory is 645,756 cells, above the aim of well under 500,000.
+  About a third are the multiplexers that bring a bank's word to an assembly
+  lane, and the changes that would cut them each cost fetch throughput in the
+  cycle model.
+- Layout: the four-engine build that `make pnr` lays out now has eight vector
+  lanes (788,741 cells), because with 32 lanes (1,050,144 cells) global
+  placement ran out of memory on this machine. Its layout reached global
+  placement within 4.6 GB and was stopped there, because the rest needs an
+  estimated 4 to 6 hours, so no routed figures exist for this tree. The
+  layout figures above are from the RTL before the unified-memory and
+  vector-unit work. The units now stay modules through layout, so that the
+  routed netlist can be proved unit by unit. The synthesized netlist of the
+  same build is proved equal to its RTL for the top level and eight units;
+  the vector unit gives no answer, because its eight-lane netlist drops 48
+  register files of the input buffer that nothing reads while the reference
+  keeps them. Sizing that buffer by the lane count would close it.
+- Coverage covers the unit builds and the four-engine top. The full-size top
+  does not compile in Verilator within the time limit.
 - Proofs: `dma_read_return` is proved on a build with 4 IDs and 8 landing
   slots, and the full size is checked only by the simulation assertions. The
   vector-unit proofs are bounded at 25 and 11 cycles, which reach a one-beat
@@ -214,21 +223,19 @@ Other open points:
   the vector port is proved for writes only. `umem_requests` at 23 cycles
   covers the fetch bound (16 cycles) but not the writeback, DMA (22) or
   vector (58) bounds, which only the simulation assertions check.
-- CI (`.ci/run`) took 3,516 seconds in a fresh clone on eight cores, with a
-  coverage run beside it on the same machine: 182 tests passed, 5 failed for
-  their listed reasons, the mutant table gave 36 kills and 3 survivors (one
-  proved by eqy, one by a sequential proof, one waived), and all 10 proofs
-  passed. That is over the half-hour aim, mostly the full-size top-level
-  tests in the simulator, and a machine with two cores will take several
-  times longer. Verilator's object folders and the mutant copies' builds are
-  removed as each test ends, and a simulator run stops at 100 errors, so a
-  failing run cannot fill the disk with its logs as an earlier run did.
-- The counters are read in the performance tests, but exact counts for known
-  conflict and DMA patterns are not checked.
+- Abort: abort done now waits for the unified memory's fetch ports, which an
+  assertion checks, but no top-level case clears ABORT at once while a fetch
+  block is held back by bank conflicts.
+{CI}
+- The counters are checked exactly where the specification fixes them
+  (`top_counters_exact`). CYCLES of a whole command stream, CONFLICT beside
+  drains, DMA or vector traffic, and DMA_STALL while a contraction waits on a
+  DMA command are not fixed by the specification and are only bounded.
 - Known weaknesses: store bandwidth drops to 16 B a cycle for rows of 512 B
   because write bursts never span rows. Scoreboard entries are freed in
-  order. One vector command runs at a time, so each pays 45 to 72 cycles of
-  fill and drain. Fetch-block reuse in the unified memory stops after any
-  write. Operand extents decide `VECTOR` overlap, so interleaved disjoint
-  operands are refused. A vector read that is not the port's oldest can be
-  passed by as many writes as the port's eight tags allow.
+  order. One vector command runs at a time, so each pays 67 to 101 cycles of
+  fill and drain (`make test-vpu_sim`). Fetch-block reuse in the unified
+  memory stops after any write. Operand extents decide `VECTOR` overlap, so
+  interleaved disjoint operands are refused. A vector read that is not the
+  port's oldest can be passed by as many writes as the port's eight tags
+  allow.
