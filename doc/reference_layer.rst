@@ -175,9 +175,9 @@ so no product is repeated or padded.
 ========= ========= ================= ============
 Window    Cycles    Layer MACs        Utilization
 ========= ========= ================= ============
-Forward   4,807     2,195,456         89.2%
-Backward  9,055     4,390,912         94.7%
-Combined  13,862    6,586,368         92.8%
+Forward   4,809     2,195,456         89.2%
+Backward  9,057     4,390,912         94.7%
+Combined  13,866    6,586,368         92.8%
 ========= ========= ================= ============
 
 The combined figure is held to the requirement of 85%. The same test then
@@ -191,17 +191,17 @@ measured.
 Step   Mode Er x Ec x Ek Slots  Window   Less     Utilization  Utilization  Computed
                                 cycles   empty    of window    less empty   cycles
 ====== ==== ============ ====== ======== ======== ============ ============ ===========
-F1     OS   4 x 2 x 4    M      547      279      35.1%        68.8%        192
-F2     OS   2 x 16 x 1   M      1,395    1,127    73.4%        90.9%        1,024
-F3     OS   4 x 8 x 1    M      3,438    3,170    89.4%        96.9%        3,072
-B1     OS   4 x 4 x 2    M      3,431    3,163    89.5%        97.1%        3,072
-B2     OS   8 x 4 x 1    N, K/2 3,519    3,251    87.3%        94.5%        3,072
-B3     OS   4 x 4 x 2    M      1,381    1,113    74.2%        92.0%        1,024
-B4     OS   2 x 2 x 8    M      543      275      35.4%        69.8%        192
-B5     OS   2 x 16 x 1   M      1,395    1,127    73.4%        90.9%        1,024
+F1     OS   4 x 2 x 4    M      548      280      35.0%        68.6%        192
+F2     OS   2 x 16 x 1   M      1,396    1,128    73.4%        90.8%        1,024
+F3     OS   4 x 8 x 1    M      3,439    3,171    89.3%        96.9%        3,072
+B1     OS   4 x 4 x 2    M      3,432    3,164    89.5%        97.1%        3,072
+B2     OS   8 x 4 x 1    N, K/2 3,521    3,253    87.2%        94.4%        3,072
+B3     OS   4 x 4 x 2    M      1,382    1,114    74.1%        91.9%        1,024
+B4     OS   2 x 2 x 8    M      544      276      35.3%        69.6%        192
+B5     OS   2 x 16 x 1   M      1,396    1,128    73.4%        90.8%        1,024
 B6     OS   4 x 4 x 2    M      553      285      34.7%        67.4%        192
 ====== ==== ============ ====== ======== ======== ============ ============ ===========
 
 Every row was measured by ``make test-top_perf_ttlayer``. For the same plan
-the planning model computes 4,700 cycles forward (91.2%) and 8,912 backward
-(96.2%), 94.5% combined, so the measured passes take 107 and 143 cycles more.
+the planning model computes 4,702 cycles forward (91.2%) and 8,913 backward
+(96.2%), 94.5% combined, so the measured passes take 107 and 144 cycles more.

@@ -126,7 +126,7 @@ figures.
 | Vector FMA against SoftFloat | 461,201 cases a run, simulator and Verilator | every case | `make test-vpu_fma_sim`, `test-vpu_fma_vlt` |
 | Vector divide and square root against SoftFloat | 513,239 and 513,318 cases (two seeds), every special class | every case | `make test-divsqrt_sim`, `test-divsqrt_vlt` |
 | MAC utilization, one dense OS contraction (128 x 128 x 256, operands resident) | 95.8% (8,547 cycles) | at least 85% | `make test-top_perf_dense` |
-| MAC utilization, reference layer forward and backward, in the layer's own 6.59 million MACs | 92.8% (forward 89.2% in 4,807 cycles, backward 94.7% in 9,055 cycles); per step in `doc/reference_layer.rst` | at least 85% | `make test-top_perf_ttlayer` |
+| MAC utilization, reference layer forward and backward, in the layer's own 6.59 million MACs | 92.8% (forward 89.2% in 4,809 cycles, backward 94.7% in 9,057 cycles); per step in `doc/reference_layer.rst` | at least 85% | `make test-top_perf_ttlayer` |
 | Back-to-back tiles and commands with operands resident, idle cycles after the pipeline fills | OS 0 (1,536 cycles for 1,536 steps); WS 116 and IS 71 idle cycles for 512 compute steps | none | `make test-top_perf_b2b_os`, `_ws`, `_is` |
 | Cycles of a transposed (K-last) against a plain (M-last) fetch, 64 x 128 x 128 | 2,401 against 2,400 | the same | `make test-top_perf_transpose` |
 | Bank-conflict cycles over all cycles, every step fetching new A and B blocks, 12 strides plain and transposed | misses at plain 31 (3.9%) and 33 (7.5%) and transposed 2, 17, 31 and 33 (3.9% to 4.2%); the other 18 cases under 3% | under 3% at every stride | `make test-top_perf_stride` |
@@ -134,8 +134,8 @@ figures.
 | AdamW, 5,376 port accesses, issue to retirement | 5,477 cycles, 1.019 of the port-bound count | 1.05 times the count plus 200 | `make test-top_perf_vector_adamw` |
 | INT8 quantization, 4,608 port accesses, issue to retirement | 4,683 cycles, 1.016 of the port-bound count | 1.05 times the count plus 200 | `make test-top_perf_vector_quant` |
 | DMA read and write bandwidth at 250-cycle latency, concurrent | 29.6 and 31.9 B a cycle | 30.8 and 32 B a cycle (plan budget) | `make test-dma_bandwidth_sim` |
-| DMA-caused compute stalls, 1.125 MiB streamed through ping-pong halves, 250-cycle latency with random backpressure | 3.85% | at most 5% | `make test-top_perf_stream` |
-| Abort with 16 reads and 8 writes outstanding until quiet | 387 to 451 cycles | within 2,000 | `make test-dma_abort_sim` |
+| DMA-caused compute stalls, 1.125 MiB streamed through ping-pong halves, 250-cycle latency with random backpressure | 4.18% | at most 5% | `make test-top_perf_stream` |
+| Abort with 16 reads and 8 writes outstanding until quiet | 371 cycles | within 2,000 | `make test-dma_abort_sim` |
 | Full-size synthesis in one run at 2.78 ns, slow corner, units kept apart (the unified memory's submodules too) | 4,628,646 cells, 1,269 s, 13.5 GB; worst setup -790 ps in the unified memory (from a fetch port's request register in its address generator into the assembly's reuse register, across the kept submodule boundary), vector unit -185 ps (a divider digit stage); sequencer +216 ps, DMA +169 ps, engine +88 ps, reduction network +288 ps, accumulation memory +156 ps, networks +675 ps, register block +981 ps; the layout estimate misses by 138 ps | no negative slack | `make synth` |
 | Unified memory alone | 645,756 cells; meets the clock by 5 ps on the layout estimate, -24 ps on the path report (from the vector port's dispatch register through its write permission and the bank arbitration into a fetch queue head) | well under 500,000 cells (plan aim), no negative slack | `make synth SYNTH_TOPS=fnp_umem` |
 | Other units, each alone, after the re-pipelining | accumulation memory 366,360 cells, +110 ps (layout estimate +7 ps); DMA 56,424 cells, +359 ps (+171 ps); sequencer 102,274 cells, +92 ps (+56 ps); engine 71,025 cells, +207 ps (+213 ps); reduction network 536,039 cells, +239 ps (+124 ps); one distribution network 63,514 cells, +949 ps (+816 ps) | no negative slack | `make synth SYNTH_TOPS=fnp_acc`, `fnp_dma`, `fnp_cmd`, `fnp_ce`, `fnp_rnet`, `fnp_dnet` |
@@ -143,7 +143,7 @@ figures.
 | Layout of the four-engine build with eight vector lanes (`NUM_ENGINES=4`, `VPU_LANES=8`), units kept as modules | not measured on this tree: the 788,741-cell run reached global placement (4.6 GB peak so far) and needs an estimated 4 to 6 more hours; the last complete layout, of the RTL before the unified-memory and vector-unit work (563,780 cells), routed every net with 0 router DRC violations, WC setup +298 ps and hold +41 ps, BC setup +1,111 ps and hold -54.9 ps at about ten output ports | every net routed, no DRC, no negative slack | `make pnr` |
 | Equivalence of the four-engine synthesized netlist with its RTL, unit by unit | top level with the units as black boxes and eight units equivalent (sequencer the longest, 1,043 s); the vector unit gave no answer (its eight-lane netlist drops 48 register files that nothing reads, which the reference keeps); the routed netlist is not proved | every job equivalent | `make eqcheck EQ_NETLIST=synth` |
 | Gate-level tests of the four-engine netlist with eight vector lanes | DMA smoke case bit-exact (1,668 DRAM bytes in 900 cycles); from X, 8 control outputs known from reset for 212 cycles | pass | `make gate` |
-| Line and branch coverage over 53 Verilator tests, and the test plan's cover points | 99.2% of lines, 99.6% of branches, 95 of 98 cover points (the three top-level abort points missed) | 90% each, every cover point | `make coverage` |
+| Line and branch coverage over the 57 Verilator tests (unit builds and the four-engine top), and the test plan's cover points, in CI | 99.2% of lines (3,986 of 4,017), 99.7% of branches (2,752 of 2,761), 98 of 98 cover points, no exclusions | 90% each, every cover point | `make coverage` (with `make test` in one run) |
 | Aborts with bursts and accumulations in flight, every word a cut command may write checked as old or new, the registers defined after an abort, and a run afterwards, also the same contraction again without a reset | pass (744 of 6,880 checked granules were written before the abort) | pass | `make test-top_abort_bursts`, `test-top_abort_accumulate`, `test-top_abort_rerun`, `test-top_vlt_abort_bursts`, `test-top_vlt_abort_accumulate`, `test-top_vlt_abort_rerun` |
 | Counters of known command streams | MAC_BUSY equal to the compute steps in OS, WS and IS windows, CONFLICT 0 on held blocks, DMA_STALL 0 with operands resident, CYCLES grows by exactly the cycles between two reads | exact | `make test-top_counters_exact` |
 | Proofs | every proof passes, see below | every proof decided | `make formal` |
@@ -226,7 +226,13 @@ Other open points:
 - Abort: abort done now waits for the unified memory's fetch ports, which an
   assertion checks, but no top-level case clears ABORT at once while a fetch
   block is held back by bank conflicts.
-{CI}
+- CI (`.ci/run`, the test command above) took 1,784 seconds in a fresh
+  clone on eight cores: lint and the synthesis read clean on every build,
+  191 tests passed, 5 failed for their listed reasons, the mutant table gave
+  36 kills and 3 survivors (one proved by eqy, one by a sequential proof, one
+  waived), all 10 proofs passed (`umem_requests` the longest at 1,609 s, with
+  a limit of 3,000 s), and coverage passed as above. A machine with two cores
+  would take about four times as long.
 - The counters are checked exactly where the specification fixes them
   (`top_counters_exact`). CYCLES of a whole command stream, CONFLICT beside
   drains, DMA or vector traffic, and DMA_STALL while a contraction waits on a
