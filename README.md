@@ -140,7 +140,7 @@ figures.
 | Unified memory alone | 645,756 cells; meets the clock by 5 ps on the layout estimate, -24 ps on the path report (from the vector port's dispatch register through its write permission and the bank arbitration into a fetch queue head) | well under 500,000 cells (plan aim), no negative slack | `make synth SYNTH_TOPS=fnp_umem` |
 | Other units, each alone, after the re-pipelining | accumulation memory 366,360 cells, +110 ps (layout estimate +7 ps); DMA 56,424 cells, +359 ps (+171 ps); sequencer 102,274 cells, +92 ps (+56 ps); engine 71,025 cells, +207 ps (+213 ps); reduction network 536,039 cells, +239 ps (+124 ps); one distribution network 63,514 cells, +949 ps (+816 ps) | no negative slack | `make synth SYNTH_TOPS=fnp_acc`, `fnp_dma`, `fnp_cmd`, `fnp_ce`, `fnp_rnet`, `fnp_dnet` |
 | Vector unit alone | 524,042 cells; +5.6 ps on the path report (FMA alignment), +188 ps on the layout estimate; with its submodules kept apart -389 ps (group-maximum tree and schedule decode) | no negative slack | `make synth SYNTH_TOPS=fnp_vpu` |
-| Layout of the four-engine build with eight vector lanes (`NUM_ENGINES=4`, `VPU_LANES=8`), units kept as modules | not measured on this tree: the 788,741-cell run reached global placement (4.6 GB peak so far) and needs an estimated 4 to 6 more hours; the last complete layout, of the RTL before the unified-memory and vector-unit work (563,780 cells), routed every net with 0 router DRC violations, WC setup +298 ps and hold +41 ps, BC setup +1,111 ps and hold -54.9 ps at about ten output ports | every net routed, no DRC, no negative slack | `make pnr` |
+| Layout of the four-engine build with eight vector lanes (`NUM_ENGINES=4`, `VPU_LANES=8`), units kept as modules | not measured on this tree: the 788,741-cell run reached global placement (4.6 GB peak) and was stopped there, an estimated 4 to 6 hours short of the end; the last complete layout, of the RTL before the unified-memory and vector-unit work (563,780 cells), routed every net with 0 router DRC violations, WC setup +298 ps and hold +41 ps, BC setup +1,111 ps and hold -54.9 ps at about ten output ports | every net routed, no DRC, no negative slack | `make pnr` |
 | Equivalence of the four-engine synthesized netlist with its RTL, unit by unit | top level with the units as black boxes and eight units equivalent (sequencer the longest, 1,043 s); the vector unit gave no answer (its eight-lane netlist drops 48 register files that nothing reads, which the reference keeps); the routed netlist is not proved | every job equivalent | `make eqcheck EQ_NETLIST=synth` |
 | Gate-level tests of the four-engine netlist with eight vector lanes | DMA smoke case bit-exact (1,668 DRAM bytes in 900 cycles); from X, 8 control outputs known from reset for 212 cycles | pass | `make gate` |
 | Line and branch coverage over the 57 Verilator tests (unit builds and the four-engine top), and the test plan's cover points, in CI | 99.2% of lines (3,986 of 4,017), 99.7% of branches (2,752 of 2,761), 98 of 98 cover points, no exclusions | 90% each, every cover point | `make coverage` (with `make test` in one run) |
@@ -148,20 +148,20 @@ figures.
 | Counters of known command streams | MAC_BUSY equal to the compute steps in OS, WS and IS windows, CONFLICT 0 on held blocks, DMA_STALL 0 with operands resident, CYCLES grows by exactly the cycles between two reads | exact | `make test-top_counters_exact` |
 | Proofs | every proof passes, see below | every proof decided | `make formal` |
 
-The proofs, from one `make formal` run on this tree with eight proofs at a
-time, in which the longest proof took 630 s:
+The proofs, from the CI run on this tree, in which the proofs ran beside the
+tests and the longest took 1,609 s:
 
 | Proof | Kind | Time |
 |---|---|---|
-| `fifo`, `rr_arb` | unbounded | 2 s each |
-| `dma_read_ids` | unbounded, full size | 5 s |
-| `dma_read_return` | unbounded, 4 IDs and 8 landing slots | 48 s |
-| `dnet_route` | unbounded, 16 lanes, every pattern including band and grid | 124 s |
-| `rnet_lanes` | bounded, 20 cycles, every legal group position and PAIR | 148 s |
-| `acc_requests` | bounded, 19 cycles | 168 s |
-| `umem_requests` | bounded, 23 cycles, two banks | 630 s |
-| `vpu_port` | bounded, 25 cycles, 8 lanes | 371 s |
-| `vpu_load` | bounded, 11 cycles, 4 slots | 17 s |
+| `fifo`, `rr_arb` | unbounded | 2 s and 3 s |
+| `dma_read_ids` | unbounded, full size | 7 s |
+| `dma_read_return` | unbounded, 4 IDs and 8 landing slots | 43 s |
+| `dnet_route` | unbounded, 16 lanes, every pattern including band and grid | 149 s |
+| `rnet_lanes` | bounded, 20 cycles, every legal group position and PAIR | 140 s |
+| `acc_requests` | bounded, 19 cycles | 198 s |
+| `umem_requests` | bounded, 23 cycles, two banks | 1,609 s |
+| `vpu_port` | bounded, 25 cycles, 8 lanes | 577 s |
+| `vpu_load` | bounded, 11 cycles, 4 slots | 14 s |
 
 ## Known issues
 
