@@ -265,13 +265,13 @@ mutants-check:
 # because they belong in macros. SYNTH_UNITS names the instances whose worst
 # slack the summary lists. The four-engine build keeps the same units, and
 # also writes them as modules for layout and the unit-by-unit equivalence.
-# The full-size run peaked at 13.5 GB, so the cap leaves room on a 24 GiB
+# The full-size run peaked at 15.8 GB, so the cap leaves room on a 24 GiB
 # machine with little else running.
 FLOW_JOBS  := 4
 SYNTH_TOPS := fnp_top
 SYNTH_MEMORY_MAX_BITS := 4096
 SYNTH_MEMORY_CAP_GB := 20
-SYNTH_TOP_KEEP := fnp_csr fnp_cmd fnp_dma fnp_umem* fnp_dnet fnp_ce fnp_rnet fnp_acc fnp_vpu
+SYNTH_TOP_KEEP := fnp_csr fnp_cmd fnp_dma fnp_umem fnp_dnet fnp_ce fnp_rnet fnp_acc fnp_vpu
 SYNTH_UNITS := u_csr u_cmd u_dma u_umem u_dnet_a u_dnet_b g_engine* u_rnet u_acc u_vpu
 SYNTH_LIST ?= $(ROOT)/$(TOP_F)
 SYNTH_ENV = SYNTH_THREADS=$(FLOW_JOBS) SYNTH_MEMORY_MAX_BITS=$(SYNTH_MEMORY_MAX_BITS) \

@@ -136,7 +136,7 @@ figures.
 | DMA read and write bandwidth at 250-cycle latency, concurrent | 29.6 and 31.9 B a cycle | 30.8 and 32 B a cycle (plan budget) | `make test-dma_bandwidth_sim` |
 | DMA-caused compute stalls, 1.125 MiB streamed through ping-pong halves, 250-cycle latency with random backpressure | 4.18% | at most 5% | `make test-top_perf_stream` |
 | Abort with 16 reads and 8 writes outstanding until quiet | 371 cycles | within 2,000 | `make test-dma_abort_sim` |
-| Full-size synthesis in one run at 2.78 ns, slow corner, units kept apart (the unified memory's submodules too) | 4,628,646 cells, 1,269 s, 13.5 GB; worst setup -790 ps in the unified memory (from a fetch port's request register in its address generator into the assembly's reuse register, across the kept submodule boundary), vector unit -185 ps (a divider digit stage); sequencer +216 ps, DMA +169 ps, engine +88 ps, reduction network +288 ps, accumulation memory +156 ps, networks +675 ps, register block +981 ps; the layout estimate misses by 138 ps | no negative slack | `make synth` |
+| Full-size synthesis in one run at 2.78 ns, slow corner, units kept apart | 4,618,911 cells, 1,244 s, 15.8 GB; worst setup -129 ps in the vector unit (a divider digit stage), unified memory -112 ps (from the vector port's dispatch register through its write permission and the bank arbitration into the writeback buffer count); accumulation memory +67 ps, engine +88 ps, sequencer +216 ps, reduction network +288 ps, DMA +306 ps, networks +717 ps, register block +981 ps; the layout estimate misses by 22 ps. With the unified memory's submodules also kept apart the unified memory misses by 790 ps across a submodule boundary | no negative slack | `make synth` |
 | Unified memory alone | 645,756 cells; meets the clock by 5 ps on the layout estimate, -24 ps on the path report (from the vector port's dispatch register through its write permission and the bank arbitration into a fetch queue head) | well under 500,000 cells (plan aim), no negative slack | `make synth SYNTH_TOPS=fnp_umem` |
 | Other units, each alone, after the re-pipelining | accumulation memory 366,360 cells, +110 ps (layout estimate +7 ps); DMA 56,424 cells, +359 ps (+171 ps); sequencer 102,274 cells, +92 ps (+56 ps); engine 71,025 cells, +207 ps (+213 ps); reduction network 536,039 cells, +239 ps (+124 ps); one distribution network 63,514 cells, +949 ps (+816 ps) | no negative slack | `make synth SYNTH_TOPS=fnp_acc`, `fnp_dma`, `fnp_cmd`, `fnp_ce`, `fnp_rnet`, `fnp_dnet` |
 | Vector unit alone | 524,042 cells; +5.6 ps on the path report (FMA alignment), +188 ps on the layout estimate; with its submodules kept apart -389 ps (group-maximum tree and schedule decode) | no negative slack | `make synth SYNTH_TOPS=fnp_vpu` |
@@ -188,16 +188,16 @@ Tests that fail for a known reason are listed with their cause in
 Other open points:
 
 - Timing: the full-size run still has negative setup slack at the slow
-  corner on the path report, in two units. In the unified memory (-790 ps)
-  the path runs from a fetch port's request register in its address
-  generator into the assembly's block-reuse register. Synthesized alone and
-  flat, the unit misses by only 24 ps, so most of the loss comes from
-  keeping its submodules apart in the full-size run. In the vector unit
-  (-185 ps) a divider digit stage misses, where the unit alone meets the
-  clock by 5.6 ps. Every other unit meets the clock, and the engine,
-  accumulation memory, sequencer and DMA paths of the earlier run are
+  corner on the path report, in two units. In the vector unit (-129 ps) a
+  divider digit stage misses, where the unit alone meets the clock by
+  5.6 ps. In the unified memory (-112 ps) the path runs from the vector
+  port's dispatch register through its write permission and the bank
+  arbitration into the writeback buffer's count, the same path that misses
+  by 24 ps when the unit is synthesized alone; registering the write
+  permission is the next step. Every other unit meets the clock, and the
+  engine, accumulation memory, sequencer and DMA paths of the earlier run are
   closed. Synthesis sizes its cells to its own layout estimate, which misses
-  by 138 ps, so the path report and the estimate differ.
+  by 22 ps, so the path report and the estimate differ.
 - The unified memory is 645,756 cells, above the aim of well under 500,000.
   About a third are the multiplexers that bring a bank's word to an assembly
   lane, and the changes that would cut them each cost fetch throughput in the
