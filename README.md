@@ -141,7 +141,7 @@ figures.
 | Other units, each alone, after the re-pipelining | accumulation memory 366,360 cells, +110 ps (layout estimate +7 ps); DMA 56,424 cells, +359 ps (+171 ps); sequencer 102,274 cells, +92 ps (+56 ps); engine 71,025 cells, +207 ps (+213 ps); reduction network 536,039 cells, +239 ps (+124 ps); one distribution network 63,514 cells, +949 ps (+816 ps) | no negative slack | `make synth SYNTH_TOPS=fnp_acc`, `fnp_dma`, `fnp_cmd`, `fnp_ce`, `fnp_rnet`, `fnp_dnet` |
 | Vector unit alone | 524,042 cells; +5.6 ps on the path report (FMA alignment), +188 ps on the layout estimate; with its submodules kept apart -389 ps (group-maximum tree and schedule decode) | no negative slack | `make synth SYNTH_TOPS=fnp_vpu` |
 | Layout of the four-engine build with eight vector lanes (`NUM_ENGINES=4`, `VPU_LANES=8`), units kept as modules | not measured on this tree: the 788,741-cell run reached global placement (4.6 GB peak) and was stopped there, an estimated 4 to 6 hours short of the end; the last complete layout, of the RTL before the unified-memory and vector-unit work (563,780 cells), routed every net with 0 router DRC violations, WC setup +298 ps and hold +41 ps, BC setup +1,111 ps and hold -54.9 ps at about ten output ports | every net routed, no DRC, no negative slack | `make pnr` |
-| Equivalence of the four-engine synthesized netlist with its RTL, unit by unit | top level with the units as black boxes and eight units equivalent (sequencer the longest, 1,043 s); the vector unit gave no answer (its eight-lane netlist drops 48 register files that nothing reads, which the reference keeps); the routed netlist is not proved | every job equivalent | `make eqcheck EQ_NETLIST=synth` |
+| Equivalence of the four-engine synthesized netlist with its RTL, unit by unit (synthesized with the unified memory's submodules kept apart, as `make synth` did then) | top level with the units as black boxes and eight units equivalent (sequencer the longest, 1,043 s); the vector unit gave no answer (its eight-lane netlist drops 48 register files that nothing reads, which the reference keeps); the routed netlist is not proved | every job equivalent | `make eqcheck EQ_NETLIST=synth` |
 | Gate-level tests of the four-engine netlist with eight vector lanes | DMA smoke case bit-exact (1,668 DRAM bytes in 900 cycles); from X, 8 control outputs known from reset for 212 cycles | pass | `make gate` |
 | Line and branch coverage over the 57 Verilator tests (unit builds and the four-engine top), and the test plan's cover points, in CI | 99.2% of lines (3,986 of 4,017), 99.7% of branches (2,752 of 2,761), 98 of 98 cover points, no exclusions | 90% each, every cover point | `make coverage` (with `make test` in one run) |
 | Aborts with bursts and accumulations in flight, every word a cut command may write checked as old or new, the registers defined after an abort, and a run afterwards, also the same contraction again without a reset | pass (744 of 6,880 checked granules were written before the abort) | pass | `make test-top_abort_bursts`, `test-top_abort_accumulate`, `test-top_abort_rerun`, `test-top_vlt_abort_bursts`, `test-top_vlt_abort_accumulate`, `test-top_vlt_abort_rerun` |
