@@ -631,20 +631,28 @@ The issue stage keeps its rules and loses its waits:
   A tile of four slots and ``k`` steps a slot ends 16 rows, so the reduction
   network is never the limit while ``k >= 4``. With ``k < 4`` a tile takes
   16 cycles.
-* A mode change no longer waits for the engines to empty. Instead the issue
-  stage keeps the last cycle in which each PE row (WS) and PE column (IS) is
-  used, and a step issues when none of its PEs is still in use in the cycle
-  it needs them. A step of another mode follows WS or IS after
-  ``(PE_DIM - 1) * MAC_LATENCY`` (12) idle cycles, and WS or IS follows OS
-  after ``MAC_LATENCY - 1`` (3) idle cycles. The second gap lets the last
-  OS operation leave the MAC before the first WS or IS operation enters it,
-  so every operation in an engine's MAC pipeline runs in the engine's one
-  mode, which stays a single register as today. Carrying the mode and slot
-  through the four MAC stages would save the 3 cycles, but the reference
-  layer seldom changes mode and never at ranks 32.
-* The reduction network takes one vector a cycle. The issue stage keeps a
-  short map of the engine output cycles already taken by OS drains and
-  chain results, and holds a step whose output would meet one.
+* A mode change no longer waits for the engines to empty. The engine has no
+  mode register: every operation takes its mode from its own step in the
+  engine's step history, at issue as well as when its result leaves the MAC,
+  so operations of two modes can share a MAC pipeline. What must not happen
+  is two operations entering one PE in the same cycle. A WS step issued in
+  cycle ``u`` uses PE row ``i`` in cycle ``u + 4i``, an IS step PE column
+  ``j`` in cycle ``u + 4j``, and an OS step every PE in its own cycle. The
+  issue stage therefore keeps one count per stationary mode, the cycles
+  until the last WS (IS) step has left PE row (column) 3, and a step of
+  another mode waits until that count is zero. A step of another mode
+  follows WS or IS after ``(PE_DIM - 1) * MAC_LATENCY`` (12) idle cycles,
+  and WS or IS follows OS without an idle cycle. The reviewed plan had 3
+  idle cycles after OS, because it kept the engine's mode in one register.
+* The reduction network takes one vector a cycle, and an engine sends one.
+  OS drains already follow one another in the order the issue stage
+  computes for them, and the PE rule above puts every OS drain after the
+  chain results of earlier WS and IS steps (an OS step issues 13 or more
+  cycles after the last of them, and its first row leaves 10 cycles after
+  issue against 22 for a chain result). So the map of engine output cycles
+  reduces to one compare: a WS or IS step waits while the end of the OS
+  drains still queued in the engines falls after its own chain result.
+  With tiles of four or more steps a slot this never holds.
 
 Stationary preload
 ~~~~~~~~~~~~~~~~~~
@@ -655,34 +663,75 @@ WS compute step reads A through the A network, and IS is the mirror image,
 so a preload can share a cycle with compute steps of its own mode. Host
 software puts sets in turn into two pairs of slots: while slots 0 and 1
 compute, slots 2 and 3 are loaded, four preload steps per slot (one PE row
-or column a step). Two orders keep the two expanders apart.
+or column a step).
 
-Network order. On each distribution network the block requests, the
-staging-queue entries, the hold-entry invalidates and the steps follow
-command index order. A preload command waits in its expander until every
-earlier compute command that uses its network has been expanded, and its
-first step issues after their last steps. A compute command waits in the
-same way for every earlier preload on a network it uses. An OS compute uses
-both networks, a WS preload follows an IS compute and an IS preload follows
-a WS compute, so a preload overlaps only compute commands of its own mode.
-Each expander starts a command with the hold-entry tags of its networks
-empty, which is what the network does at that command's first step.
+A step now uses only the networks of its mode and kind: both for OS, A for
+WS compute and IS preload, B for IS compute and WS preload. A step neither
+fetches nor installs a block on a network it does not use, and it drives
+neither that network's step valid nor its invalidate. Each network has its
+own step valid and invalidate, and the engines take the compute control and
+the preload control on two ports, each ``DNET_LATENCY`` after its operand
+step.
+
+A dispatcher between the scoreboard's contraction queue and the two
+expanders takes ``CONTRACT`` commands in index order and sends each to the
+compute or the preload expander. The preload path is a second loop expander,
+a second operand stage with its own hold-entry tags and staging credits, an
+eight-step queue and a small issue stage. Both expanders are the same module.
+A command counts as finished when its last step has issued. Two orders keep
+the two paths apart.
+
+Network order. At any time only one path has blocks requested, staged or
+held for issue on a network. The dispatcher holds a preload until every
+earlier compute command that uses its network has finished, and a compute
+command until every earlier preload on a network it uses has finished. An
+OS compute uses both networks, a WS preload follows an IS compute and an IS
+preload follows a WS compute, so a preload overlaps only compute commands of
+its own mode. On each network, the requests, staging entries, invalidates
+and steps then follow command index order, and a block that arrives belongs
+to the one path that has requests outstanding there. Each operand stage
+starts a command with the hold-entry tags of its networks empty, which is
+what the network does at that command's first step. The reviewed plan let
+the later command expand, and so fetch, as soon as the earlier one had been
+expanded. We wait for the last step instead, so that no network carries the
+blocks of both paths at once. That costs one block fetch (about 11 cycles)
+and the preload's own steps wherever a preload has to follow a compute
+command on the same network, which host software avoids by placing the
+preloads of a mode ahead of the compute commands of the other modes (see
+the mode-change cost in the interface specification).
 
 Slot order. A preload step that writes slot ``s`` issues only after every
-earlier compute command that reads slot ``s`` has issued its last step, and
-no compute step in flight still reads the slot. The decoder derives the
-slots that a WS or IS compute command reads from its slot base and slot
-increments, and keeps, per slot, the index of the last decoded compute
-command that reads it. A preload command carries these indices to its
-expander, which compares them with the index of the last compute command
-that has issued all its steps. For example, in the sequence compute on
-slots 0 and 1 (c1), preload of slots 2 and 3 (c2), compute on 2 and 3 (c3)
-and preload of 0 and 1 (c4), c2 runs alongside c1, but c4 waits for the
-last step of c1 even while c1 waits for a late block and has no step in
-flight. The issue stage also keeps, per slot, the last cycle in which a
-compute step reads it, for the steps already issued. A compute command that
-reads a slot follows the preload of that slot in index order and issues
-after its last preload step.
+earlier compute command that reads slot ``s`` has finished, and once no
+compute step in flight still reads the slot. The dispatcher derives the
+slots that a WS or IS compute command reads from its slot base, the slot
+increments and the trip counts (level ``l`` adds the multiples
+``k * increment`` for ``k`` below ``min(trip, 4)``, modulo 4, and the sets
+of the levels are added), so a command on slots 0 and 1 does not hold a
+preload of slots 2 and 3. Instead of the indices of the reviewed plan, the
+dispatcher counts, per slot, the compute commands dispatched that read it,
+and the compute issue stage counts those that have finished. A preload
+takes the dispatched counts of its slots as tickets, and a preload step of
+slot ``s`` waits until the finished count of ``s`` equals its ticket. For
+example, in the sequence compute on slots 0 and 1 (c1), preload of slots 2
+and 3 (c2), compute on 2 and 3 (c3) and preload of 0 and 1 (c4), c2 runs
+alongside c1, but c4 waits for the last step of c1 even while c1 waits for
+a late block and has no step in flight. The counters are 4 bits wide,
+because at most eight commands are in the scoreboard between dispatch and
+retirement.
+
+The compute issue stage also keeps, per slot, the cycles until the last
+issued compute step that reads it has read PE row (or column) 3. A preload
+step that writes PE row (column) ``p`` issues when that count is at most
+``(PE_DIM - 1 - p) * MAC_LATENCY``, since row ``p`` of that compute step
+is read ``p * MAC_LATENCY`` cycles after its issue and a write in the
+cycle of the read still lets the read see the old value.
+
+A compute command takes, as its ticket, the count of preloads dispatched
+before it, and its first step issues only when the count of finished
+preloads has reached that ticket. It therefore issues after the last step of
+every earlier preload, not only of those that write its slots as the plan
+had it. Within one pair of slot sets the earlier preloads are exactly those
+of its own slots.
 
 Transposed fetches
 ~~~~~~~~~~~~~~~~~~

@@ -644,6 +644,32 @@ as one update of lane ``4e + i``.
 In WS and IS every compute step gives one update of accumulation row ``row``.
 Preload steps give no update.
 
+A step uses only the operands of its mode and kind: both for OS, A for WS
+compute and IS preload, B for IS compute and WS preload. The other operand
+is neither fetched nor routed, and its fields, still checked at decode,
+have no effect.
+
+Preloads and compute steps take effect in index order: a compute step reads
+the stationary register that the last earlier preload step of its slot and
+PE wrote. A preload overlaps compute commands of its own mode, and host
+software keeps the two apart by slots (for example, computing on slots 0 and
+1 while slots 2 and 3 are preloaded). A preload waits for the last step of
+every earlier compute command that uses its operand's network (OS and IS
+compute for a WS preload, OS and WS compute for an IS preload), and a
+compute command waits for the last step of every earlier preload.
+
+Mode changes. With its blocks fetched and its stationary operands preloaded,
+the first compute step of a new mode issues in the cycle after the last step
+of the previous mode when that mode is OS, and 13 cycles after it (12 idle
+cycles) when that mode is WS or IS. The 12 cycles are the time the last
+step's partial sums take through PE rows (or columns) 1 to 3. After OS, a WS
+or IS step also waits while OS drains still queued in the engines would end
+after its own result, which needs tiles of fewer than four steps a slot. A
+sequence of OS, WS, IS and OS compute commands with tiles of four or more
+steps a slot therefore costs 24 idle cycles when the WS and IS preloads are
+placed before the first OS command. A preload placed between two compute
+commands that use its network adds its block fetch and its own steps.
+
 Reduction
 ~~~~~~~~~
 
@@ -717,6 +743,7 @@ Two commands with disjoint regions            Order free.
 Two rows of one DMA command on one address    The later row wins.
 Two drains of one CONTRACT on one word        The later step wins.
 Updates of one accumulation row               Step order.
+Preload and compute step on one slot          Index order.
 APB write to ``PREC`` while busy              Refused with PSLVERR, register unchanged.
 ``CONFIG`` in the ring                        Applies to commands decoded after it.
 IRQ event and W1C clear in one cycle          The bit stays set.
@@ -769,13 +796,13 @@ Counters
 --------
 
 ``MAC_BUSY`` counts cycles in which a compute step is issued to the engines.
-``CONFLICT`` counts cycles in which the issue stage has a step ready except
-for an operand whose fetch lost a bank to any requester, the fetch port's own
-collisions included. ``DMA_STALL`` counts cycles in which the contraction
-queue is empty while the scoreboard head is a ``CONTRACT`` waiting on a DMA
-command, plus cycles in which the issue stage waits for an operand whose fetch
-lost a bank to a DMA port. A cycle that fits both of the last two counts only
-as a DMA stall.
+``CONFLICT`` counts cycles in which the compute or the preload issue port
+has a step ready except for an operand whose fetch lost a bank to any
+requester, the fetch port's own collisions included. ``DMA_STALL`` counts
+cycles in which the contraction queue is empty while the scoreboard head is
+a ``CONTRACT`` waiting on a DMA command, plus cycles in which an issue port
+waits for an operand whose fetch lost a bank to a DMA port. A cycle that
+fits both of the last two counts only as a DMA stall.
 
 Utilization. The MAC utilization of a measured window is the work's own
 multiply-accumulates divided by 512 times the window's ``CYCLES``. For one
@@ -978,10 +1005,16 @@ dma to umem                   valid/ready  write: 2 words, addresses and enables
                                            ``UMEM_READ_LATENCY`` later
 cmd to umem, fetch A and B    valid/ready  ``fetch_req_t``
 umem to dnet, blocks          valid        16 words in request order
-cmd to dnet A and B           valid        ``operand_step_t``, invalidate pulse
+cmd to dnet A and B           valid        ``operand_step_t``, invalidate pulse, each
+                                           network its own, from the compute or
+                                           the preload port
 dnet to ce                    valid        4 lanes and present bits per engine
-cmd to ce                     valid        ``ce_ctl_t``, ``DNET_LATENCY`` after the
-                                           operand step
+cmd to ce, compute            valid        ``ce_ctl_t`` of a compute step,
+                                           ``DNET_LATENCY`` after its operand step
+cmd to ce, preload            valid        ``ce_ctl_t`` of a preload step (mode,
+                                           slot, PE index), ``DNET_LATENCY`` after
+                                           its operand step, in the same cycle as a
+                                           compute step or not
 ce to rnet                    valid        4 FP32 lanes, present bits, ``acc_update_t``
 rnet to acc                   valid        reduced lanes, present bits, ``acc_update_t``
 acc to umem, writeback        valid/ready  up to 32 words, an address per word,
