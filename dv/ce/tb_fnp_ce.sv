@@ -14,26 +14,35 @@ module tb_fnp_ce;
   logic [PE_DIM-1:0] b_present;
   logic ctl_valid;
   ce_ctl_t ctl;
+  logic compute_valid;
+  logic load_valid;
   logic out_valid;
   logic [PE_DIM-1:0][FP32_W-1:0] out_sum;
   logic [PE_DIM-1:0] out_present;
   acc_update_t out_update;
 
   fnp_ce u_dut (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_lanes_valid(lanes_valid),
-      .i_a          (a),
-      .i_a_present  (a_present),
-      .i_b          (b),
-      .i_b_present  (b_present),
-      .i_ctl_valid  (ctl_valid),
-      .i_ctl        (ctl),
-      .o_valid      (out_valid),
-      .o_sum        (out_sum),
-      .o_present    (out_present),
-      .o_update     (out_update)
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_a_valid   (lanes_valid),
+      .i_a         (a),
+      .i_a_present (a_present),
+      .i_b_valid   (lanes_valid),
+      .i_b         (b),
+      .i_b_present (b_present),
+      .i_ctl_valid (compute_valid),
+      .i_ctl       (ctl),
+      .i_load_valid(load_valid),
+      .i_load      (ctl),
+      .o_valid     (out_valid),
+      .o_sum       (out_sum),
+      .o_present   (out_present),
+      .o_update    (out_update)
   );
+
+  // Preload lines go to the engine's preload port
+  assign compute_valid = ctl_valid && ctl.kind == STEP_COMPUTE;
+  assign load_valid = ctl_valid && ctl.kind == STEP_PRELOAD;
 
   initial clk = 1'b0;
   always #1 clk = !clk;
@@ -230,7 +239,7 @@ module tb_fnp_ce;
       for (int field = 0; field < 10; field++) begin
         update_field[field] = word[7+field];
       end
-      ctl.update  = make_update(update_field);
+      ctl.update = make_update(update_field);
       ctl.drain_pitch = umem_addr_t'(word[17]);
       for (int lane = 0; lane < PE_DIM; lane++) begin
         a[lane] = word[18+lane][BF16_W-1:0];

@@ -5,7 +5,10 @@
 // leave as four rows of four lanes while the next tile runs. In WS and IS the
 // partial sum walks down a PE column (or along a row), so we delay the
 // streamed operand of row (or column) i by i * MAC_LATENCY cycles to meet it.
-// A history of the last steps gives every delayed stage its own control.
+// A history of the last compute steps gives every delayed stage its own
+// control and mode, so steps of different modes may overlap as long as no PE
+// takes two of them in one cycle. Preloads arrive on a port of their own and
+// may share a cycle with a compute step.
 module fnp_ce
   import fnp_pkg::*;
 (
@@ -13,15 +16,20 @@ module fnp_ce
     input logic i_rst_n,
 
     // Operand lanes from the distribution networks
-    input logic                          i_lanes_valid,
+    input logic                          i_a_valid,
     input logic [PE_DIM-1:0][BF16_W-1:0] i_a,
     input logic [PE_DIM-1:0]             i_a_present,
+    input logic                          i_b_valid,
     input logic [PE_DIM-1:0][BF16_W-1:0] i_b,
     input logic [PE_DIM-1:0]             i_b_present,
 
-    // Step control, in the cycle of its lanes
+    // Compute step control, in the cycle of its lanes
     input logic    i_ctl_valid,
     input ce_ctl_t i_ctl,
+
+    // Preload step control, in the cycle of its lanes
+    input logic    i_load_valid,
+    input ce_ctl_t i_load,
 
     // Partial sums to the reduction network
     output logic                                 o_valid,
@@ -85,21 +93,21 @@ module fnp_ce
   logic result_drain;
   logic chain_done;
 
-  assign os_issue = i_ctl_valid && (i_ctl.kind == STEP_COMPUTE) && (i_ctl.mode == MODE_OS);
-  assign preload  = i_ctl_valid && (i_ctl.kind == STEP_PRELOAD);
+  assign os_issue = i_ctl_valid && (i_ctl.mode == MODE_OS);
+  assign preload  = i_load_valid;
 
   for (genvar line = 0; line < PE_DIM; line++) begin : g_issue
-    assign ws_issue[line] = tap_valid[line] && (tap_step[line].kind == STEP_COMPUTE) &&
-        (tap_step[line].mode == MODE_WS);
-    assign is_issue[line] = tap_valid[line] && (tap_step[line].kind == STEP_COMPUTE) &&
-        (tap_step[line].mode == MODE_IS);
+    assign ws_issue[line] = tap_valid[line] && (tap_step[line].mode == MODE_WS);
+    assign is_issue[line] = tap_valid[line] && (tap_step[line].mode == MODE_IS);
   end
 
-  assign result_keep = tap_valid[1] && (tap_step[1].kind == STEP_COMPUTE) &&
-      (tap_step[1].mode == MODE_OS);
+  assign result_keep  = tap_valid[1] && (tap_step[1].mode == MODE_OS);
   assign result_drain = result_keep && tap_step[1].last;
-  assign chain_done = tap_valid[PE_DIM] && (tap_step[PE_DIM].kind == STEP_COMPUTE) &&
-      (tap_step[PE_DIM].mode != MODE_OS);
+  assign chain_done   = tap_valid[PE_DIM] && (tap_step[PE_DIM].mode != MODE_OS);
+
+  // Control fields that a preload does not use
+  logic unused_load;
+  assign unused_load = ^{i_load.first, i_load.last, i_load.drain_pitch, i_load.update};
 
   // -----------------------------------------------------------------------
   // Operand skew
@@ -200,10 +208,10 @@ module fnp_ce
       always_comb begin
         load = 1'b0;
         {load_present, load_value} = {i_b_present[col], i_b[col]};
-        if (preload && (i_ctl.mode == MODE_WS)) begin
-          load = (i_ctl.pe_index == ROW_IDX_W'(row));
-        end else if (preload && (i_ctl.mode == MODE_IS)) begin
-          load = (i_ctl.pe_index == ROW_IDX_W'(col));
+        if (preload && (i_load.mode == MODE_WS)) begin
+          load = (i_load.pe_index == ROW_IDX_W'(row));
+        end else if (preload && (i_load.mode == MODE_IS)) begin
+          load = (i_load.pe_index == ROW_IDX_W'(col));
           {load_present, load_value} = {i_a_present[row], i_a[row]};
         end
       end
@@ -224,7 +232,7 @@ module fnp_ce
           .i_chain_sum    (chain_sum),
           .i_chain_present(chain_present),
           .i_load         (load),
-          .i_load_slot    (i_ctl.slot),
+          .i_load_slot    (i_load.slot),
           .i_load_value   (load_value),
           .i_load_present (load_present),
           .i_result_keep  (result_keep),
@@ -246,7 +254,7 @@ module fnp_ce
   // empty a new tile's row 0 goes straight from the MAC outputs, which keeps
   // the drain at CE_OS_DRAIN_DELAY.
   typedef struct packed {
-    umem_addr_t drain_pitch;
+    umem_addr_t  drain_pitch;
     acc_update_t update;
   } drain_entry_t;
 
@@ -271,8 +279,10 @@ module fnp_ce
   assign pop = queue_busy && (head_row_r == LAST_ROW);
   assign drain_emit = queue_busy || bypass;
   assign drain_row = queue_busy ? head_row_r : '0;
-  assign drain_step = queue_busy ? queue_step_r[queue_head_r]
-                                  : '{drain_pitch: tap_step[1].drain_pitch, update: tap_step[1].update};
+  assign drain_step = queue_busy ? queue_step_r[queue_head_r] : '{
+          drain_pitch: tap_step[1].drain_pitch,
+          update: tap_step[1].update
+      };
   assign drain_slot = queue_slot_r[queue_head_r];
 
   always_ff @(posedge i_clk) begin
@@ -298,7 +308,10 @@ module fnp_ce
   always_ff @(posedge i_clk) begin
     if (push) begin
       queue_slot_r[queue_tail_r] <= tap_step[1].slot;
-      queue_step_r[queue_tail_r] <= '{drain_pitch: tap_step[1].drain_pitch, update: tap_step[1].update};
+      queue_step_r[queue_tail_r] <= '{
+          drain_pitch: tap_step[1].drain_pitch,
+          update: tap_step[1].update
+      };
     end
   end
 
@@ -381,7 +394,6 @@ module fnp_ce
     for (int back = 1; back <= cycles; back++) begin
       index = history_ptr_r - HISTORY_IDX_W'(back);
       if (back <= HISTORY && history_valid_r[index] &&
-          history_step_r[index].kind == STEP_COMPUTE &&
           history_step_r[index].mode == mode &&
           (any_slot || history_step_r[index].slot == slot)) begin
         found = 1'b1;
@@ -390,42 +402,71 @@ module fnp_ce
     return found;
   endfunction
 
-  logic mode_conflict;
+  // Every PE takes at most one operation a cycle, whatever the modes of the
+  // steps in the history
+  logic pe_twice;
   always_comb begin
-    mode_conflict = 1'b0;
-    if (i_ctl_valid) begin
-      for (int other = 0; other < 3; other++) begin
-        if (mode_e'(other) != i_ctl.mode && recent_use(HISTORY - 1, mode_e'(other), '0, 1'b1)) begin
-          mode_conflict = 1'b1;
+    pe_twice = 1'b0;
+    for (int row = 0; row < PE_DIM; row++) begin
+      for (int col = 0; col < PE_DIM; col++) begin
+        if (32'(os_issue) + 32'(ws_issue[row]) + 32'(is_issue[col]) > 1) begin
+          pe_twice = 1'b1;
         end
-      end
-      if (i_ctl.mode != MODE_OS && (queue_busy || result_keep)) begin
-        mode_conflict = 1'b1;
       end
     end
   end
 
-  a_lanes_with_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ctl_valid |-> i_lanes_valid)
-  else $error("fnp_ce: step without operand lanes");
+  // One implication per property, because Verilator drops disable iff on an
+  // and of two implications
+  a_compute_a_lanes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ctl_valid && i_ctl.mode != MODE_IS |-> i_a_valid)
+  else $error("fnp_ce: compute step without A lanes");
+
+  a_compute_b_lanes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ctl_valid && i_ctl.mode != MODE_WS |-> i_b_valid)
+  else $error("fnp_ce: compute step without B lanes");
+
+  a_preload_lanes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_load_valid |-> (i_load.mode == MODE_WS ? i_b_valid : i_a_valid))
+  else $error("fnp_ce: preload step without its lanes");
 
   a_known_mode :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_ctl_valid |-> (i_ctl.mode != MODE_RSVD) && !(i_ctl.mode == MODE_OS && preload))
-  else $error("fnp_ce: reserved mode or OS preload");
+      i_ctl_valid |-> i_ctl.mode != MODE_RSVD && i_ctl.kind == STEP_COMPUTE)
+  else $error("fnp_ce: reserved mode or a preload on the compute port");
 
-  a_mode_change_drained :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !mode_conflict)
-  else $error("fnp_ce: mode changed while the engine still held work of another mode");
+  a_preload_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_load_valid |-> i_load.kind == STEP_PRELOAD
+      && (i_load.mode == MODE_WS || i_load.mode == MODE_IS))
+  else $error("fnp_ce: preload port with a compute step or an OS preload");
+
+  a_preload_beside_own_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_load_valid && i_ctl_valid |-> i_ctl.mode == i_load.mode)
+  else $error("fnp_ce: preload beside a compute step of another mode");
+
+  a_pe_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !pe_twice)
+  else $error("fnp_ce: a PE took two operations in one cycle");
 
   // Taken through signals, because an assertion samples signals but not what
-  // a function reads
+  // a function reads. A compute step in the preload's own cycle reads row (or
+  // column) 0 before the write and the others after it. A step of the other
+  // mode reads the preload's PEs on every line, the last one 12 cycles after
+  // its issue.
   logic slot_too_close;
   logic preload_in_use;
   always_comb begin
     slot_too_close = recent_use(MAC_LATENCY - 1, MODE_OS, i_ctl.slot, 1'b0);
     preload_in_use =
-        recent_use(MAC_LATENCY * int'(i_ctl.pe_index) - 1, i_ctl.mode, i_ctl.slot, 1'b0);
+        recent_use(MAC_LATENCY * int'(i_load.pe_index) - 1, i_load.mode, i_load.slot, 1'b0) ||
+        recent_use(HISTORY - MAC_LATENCY - 1, (i_load.mode == MODE_WS) ? MODE_IS : MODE_WS,
+                   i_load.slot, 1'b0) || (i_ctl_valid && i_ctl.mode == i_load.mode &&
+                                          i_ctl.slot == i_load.slot && i_load.pe_index != '0);
   end
 
   a_slot_spacing :
