@@ -2,9 +2,11 @@
 //
 // Commands flow from the ring fetch through decode into the region
 // scoreboard, which releases them in order to the DMA queues, the vector
-// queue and the contraction path. There the loop expander turns a CONTRACT into steps,
-// the operand stage requests the blocks they install and the issue stage
-// sends the steps to the networks and engines.
+// queue and the contraction path. There a dispatcher sends compute commands
+// and preloads to two paths of their own, each a loop expander, an operand
+// stage that requests the blocks the steps install, and an issue stage. A
+// network serves one path at a time, so the two paths share the block
+// requests, blocks and steps of each network by a plain multiplexer.
 module fnp_cmd
   import fnp_pkg::*;
   import fnp_cmd_pkg::*;
@@ -100,12 +102,16 @@ module fnp_cmd
     input  logic       i_fetch_b_dma_loss,
 
     // Steps
-    output logic          o_step_valid,
+    output logic          o_step_a_valid,
     output operand_step_t o_step_a,
+    output logic          o_invalidate_a,
+    output logic          o_step_b_valid,
     output operand_step_t o_step_b,
-    output logic          o_invalidate,
+    output logic          o_invalidate_b,
     output logic          o_ce_valid,
     output ce_ctl_t       o_ce_ctl,
+    output logic          o_ce_load_valid,
+    output ce_ctl_t       o_ce_load,
 
     // Accumulation memory
     input logic    i_landed,
@@ -169,7 +175,16 @@ module fnp_cmd
   logic contract_done;
   sb_tag_t contract_done_tag;
 
-  // Contraction path
+  // Dispatch
+  logic compute_valid;
+  logic compute_ready;
+  logic preload_valid;
+  logic preload_ready;
+  contract_t dispatched;
+  ticket_t preload_finished;
+  ticket_t [SLOTS-1:0] slot_finished;
+
+  // Compute path
   umem_addr_t a_stride;
   umem_addr_t b_stride;
   logic loop_busy;
@@ -181,14 +196,58 @@ module fnp_cmd
   logic operand_step_ready;
   logic fetch_a_valid;
   logic fetch_b_valid;
+  fetch_req_t fetch_a;
+  fetch_req_t fetch_b;
+  logic a_pending;
+  logic b_pending;
   logic install_a;
   logic install_b;
   logic operand_busy;
-  logic issue_invalidate;
+  logic step_a_valid;
+  logic step_b_valid;
+  operand_step_t step_a;
+  operand_step_t step_b;
+  logic invalidate_a;
+  logic invalidate_b;
+  logic compute_finish;
+  mode_e compute_finish_mode;
+  logic [SLOTS-1:0] compute_finish_slots;
+  logic [SLOTS-1:0][READ_TIME_W-1:0] slot_read;
+  logic [SLOTS-1:0] slot_read_ws;
+  logic ticket_wait;
   logic mac_busy;
   logic conflict_wait;
   logic dma_wait;
   logic issue_busy;
+
+  // Preload path
+  umem_addr_t pre_a_stride;
+  umem_addr_t pre_b_stride;
+  logic pre_loop_busy;
+  logic pre_loop_step_valid;
+  step_t pre_loop_step;
+  logic pre_loop_step_ready;
+  logic pre_operand_step_valid;
+  step_t pre_operand_step;
+  logic pre_operand_step_ready;
+  logic pre_fetch_a_valid;
+  logic pre_fetch_b_valid;
+  fetch_req_t pre_fetch_a;
+  fetch_req_t pre_fetch_b;
+  logic pre_a_pending;
+  logic pre_b_pending;
+  logic pre_install_a;
+  logic pre_install_b;
+  logic pre_operand_busy;
+  logic pre_step_a_valid;
+  logic pre_step_b_valid;
+  operand_step_t pre_step;
+  logic pre_invalidate;
+  logic preload_finish;
+  mode_e preload_finish_mode;
+  logic pre_conflict_wait;
+  logic pre_dma_wait;
+  logic preload_busy;
 
   fnp_cmd_control u_control (
       .i_clk             (i_clk),
@@ -355,15 +414,37 @@ module fnp_cmd
   assign o_vpu_valid = vpu_valid && !o_abort;
   assign vpu_ready = i_vpu_ready && !o_abort;
 
+  fnp_cmd_dispatch u_dispatch (
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_clear               (clear),
+      .i_contract_valid      (contract_valid),
+      .i_contract            (contract),
+      .o_contract_ready      (contract_ready),
+      .o_compute_valid       (compute_valid),
+      .i_compute_ready       (compute_ready),
+      .o_preload_valid       (preload_valid),
+      .i_preload_ready       (preload_ready),
+      .o_contract            (dispatched),
+      .i_compute_finish      (compute_finish),
+      .i_compute_finish_mode (compute_finish_mode),
+      .i_compute_finish_slots(compute_finish_slots),
+      .i_preload_finish      (preload_finish),
+      .i_preload_finish_mode (preload_finish_mode),
+      .o_preload_finished    (preload_finished),
+      .o_slot_finished       (slot_finished)
+  );
+
+  // Compute path
   fnp_cmd_loop #(
       .NUM_ENGINES(NUM_ENGINES)
   ) u_loop (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_clear         (clear),
-      .i_contract_valid(contract_valid),
-      .i_contract      (contract),
-      .o_contract_ready(contract_ready),
+      .i_contract_valid(compute_valid),
+      .i_contract      (dispatched),
+      .o_contract_ready(compute_ready),
       .o_step_valid    (loop_step_valid),
       .o_step          (loop_step),
       .o_a_stride      (a_stride),
@@ -385,48 +466,142 @@ module fnp_cmd
       .o_step         (operand_step),
       .i_step_ready   (operand_step_ready),
       .o_fetch_a_valid(fetch_a_valid),
-      .o_fetch_a      (o_fetch_a),
+      .o_fetch_a      (fetch_a),
       .i_fetch_a_ready(i_fetch_a_ready && !o_abort),
       .o_fetch_b_valid(fetch_b_valid),
-      .o_fetch_b      (o_fetch_b),
+      .o_fetch_b      (fetch_b),
       .i_fetch_b_ready(i_fetch_b_ready && !o_abort),
       .i_install_a    (install_a),
       .i_install_b    (install_b),
+      .o_a_pending    (a_pending),
+      .o_b_pending    (b_pending),
       .o_busy         (operand_busy)
   );
 
-  assign o_fetch_a_valid = fetch_a_valid && !o_abort;
-  assign o_fetch_b_valid = fetch_b_valid && !o_abort;
-
   fnp_cmd_issue u_issue (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_clear           (clear),
+      .i_step_valid      (operand_step_valid),
+      .i_step            (operand_step),
+      .o_step_ready      (operand_step_ready),
+      .i_preload_finished(preload_finished),
+      .i_block_a_valid   (i_block_a_valid && !pre_a_pending),
+      .i_block_b_valid   (i_block_b_valid && !pre_b_pending),
+      .i_fetch_a_conflict(i_fetch_a_conflict && !pre_a_pending),
+      .i_fetch_b_conflict(i_fetch_b_conflict && !pre_b_pending),
+      .i_fetch_a_dma_loss(i_fetch_a_dma_loss && !pre_a_pending),
+      .i_fetch_b_dma_loss(i_fetch_b_dma_loss && !pre_b_pending),
+      .i_wb_credit       (i_wb_credit),
+      .o_step_a_valid    (step_a_valid),
+      .o_step_b_valid    (step_b_valid),
+      .o_step_a          (step_a),
+      .o_step_b          (step_b),
+      .o_invalidate_a    (invalidate_a),
+      .o_invalidate_b    (invalidate_b),
+      .o_ce_valid        (o_ce_valid),
+      .o_ce_ctl          (o_ce_ctl),
+      .o_install_a       (install_a),
+      .o_install_b       (install_b),
+      .o_finish          (compute_finish),
+      .o_finish_mode     (compute_finish_mode),
+      .o_finish_slots    (compute_finish_slots),
+      .o_slot_read       (slot_read),
+      .o_slot_read_ws    (slot_read_ws),
+      .o_ticket_wait     (ticket_wait),
+      .o_mac_busy        (mac_busy),
+      .o_conflict_wait   (conflict_wait),
+      .o_dma_wait        (dma_wait),
+      .o_busy            (issue_busy)
+  );
+
+  // Preload path
+  fnp_cmd_loop #(
+      .NUM_ENGINES(NUM_ENGINES)
+  ) u_preload_loop (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_clear         (clear),
+      .i_contract_valid(preload_valid),
+      .i_contract      (dispatched),
+      .o_contract_ready(preload_ready),
+      .o_step_valid    (pre_loop_step_valid),
+      .o_step          (pre_loop_step),
+      .o_a_stride      (pre_a_stride),
+      .o_b_stride      (pre_b_stride),
+      .i_step_ready    (pre_loop_step_ready),
+      .o_busy          (pre_loop_busy)
+  );
+
+  fnp_cmd_operand u_preload_operand (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_clear        (clear),
+      .i_a_stride     (pre_a_stride),
+      .i_b_stride     (pre_b_stride),
+      .i_step_valid   (pre_loop_step_valid),
+      .i_step         (pre_loop_step),
+      .o_step_ready   (pre_loop_step_ready),
+      .o_step_valid   (pre_operand_step_valid),
+      .o_step         (pre_operand_step),
+      .i_step_ready   (pre_operand_step_ready),
+      .o_fetch_a_valid(pre_fetch_a_valid),
+      .o_fetch_a      (pre_fetch_a),
+      .i_fetch_a_ready(i_fetch_a_ready && !o_abort),
+      .o_fetch_b_valid(pre_fetch_b_valid),
+      .o_fetch_b      (pre_fetch_b),
+      .i_fetch_b_ready(i_fetch_b_ready && !o_abort),
+      .i_install_a    (pre_install_a),
+      .i_install_b    (pre_install_b),
+      .o_a_pending    (pre_a_pending),
+      .o_b_pending    (pre_b_pending),
+      .o_busy         (pre_operand_busy)
+  );
+
+  fnp_cmd_preload u_preload (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_clear            (clear),
-      .i_step_valid       (operand_step_valid),
-      .i_step             (operand_step),
-      .o_step_ready       (operand_step_ready),
-      .i_block_a_valid    (i_block_a_valid),
-      .i_block_b_valid    (i_block_b_valid),
-      .i_fetch_a_conflict (i_fetch_a_conflict),
-      .i_fetch_b_conflict (i_fetch_b_conflict),
-      .i_fetch_a_dma_loss (i_fetch_a_dma_loss),
-      .i_fetch_b_dma_loss (i_fetch_b_dma_loss),
-      .i_wb_credit        (i_wb_credit),
-      .o_step_valid       (o_step_valid),
-      .o_step_a           (o_step_a),
-      .o_step_b           (o_step_b),
-      .o_invalidate       (issue_invalidate),
-      .o_ce_valid         (o_ce_valid),
-      .o_ce_ctl           (o_ce_ctl),
-      .o_install_a        (install_a),
-      .o_install_b        (install_b),
+      .i_step_valid       (pre_operand_step_valid),
+      .i_step             (pre_operand_step),
+      .o_step_ready       (pre_operand_step_ready),
+      .i_block_a_valid    (i_block_a_valid && pre_a_pending),
+      .i_block_b_valid    (i_block_b_valid && pre_b_pending),
+      .i_fetch_a_conflict (i_fetch_a_conflict && pre_a_pending),
+      .i_fetch_b_conflict (i_fetch_b_conflict && pre_b_pending),
+      .i_fetch_a_dma_loss (i_fetch_a_dma_loss && pre_a_pending),
+      .i_fetch_b_dma_loss (i_fetch_b_dma_loss && pre_b_pending),
+      .i_slot_finished    (slot_finished),
+      .i_slot_read        (slot_read),
+      .i_slot_read_ws     (slot_read_ws),
+      .o_step_a_valid     (pre_step_a_valid),
+      .o_step_b_valid     (pre_step_b_valid),
+      .o_step             (pre_step),
+      .o_invalidate       (pre_invalidate),
+      .o_ce_valid         (o_ce_load_valid),
+      .o_ce_ctl           (o_ce_load),
+      .o_install_a        (pre_install_a),
+      .o_install_b        (pre_install_b),
+      .o_finish           (preload_finish),
+      .o_finish_mode      (preload_finish_mode),
       .o_contract_done    (contract_done),
       .o_contract_done_tag(contract_done_tag),
-      .o_mac_busy         (mac_busy),
-      .o_conflict_wait    (conflict_wait),
-      .o_dma_wait         (dma_wait),
-      .o_busy             (issue_busy)
+      .o_conflict_wait    (pre_conflict_wait),
+      .o_dma_wait         (pre_dma_wait),
+      .o_busy             (preload_busy)
   );
+
+  // Each network serves one path at a time, so its requests and steps merge
+  // by a plain multiplexer and its blocks go to the path with requests out
+  assign o_fetch_a_valid = (fetch_a_valid || pre_fetch_a_valid) && !o_abort;
+  assign o_fetch_a = pre_fetch_a_valid ? pre_fetch_a : fetch_a;
+  assign o_fetch_b_valid = (fetch_b_valid || pre_fetch_b_valid) && !o_abort;
+  assign o_fetch_b = pre_fetch_b_valid ? pre_fetch_b : fetch_b;
+
+  assign o_step_a_valid = step_a_valid || pre_step_a_valid;
+  assign o_step_a = pre_step_a_valid ? pre_step : step_a;
+  assign o_step_b_valid = step_b_valid || pre_step_b_valid;
+  assign o_step_b = pre_step_b_valid ? pre_step : step_b;
 
   // Hold entries empty at every CONTRACT start and on abort
   logic abort_invalidate_r;
@@ -439,14 +614,26 @@ module fnp_cmd
     end
   end
 
-  assign o_invalidate = issue_invalidate || abort_invalidate_r;
+  assign o_invalidate_a = invalidate_a || (pre_invalidate && pre_step_a_valid) || abort_invalidate_r;
+  assign o_invalidate_b = invalidate_b || (pre_invalidate && pre_step_b_valid) || abort_invalidate_r;
 
-  assign busy = fetch_busy || decode_busy || !sb_empty || loop_busy || operand_busy || issue_busy;
+  logic path_busy;
 
-  // Counter events
+  assign path_busy = loop_busy || operand_busy || issue_busy || pre_loop_busy || pre_operand_busy
+      || preload_busy;
+  assign busy = fetch_busy || decode_busy || !sb_empty || path_busy;
+
+  // Counter events. A preload's wait counts only while the compute port waits
+  // for that preload, because beside compute steps it costs no MAC cycle.
   logic queue_stall;
+  logic preload_conflict;
+  logic preload_dma_stall;
 
-  assign queue_stall = head_waits_dma && contract_queue_empty && !loop_busy && !issue_busy;
+  assign preload_conflict = pre_conflict_wait && ticket_wait;
+  assign preload_dma_stall = pre_dma_wait && ticket_wait;
+
+  assign queue_stall = head_waits_dma && contract_queue_empty && !loop_busy && !issue_busy
+      && !pre_loop_busy && !preload_busy;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -454,9 +641,10 @@ module fnp_cmd
       o_conflict  <= 1'b0;
       o_dma_stall <= 1'b0;
     end else begin
-      o_mac_busy  <= mac_busy;
-      o_dma_stall <= queue_stall || dma_wait;
-      o_conflict  <= conflict_wait && !queue_stall && !dma_wait;
+      o_mac_busy <= mac_busy;
+      o_dma_stall <= queue_stall || dma_wait || preload_dma_stall;
+      o_conflict  <= (conflict_wait || preload_conflict) && !queue_stall && !dma_wait
+          && !preload_dma_stall;
     end
   end
 
@@ -474,6 +662,18 @@ module fnp_cmd
       o_abort |-> !o_fetch_valid && !o_load_valid && !o_store_valid && !o_vpu_valid
       && !o_fetch_a_valid && !o_fetch_b_valid)
   else $error("fnp_cmd: request raised during abort");
+
+  a_one_path_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(fetch_a_valid && pre_fetch_a_valid) && !(step_a_valid && pre_step_a_valid)
+      && !(a_pending && pre_a_pending))
+  else $error("fnp_cmd: both paths on network A");
+
+  a_one_path_b :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(fetch_b_valid && pre_fetch_b_valid) && !(step_b_valid && pre_step_b_valid)
+      && !(b_pending && pre_b_pending))
+  else $error("fnp_cmd: both paths on network B");
 
   a_abort_done_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

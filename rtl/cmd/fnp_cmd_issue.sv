@@ -1,4 +1,4 @@
-// Issue stage, the only stall point of the contraction path
+// Issue stage of compute steps, the only stall point of the contraction path
 //
 // Steps leave the step queue in loop order, at most one a cycle. Every update
 // that a step causes reaches the reduction network at a cycle we know at
@@ -6,7 +6,7 @@
 // whose row would come too soon after the same row. Times are kept relative
 // to the current cycle and count down. Engine control follows the operand
 // step by exactly DNET_LATENCY cycles, and a command's hold-entry invalidate
-// goes out with its first step.
+// goes out with its first step on the networks it uses.
 module fnp_cmd_issue
   import fnp_pkg::*;
   import fnp_cmd_pkg::*;
@@ -22,6 +22,9 @@ module fnp_cmd_issue
     input  step_t i_step,
     output logic  o_step_ready,
 
+    // Preloads finished, against the ticket of a command's first step
+    input ticket_t i_preload_finished,
+
     // Blocks and bank losses from the unified memory
     input logic i_block_a_valid,
     input logic i_block_b_valid,
@@ -32,17 +35,25 @@ module fnp_cmd_issue
     input logic i_wb_credit,
 
     // Steps to the networks and engines
-    output logic          o_step_valid,
+    output logic          o_step_a_valid,
+    output logic          o_step_b_valid,
     output operand_step_t o_step_a,
     output operand_step_t o_step_b,
-    output logic          o_invalidate,
+    output logic          o_invalidate_a,
+    output logic          o_invalidate_b,
     output logic          o_ce_valid,
     output ce_ctl_t       o_ce_ctl,
 
-    output logic    o_install_a,
-    output logic    o_install_b,
-    output logic    o_contract_done,
-    output sb_tag_t o_contract_done_tag,
+    output logic o_install_a,
+    output logic o_install_b,
+
+    // Last step of a command, and the read times of the stationary slots
+    output logic                               o_finish,
+    output mode_e                              o_finish_mode,
+    output logic  [SLOTS-1:0]                  o_finish_slots,
+    output logic  [SLOTS-1:0][READ_TIME_W-1:0] o_slot_read,
+    output logic  [SLOTS-1:0]                  o_slot_read_ws,
+    output logic                               o_ticket_wait,
 
     output logic o_mac_busy,
     output logic o_conflict_wait,
@@ -50,11 +61,12 @@ module fnp_cmd_issue
     output logic o_busy
 );
 
-  // Cycles after the issue decision, which is one cycle before o_step_valid
+  // Cycles after the issue decision, which is one cycle before o_step_*_valid
   localparam int CE_AT = 1 + DNET_LATENCY;
   localparam int CHAIN_OUT_AT = CE_AT + CE_CHAIN_LATENCY;
   localparam int OS_DRAIN_AT = CE_AT + CE_OS_DRAIN_DELAY;
   localparam int OS_RESULT_AT = CE_AT + MAC_LATENCY;
+  localparam int LINE_SPAN = (PE_DIM - 1) * MAC_LATENCY;
   localparam int TIME_W = 7;
   localparam int HISTORY = ACC_UPDATE_GAP - 1;
   localparam int SLOT_WINDOW = SLOTS - 1;
@@ -103,10 +115,11 @@ module fnp_cmd_issue
   logic [BLOCK_COUNT_W-1:0] a_blocks_r;
   logic [BLOCK_COUNT_W-1:0] b_blocks_r;
   logic [WB_COUNT_W-1:0] wb_credits_r;
-  logic mode_known_r;
-  mode_e last_mode_r;
   time_t engine_busy_r;
-  time_t compute_busy_r;
+  time_t ws_busy_r;
+  time_t is_busy_r;
+  logic [READ_TIME_W-1:0] slot_read_r[SLOTS];
+  logic [SLOTS-1:0] slot_read_ws_r;
   time_t drain_end_r;
   time_t slot_drain_end_r[SLOTS];
   logic [SLOT_WINDOW-1:0] slot_used_r;
@@ -122,7 +135,6 @@ module fnp_cmd_issue
 
   // What the head step would cause
   logic os_mode;
-  logic compute;
   logic chain_update;
   logic os_update;
   logic pair_held;
@@ -134,8 +146,7 @@ module fnp_cmd_issue
   logic [PE_DIM-1:0] update_valid;
 
   assign os_mode = head.setup.mode == MODE_OS;
-  assign compute = head.setup.kind == STEP_COMPUTE;
-  assign chain_update = !os_mode && compute;
+  assign chain_update = !os_mode;
   assign os_update = os_mode && head.pe_last;
   assign drains = head.setup.drain && head.acc_last;
 
@@ -169,8 +180,11 @@ module fnp_cmd_issue
   logic slot_free;
   logic row_free;
   logic engines_ready;
+  logic output_free;
   logic drain_slot_free;
   logic start_free;
+  logic ticket_free;
+  logic order_ready;
   logic others_ready;
 
   assign blocks_ready = (!head.install_a || a_blocks_r != '0)
@@ -198,17 +212,23 @@ module fnp_cmd_issue
     end
   end
 
-  // A mode change waits for every step to leave the engines, a preload for
-  // every compute step, because it may overwrite a stationary register in use
+  // A WS step uses PE row i, and an IS step PE column j, 4i (4j) cycles after
+  // it issues, so a step of another mode waits until the last one has left
+  // line 3. An OS step uses every PE only in its own cycle.
   always_comb begin
-    engines_ready = 1'b1;
-    if (mode_known_r && head.setup.mode != last_mode_r && engine_busy_r >= time_t'(CE_AT)) begin
-      engines_ready = 1'b0;
-    end
-    if (!compute && compute_busy_r >= time_t'(CE_AT)) begin
-      engines_ready = 1'b0;
-    end
+    case (head.setup.mode)
+      MODE_WS: engines_ready = is_busy_r == '0;
+      MODE_IS: engines_ready = ws_busy_r == '0;
+      default: engines_ready = ws_busy_r == '0 && is_busy_r == '0;
+    endcase
   end
+
+  // A chain result must leave the engine after the OS drains queued there.
+  // OS drains always follow earlier chain results, by the rule above.
+  assign output_free = os_mode || drain_end_r <= time_t'(CHAIN_OUT_AT);
+
+  // A command's first step follows the last step of every earlier preload
+  assign ticket_free = !head.first || !ticket_waits(head.setup.preload_ticket, i_preload_finished);
 
   // The slot's drain registers must be read out before the tile end overwrites them
   assign drain_slot_free = !os_update
@@ -230,15 +250,16 @@ module fnp_cmd_issue
     end
   end
 
-  assign others_ready = fifo_valid && !i_clear && credits_ready && slot_free && row_free
-      && engines_ready && drain_slot_free && start_free;
+  assign order_ready = fifo_valid && !i_clear && credits_ready && slot_free && row_free
+      && engines_ready && output_free && drain_slot_free && start_free;
+  assign others_ready = order_ready && ticket_free;
   assign issue = others_ready && blocks_ready;
 
   // State updates
   time_t busy_until;
 
-  // Every step holds the engines for the length of the chain, the time the
-  // engines themselves wait before they accept another mode
+  // Every step holds the engines for the length of the chain, which the idle
+  // start and the busy flag look at
   always_comb begin
     busy_until = time_t'(CHAIN_OUT_AT);
     if (os_update && drain_start + time_t'(PE_DIM - 1) > time_t'(CHAIN_OUT_AT)) begin
@@ -250,9 +271,9 @@ module fnp_cmd_issue
     if (!i_rst_n || i_clear) begin
       a_blocks_r <= '0;
       b_blocks_r <= '0;
-      mode_known_r <= 1'b0;
       engine_busy_r <= '0;
-      compute_busy_r <= '0;
+      ws_busy_r <= '0;
+      is_busy_r <= '0;
       drain_end_r <= '0;
       slot_used_r <= '0;
       history_valid_r <= '0;
@@ -262,7 +283,9 @@ module fnp_cmd_issue
       b_dma_seen_r <= 1'b0;
       for (int slot = 0; slot < SLOTS; slot++) begin
         slot_drain_end_r[slot] <= '0;
+        slot_read_r[slot] <= '0;
       end
+      slot_read_ws_r <= '0;
     end else begin
       a_blocks_r <= a_blocks_r + BLOCK_COUNT_W'(i_block_a_valid)
           - BLOCK_COUNT_W'(issue && head.install_a);
@@ -276,10 +299,14 @@ module fnp_cmd_issue
       b_dma_seen_r <= i_fetch_b_dma_loss || (b_dma_seen_r && !i_block_b_valid);
 
       engine_busy_r <= count_down(engine_busy_r);
-      compute_busy_r <= count_down(compute_busy_r);
+      ws_busy_r <= count_down(ws_busy_r);
+      is_busy_r <= count_down(is_busy_r);
       drain_end_r <= count_down(drain_end_r);
       for (int slot = 0; slot < SLOTS; slot++) begin
         slot_drain_end_r[slot] <= count_down(slot_drain_end_r[slot]);
+        if (slot_read_r[slot] != '0) begin
+          slot_read_r[slot] <= slot_read_r[slot] - 1'b1;
+        end
       end
       for (int past = 0; past < HISTORY; past++) begin
         history_time_r[past] <= count_down(history_time_r[past]);
@@ -292,13 +319,18 @@ module fnp_cmd_issue
       end
 
       if (issue) begin
-        mode_known_r <= 1'b1;
-        last_mode_r  <= head.setup.mode;
         if (busy_until > engine_busy_r) begin
           engine_busy_r <= busy_until - 1'b1;
         end
-        if (compute && busy_until > compute_busy_r) begin
-          compute_busy_r <= busy_until - 1'b1;
+        if (head.setup.mode == MODE_WS) begin
+          ws_busy_r <= time_t'(LINE_SPAN);
+        end
+        if (head.setup.mode == MODE_IS) begin
+          is_busy_r <= time_t'(LINE_SPAN);
+        end
+        if (chain_update) begin
+          slot_read_r[head.fields.slot] <= READ_TIME_W'(LINE_SPAN - 1);
+          slot_read_ws_r[head.fields.slot] <= head.setup.mode == MODE_WS;
         end
         if (os_update) begin
           drain_end_r <= drain_start + time_t'(PE_DIM - 1);
@@ -347,53 +379,14 @@ module fnp_cmd_issue
   ce_ctl_t ctl;
 
   always_comb begin
-    step_a.install = head.install_a;
-    step_a.entry = head.fields.a_entry;
-    step_a.route = head.setup.a_route;
-    step_a.route.offset = head.fields.a_offset;
-    step_a.rows_log2 = head.setup.a_rows_log2;
-    step_a.rows_valid = head.extent.a_rows;
-    step_a.cols_valid = head.extent.a_cols;
-
-    step_b.install = head.install_b;
-    step_b.entry = head.fields.b_entry;
-    step_b.route = head.setup.b_route;
-    step_b.route.offset = head.fields.b_offset;
-    step_b.rows_log2 = head.setup.b_rows_log2;
-    step_b.rows_valid = head.extent.b_rows;
-    step_b.cols_valid = head.extent.b_cols;
-
-    ctl.mode = head.setup.mode;
-    ctl.kind = head.setup.kind;
-    ctl.slot = head.fields.slot;
-    ctl.pe_index = head.fields.pe_index;
-    ctl.first = head.pe_first;
-    ctl.last = head.pe_last;
-    ctl.drain_pitch = head.setup.drain_pitch;
-    ctl.update.row = head.fields.row;
-    if (!compute) begin
-      ctl.update.op = ACC_NONE;
-    end else if (head.acc_first && !head.setup.accumulate) begin
-      ctl.update.op = ACC_OVERWRITE;
-    end else begin
-      ctl.update.op = ACC_ACCUMULATE;
-    end
-    ctl.update.drain = drains && compute;
-    ctl.update.drain_fp32 = head.setup.drain_fp32;
-    ctl.update.drain_addr = head.fields.drain_addr;
-    ctl.update.lane_offset = head.fields.lane_offset;
-    ctl.update.reduce_log2 = head.setup.reduce_log2;
-    ctl.update.reduce_pos = head.setup.reduce_pos;
-    ctl.update.pair = head.setup.pair;
-    ctl.update.pair_second = head.pair_second;
-    ctl.update.segments_log2 = head.setup.segments_log2;
-    ctl.update.segment_stride = head.setup.segment_stride;
-    ctl.update.out_lanes = head.extent.out_lanes;
-    ctl.update.tag = head.setup.tag;
-    ctl.update.last = head.last && compute;
+    step_a = operand_a(head);
+    step_b = operand_b(head);
+    ctl = engine_control(head);
   end
 
   logic step_valid_r;
+  logic step_a_r;
+  logic step_b_r;
   logic invalidate_r;
   ce_ctl_t ctl_r;
   logic [DNET_LATENCY-1:0] ce_valid_r;
@@ -402,12 +395,16 @@ module fnp_cmd_issue
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       step_valid_r <= 1'b0;
+      step_a_r <= 1'b0;
+      step_b_r <= 1'b0;
       invalidate_r <= 1'b0;
-      ce_valid_r   <= '0;
+      ce_valid_r <= '0;
     end else begin
       step_valid_r <= issue;
+      step_a_r <= issue && uses_a(head.setup.mode, STEP_COMPUTE);
+      step_b_r <= issue && uses_b(head.setup.mode, STEP_COMPUTE);
       invalidate_r <= issue && head.first;
-      ce_valid_r   <= {ce_valid_r[DNET_LATENCY-2:0], step_valid_r};
+      ce_valid_r <= {ce_valid_r[DNET_LATENCY-2:0], step_valid_r};
     end
   end
 
@@ -423,34 +420,26 @@ module fnp_cmd_issue
     end
   end
 
-  assign o_step_valid = step_valid_r;
-  assign o_invalidate = invalidate_r;
+  assign o_step_a_valid = step_a_r;
+  assign o_step_b_valid = step_b_r;
+  assign o_invalidate_a = invalidate_r && step_a_r;
+  assign o_invalidate_b = invalidate_r && step_b_r;
   assign o_ce_valid = ce_valid_r[DNET_LATENCY-1];
   assign o_ce_ctl = ce_ctl_r[DNET_LATENCY-1];
   assign o_install_a = issue && head.install_a;
   assign o_install_b = issue && head.install_b;
 
-  // A preload CONTRACT retires when its last step has left the engines
-  logic [CHAIN_OUT_AT-1:0] done_valid_r;
-  sb_tag_t done_tag_r[CHAIN_OUT_AT];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      done_valid_r <= '0;
-    end else begin
-      done_valid_r <= {done_valid_r[CHAIN_OUT_AT-2:0], issue && head.last && !compute};
+  // Command boundaries for the dispatcher and the preload path
+  always_comb begin
+    o_finish = issue && head.last;
+    o_finish_mode = head.setup.mode;
+    o_finish_slots = head.setup.slots_read;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      o_slot_read[slot] = slot_read_r[slot];
     end
+    o_slot_read_ws = slot_read_ws_r;
+    o_ticket_wait  = order_ready && blocks_ready && !ticket_free;
   end
-
-  always_ff @(posedge i_clk) begin
-    done_tag_r[0] <= head.setup.tag;
-    for (int stage = 1; stage < CHAIN_OUT_AT; stage++) begin
-      done_tag_r[stage] <= done_tag_r[stage-1];
-    end
-  end
-
-  assign o_contract_done = done_valid_r[CHAIN_OUT_AT-1];
-  assign o_contract_done_tag = done_tag_r[CHAIN_OUT_AT-1];
 
   // Counter causes
   logic waits_on_a;
@@ -458,19 +447,18 @@ module fnp_cmd_issue
 
   assign waits_on_a = head.install_a && a_blocks_r == '0;
   assign waits_on_b = head.install_b && b_blocks_r == '0;
-  assign o_mac_busy = issue && compute;
+  assign o_mac_busy = issue;
   assign o_dma_wait = others_ready
       && ((waits_on_a && a_dma_seen_r) || (waits_on_b && b_dma_seen_r));
   assign o_conflict_wait = others_ready
       && ((waits_on_a && a_conflict_seen_r) || (waits_on_b && b_conflict_seen_r));
-  assign o_busy = fifo_count != '0 || step_valid_r || ce_valid_r != '0 || done_valid_r != '0
-      || engine_busy_r != '0;
+  assign o_busy = fifo_count != '0 || step_valid_r || ce_valid_r != '0 || engine_busy_r != '0;
 
 `ifndef SYNTHESIS
   // Checks
   a_ce_follows_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      o_step_valid |-> ##DNET_LATENCY o_ce_valid)
+      step_valid_r |-> ##DNET_LATENCY o_ce_valid)
   else $error("fnp_cmd_issue: engine control did not follow its step");
 
   a_block_bound :
@@ -498,8 +486,34 @@ module fnp_cmd_issue
 
   a_invalidate_with_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      o_invalidate |-> o_step_valid && o_step_a.install && o_step_b.install)
+      invalidate_r |-> step_valid_r && (o_step_a.install || !step_a_r)
+      && (o_step_b.install || !step_b_r))
   else $error("fnp_cmd_issue: invalidate without an installing first step");
+
+  a_compute_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      fifo_valid |-> head.setup.kind == STEP_COMPUTE)
+  else $error("fnp_cmd_issue: preload step on the compute path");
+
+  a_install_own_network :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) fifo_valid |-> (uses_a(
+      head.setup.mode, STEP_COMPUTE
+  ) || !head.install_a) && (uses_b(
+      head.setup.mode, STEP_COMPUTE
+  ) || !head.install_b))
+  else $error("fnp_cmd_issue: install on a network the step does not use");
+
+  a_lines_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      issue |-> engines_ready && output_free)
+  else $error("fnp_cmd_issue: step met a PE line or an engine output of another mode");
+
+  a_first_after_preloads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      issue && head.first |-> !ticket_waits(
+      head.setup.preload_ticket, i_preload_finished
+  ))
+  else $error("fnp_cmd_issue: first step before an earlier preload finished");
 
   a_idle_start_floor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)

@@ -4,7 +4,8 @@
 // they will stand after every step already passed, in loop order. A step
 // whose entry does not hold its block installs a new one, and the block is
 // requested here, well ahead of issue. Requests wait for a staging credit,
-// which the issue stage returns when the install step leaves.
+// which the issue stage returns when the install step leaves. An operand
+// that the step's mode and kind do not use is neither requested nor installed.
 module fnp_cmd_operand
   import fnp_pkg::*;
   import fnp_cmd_pkg::*;
@@ -35,6 +36,8 @@ module fnp_cmd_operand
     input logic i_install_a,
     input logic i_install_b,
 
+    output logic o_a_pending,
+    output logic o_b_pending,
     output logic o_busy
 );
 
@@ -49,6 +52,8 @@ module fnp_cmd_operand
   logic [CREDIT_W-1:0] a_outstanding_r;
   logic [CREDIT_W-1:0] b_outstanding_r;
 
+  logic a_used;
+  logic b_used;
   logic a_hit;
   logic b_hit;
   logic a_request_ready;
@@ -57,10 +62,13 @@ module fnp_cmd_operand
   logic b_can_request;
   logic pass;
 
-  assign a_hit = !i_step.first && a_valid_r[i_step.fields.a_entry]
-      && a_tag_r[i_step.fields.a_entry] == i_step.fields.a_addr;
-  assign b_hit = !i_step.first && b_valid_r[i_step.fields.b_entry]
-      && b_tag_r[i_step.fields.b_entry] == i_step.fields.b_addr;
+  // An unused operand counts as a hit, so it needs no request
+  assign a_used = uses_a(i_step.setup.mode, i_step.setup.kind);
+  assign b_used = uses_b(i_step.setup.mode, i_step.setup.kind);
+  assign a_hit = !a_used || (!i_step.first && a_valid_r[i_step.fields.a_entry]
+      && a_tag_r[i_step.fields.a_entry] == i_step.fields.a_addr);
+  assign b_hit = !b_used || (!i_step.first && b_valid_r[i_step.fields.b_entry]
+      && b_tag_r[i_step.fields.b_entry] == i_step.fields.b_addr);
 
   assign a_can_request = a_request_ready && a_outstanding_r != CREDIT_W'(STAGE_DEPTH);
   assign b_can_request = b_request_ready && b_outstanding_r != CREDIT_W'(STAGE_DEPTH);
@@ -162,6 +170,8 @@ module fnp_cmd_operand
   );
 
   assign o_busy = a_outstanding_r != '0 || b_outstanding_r != '0;
+  assign o_a_pending = a_outstanding_r != '0;
+  assign o_b_pending = b_outstanding_r != '0;
 
 `ifndef SYNTHESIS
   // Checks

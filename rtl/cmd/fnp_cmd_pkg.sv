@@ -7,6 +7,15 @@ package fnp_cmd_pkg;
   localparam int unsigned ENTRY_W = 2;
   localparam int unsigned SLOT_W = 2;
 
+  // Counts of commands between dispatch and their last step. At most
+  // SB_ENTRIES commands are in the scoreboard, so a ticket and a count differ
+  // by less than half the range.
+  localparam int unsigned TICKET_W = 4;
+  typedef logic [TICKET_W-1:0] ticket_t;
+
+  // Cycles until the last compute step that reads a slot reads PE line 3
+  localparam int unsigned READ_TIME_W = $clog2((PE_DIM - 1) * MAC_LATENCY + 1);
+
   // Region as a closed range of granules, the end one bit wider to hold a carry
   typedef struct packed {
     space_e space;
@@ -72,6 +81,9 @@ package fnp_cmd_pkg;
     route_t b_route;
     umem_addr_t drain_pitch;
     sb_tag_t tag;
+    logic [SLOTS-1:0] slots_read;
+    ticket_t preload_ticket;
+    ticket_t [SLOTS-1:0] slot_ticket;
   } step_setup_t;
 
   // A decoded CONTRACT with its own copy of the loop nest
@@ -173,6 +185,85 @@ package fnp_cmd_pkg;
       default: ok = format != PREC_RESERVED;
     endcase
     return ok;
+  endfunction
+
+  // Networks of a step: both in OS, A for WS compute and IS preload, B for IS
+  // compute and WS preload
+  function automatic logic uses_a(mode_e mode, step_kind_e kind);
+    return mode == MODE_OS || ((mode == MODE_WS) == (kind == STEP_COMPUTE));
+  endfunction
+
+  function automatic logic uses_b(mode_e mode, step_kind_e kind);
+    return mode == MODE_OS || ((mode == MODE_IS) == (kind == STEP_COMPUTE));
+  endfunction
+
+  // Network and engine parts of an issued step
+  function automatic operand_step_t operand_a(step_t step);
+    operand_step_t operand;
+    operand.install = step.install_a;
+    operand.entry = step.fields.a_entry;
+    operand.route = step.setup.a_route;
+    operand.route.offset = step.fields.a_offset;
+    operand.rows_log2 = step.setup.a_rows_log2;
+    operand.rows_valid = step.extent.a_rows;
+    operand.cols_valid = step.extent.a_cols;
+    return operand;
+  endfunction
+
+  function automatic operand_step_t operand_b(step_t step);
+    operand_step_t operand;
+    operand.install = step.install_b;
+    operand.entry = step.fields.b_entry;
+    operand.route = step.setup.b_route;
+    operand.route.offset = step.fields.b_offset;
+    operand.rows_log2 = step.setup.b_rows_log2;
+    operand.rows_valid = step.extent.b_rows;
+    operand.cols_valid = step.extent.b_cols;
+    return operand;
+  endfunction
+
+  // A preload gives no update, so its operation is ACC_NONE and it neither
+  // drains nor ends a command in the accumulation memory
+  function automatic ce_ctl_t engine_control(step_t step);
+    ce_ctl_t ctl;
+    logic compute;
+    compute = step.setup.kind == STEP_COMPUTE;
+    ctl.mode = step.setup.mode;
+    ctl.kind = step.setup.kind;
+    ctl.slot = step.fields.slot;
+    ctl.pe_index = step.fields.pe_index;
+    ctl.first = step.pe_first;
+    ctl.last = step.pe_last;
+    ctl.drain_pitch = step.setup.drain_pitch;
+    ctl.update.row = step.fields.row;
+    if (!compute) begin
+      ctl.update.op = ACC_NONE;
+    end else if (step.acc_first && !step.setup.accumulate) begin
+      ctl.update.op = ACC_OVERWRITE;
+    end else begin
+      ctl.update.op = ACC_ACCUMULATE;
+    end
+    ctl.update.drain = step.setup.drain && step.acc_last && compute;
+    ctl.update.drain_fp32 = step.setup.drain_fp32;
+    ctl.update.drain_addr = step.fields.drain_addr;
+    ctl.update.lane_offset = step.fields.lane_offset;
+    ctl.update.reduce_log2 = step.setup.reduce_log2;
+    ctl.update.reduce_pos = step.setup.reduce_pos;
+    ctl.update.pair = step.setup.pair;
+    ctl.update.pair_second = step.pair_second;
+    ctl.update.segments_log2 = step.setup.segments_log2;
+    ctl.update.segment_stride = step.setup.segment_stride;
+    ctl.update.out_lanes = step.extent.out_lanes;
+    ctl.update.tag = step.setup.tag;
+    ctl.update.last = step.last && compute;
+    return ctl;
+  endfunction
+
+  // True while count has not reached ticket, with both taken modulo 2^TICKET_W
+  function automatic logic ticket_waits(ticket_t ticket, ticket_t count);
+    ticket_t distance;
+    distance = ticket - count;
+    return distance != '0 && !distance[TICKET_W-1];
   endfunction
 
   function automatic logic ranges_overlap(range_t a, range_t b);

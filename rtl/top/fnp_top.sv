@@ -191,12 +191,16 @@ module fnp_top
   logic fetch_b_conflict;
   logic fetch_a_dma_loss;
   logic fetch_b_dma_loss;
-  logic step_valid;
+  logic step_a_valid;
+  logic step_b_valid;
   operand_step_t step_a;
   operand_step_t step_b;
-  logic invalidate;
+  logic invalidate_a;
+  logic invalidate_b;
   logic ce_valid;
   ce_ctl_t ce_ctl;
+  logic ce_load_valid;
+  ce_ctl_t ce_load;
 
   // Vector queue and completions
   logic vpu_valid;
@@ -294,12 +298,16 @@ module fnp_top
       .i_fetch_b_conflict(fetch_b_conflict),
       .i_fetch_a_dma_loss(fetch_a_dma_loss),
       .i_fetch_b_dma_loss(fetch_b_dma_loss),
-      .o_step_valid      (step_valid),
+      .o_step_a_valid    (step_a_valid),
       .o_step_a          (step_a),
+      .o_invalidate_a    (invalidate_a),
+      .o_step_b_valid    (step_b_valid),
       .o_step_b          (step_b),
-      .o_invalidate      (invalidate),
+      .o_invalidate_b    (invalidate_b),
       .o_ce_valid        (ce_valid),
       .o_ce_ctl          (ce_ctl),
+      .o_ce_load_valid   (ce_load_valid),
+      .o_ce_load         (ce_load),
       .i_landed          (landed),
       .i_landed_tag      (landed_tag),
       .i_nan             (acc_nan),
@@ -505,9 +513,9 @@ module fnp_top
       .i_rst_n      (i_rst_n),
       .i_block_valid(block_a_valid),
       .i_block      (block_a),
-      .i_step_valid (step_valid),
+      .i_step_valid (step_a_valid),
       .i_step       (step_a),
-      .i_invalidate (invalidate),
+      .i_invalidate (invalidate_a),
       .i_abort      (abort),
       .o_valid      (a_valid),
       .o_lanes      (a_lanes),
@@ -521,9 +529,9 @@ module fnp_top
       .i_rst_n      (i_rst_n),
       .i_block_valid(block_b_valid),
       .i_block      (block_b),
-      .i_step_valid (step_valid),
+      .i_step_valid (step_b_valid),
       .i_step       (step_b),
-      .i_invalidate (invalidate),
+      .i_invalidate (invalidate_b),
       .i_abort      (abort),
       .o_valid      (b_valid),
       .o_lanes      (b_lanes),
@@ -539,19 +547,22 @@ module fnp_top
 
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_engine
     fnp_ce u_ce (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_lanes_valid(a_valid && b_valid),
-        .i_ctl_valid  (ce_valid),
-        .i_ctl        (ce_ctl),
-        .i_a          (a_lanes[PE_DIM*engine+:PE_DIM]),
-        .i_a_present  (a_present[PE_DIM*engine+:PE_DIM]),
-        .i_b          (b_lanes[PE_DIM*engine+:PE_DIM]),
-        .i_b_present  (b_present[PE_DIM*engine+:PE_DIM]),
-        .o_valid      (engine_valid[engine]),
-        .o_sum        (engine_sum[PE_DIM*engine+:PE_DIM]),
-        .o_present    (engine_present[PE_DIM*engine+:PE_DIM]),
-        .o_update     (engine_update[engine])
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_ctl_valid (ce_valid),
+        .i_ctl       (ce_ctl),
+        .i_load_valid(ce_load_valid),
+        .i_load      (ce_load),
+        .i_a_valid   (a_valid),
+        .i_a         (a_lanes[PE_DIM*engine+:PE_DIM]),
+        .i_a_present (a_present[PE_DIM*engine+:PE_DIM]),
+        .i_b_valid   (b_valid),
+        .i_b         (b_lanes[PE_DIM*engine+:PE_DIM]),
+        .i_b_present (b_present[PE_DIM*engine+:PE_DIM]),
+        .o_valid     (engine_valid[engine]),
+        .o_sum       (engine_sum[PE_DIM*engine+:PE_DIM]),
+        .o_present   (engine_present[PE_DIM*engine+:PE_DIM]),
+        .o_update    (engine_update[engine])
     );
   end
 
@@ -615,12 +626,22 @@ module fnp_top
   assert property (p_engines_in_step)
   else $error("engines out of step");
 
-  property p_operands_with_control;
-    @(posedge i_clk) disable iff (!i_rst_n) ce_valid |-> a_valid && b_valid;
+  // A network's lanes arrive exactly with the engine control of the steps that use them
+  property p_a_lanes_with_control;
+    @(posedge i_clk) disable iff (!i_rst_n || abort)
+        a_valid == ((ce_valid && ce_ctl.mode != MODE_IS) || (ce_load_valid && ce_load.mode == MODE_IS));
   endproperty
-  a_operands_with_control :
-  assert property (p_operands_with_control)
-  else $error("engine control without operand lanes");
+  a_a_lanes_with_control :
+  assert property (p_a_lanes_with_control)
+  else $error("network A lanes without engine control that uses them");
+
+  property p_b_lanes_with_control;
+    @(posedge i_clk) disable iff (!i_rst_n || abort)
+        b_valid == ((ce_valid && ce_ctl.mode != MODE_WS) || (ce_load_valid && ce_load.mode == MODE_WS));
+  endproperty
+  a_b_lanes_with_control :
+  assert property (p_b_lanes_with_control)
+  else $error("network B lanes without engine control that uses them");
 `endif
 
 endmodule
