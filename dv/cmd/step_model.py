@@ -283,8 +283,20 @@ EXTENTS = [("a_rows", "a_rows_tail"), ("a_cols", "a_cols_tail"), ("b_rows", "b_r
            ("b_cols", "b_cols_tail"), ("out_lanes", "out_tail")]
 
 
-def expand(c, levels, lanes):
-    """Steps of one CONTRACT in loop order, and the blocks each operand fetches."""
+def operands_used(c):
+    """Operands that a step reads: both in OS, A for WS compute and IS preload, B otherwise."""
+    if c["mode"] == 0:
+        return ("a", "b")
+    return ("a",) if (c["mode"] == 1) == (c["kind"] == 0) else ("b",)
+
+
+def expand(c, levels, lanes, command=0):
+    """Steps of one CONTRACT in loop order, and the blocks each operand fetches.
+
+    A step neither fetches nor installs the operand that its mode and kind do
+    not use. Each step ends with the command's kind, its number and its mode,
+    which the testbench uses to keep compute and preload steps apart.
+    """
     ranges = dict(SUM_FIELDS)
     ranges["a_offset"] = lanes
     ranges["b_offset"] = lanes
@@ -316,8 +328,8 @@ def expand(c, levels, lanes):
         pe_last = all(at_last[l] for l, lvl in enumerate(used) if lvl["pe_reduce"])
         acc_first = all(idx[l] == 0 for l, lvl in enumerate(used) if lvl["acc_reduce"])
         acc_last = all(at_last[l] for l, lvl in enumerate(used) if lvl["acc_reduce"])
-        install = {}
-        for operand in ("a", "b"):
+        install = {"a": 0, "b": 0}
+        for operand in operands_used(c):
             entry = value[f"{operand}_entry"]
             addr = value[f"{operand}_addr"]
             install[operand] = int(tags[operand][entry] != addr)
@@ -345,7 +357,7 @@ def expand(c, levels, lanes):
             value["slot"], value["pe_index"], int(pe_first), int(pe_last), value["row"], op,
             int(c["drain"] and acc_last and compute), value["drain"], value["lane_offset"],
             extent["out_lanes"], int(last and compute),
-        ] + tiling)
+        ] + tiling + [c["kind"], command, c["mode"]])
     return steps, fetches
 
 
@@ -384,6 +396,91 @@ def plain_contract():
         "b_rows": 1, "b_cols": 1, "out_lanes": 1, "slot": 0, "a_entry": 0, "b_entry": 0,
         "pe_index": 0,
     }
+
+
+def level_with(**changes):
+    lvl = plain_level()
+    lvl.update(changes)
+    return lvl
+
+
+def preload_pair(mode, pair, base):
+    """A preload of slots base and base + 1, one PE line a step, a new block every step."""
+    operand = "b" if mode == 1 else "a"
+    levels = [level_with(trip=4, pe_index=1, **{f"{operand}_addr": 16}),
+              level_with(trip=2, slot=1, **{f"{operand}_addr": 64})]
+    c = plain_contract()
+    c.update(mode=mode, kind=1, depth=2, slot=base, a_addr=0x1000 + 0x100 * pair,
+             b_addr=0x2000 + 0x100 * pair)
+    return levels, c
+
+
+def compute_pair(mode, pair, base, rows):
+    """Compute on slots base and base + 1, rows innermost, a new block every step."""
+    operand = "a" if mode == 1 else "b"
+    levels = [level_with(trip=rows, row=1, **{f"{operand}_addr": 16, f"{operand}_entry": 1}),
+              level_with(trip=2, slot=1, acc_reduce=1)]
+    c = plain_contract()
+    c.update(mode=mode, depth=2, slot=base, row=(128 * pair) % ACC_ROWS,
+             a_addr=0x4000 + 0x800 * pair, b_addr=0x8000 + 0x800 * pair)
+    return levels, c
+
+
+def compute_pair_slot_inner(mode, pair, base, rows):
+    """Compute on slots base and base + 1 in turn every step, so both are read to the end."""
+    operand = "a" if mode == 1 else "b"
+    levels = [level_with(trip=2, slot=1, row=1, **{f"{operand}_addr": 16, f"{operand}_entry": 1}),
+              level_with(trip=rows, row=2, **{f"{operand}_addr": 32})]
+    c = plain_contract()
+    c.update(mode=mode, depth=2, slot=base, row=(128 * pair) % ACC_ROWS,
+             a_addr=0x4000 + 0x800 * pair, b_addr=0x8000 + 0x800 * pair)
+    return levels, c
+
+
+def os_tiles(pair):
+    """One OS tile of four slots and eight k-steps a slot, its blocks held."""
+    levels = [level_with(trip=4, slot=1, row=4), level_with(trip=8, pe_reduce=1)]
+    c = plain_contract()
+    c.update(mode=0, depth=2, row=(64 + 128 * pair) % ACC_ROWS, a_addr=0xC000 + 0x100 * pair,
+             b_addr=0xD000 + 0x100 * pair)
+    return levels, c
+
+
+def stationary_program(scenario, mode, pairs):
+    """Directed command lists: preload and compute pairs, or a chain of mode changes.
+
+    b2b: pairs of one mode, slots 0 and 1 and slots 2 and 3 in turn, so each
+    preload can run beside the compute command before it. cross: pairs on
+    slots 0 and 1 whose mode alternates between WS and IS. modes: the WS and
+    IS preloads first, then OS, WS, IS and OS compute commands, with the idle
+    cycles that the specification gives for each change.
+    """
+    program = []
+    gaps = []
+    if scenario == "b2b":
+        for pair in range(pairs):
+            base = 2 * (pair % 2)
+            program.append(preload_pair(mode, pair, base))
+            program.append(compute_pair(mode, pair, base, 64))
+            if pair:
+                gaps.append(0)
+    elif scenario == "cross":
+        # Each preload writes the slots of the compute command just before it,
+        # in the other mode, so it waits until that command's last step has
+        # read every PE of them
+        for pair in range(pairs):
+            mode = 1 + pair % 2
+            program.append(preload_pair(mode, pair, 0))
+            program.append(compute_pair_slot_inner(mode, pair, 0, 8))
+    else:
+        program.append(preload_pair(1, 0, 0))
+        program.append(preload_pair(2, 1, 2))
+        program.append(os_tiles(0))
+        program.append(compute_pair(1, 0, 0, 32))
+        program.append(compute_pair(2, 1, 2, 32))
+        program.append(os_tiles(1))
+        gaps = [0, 12, 12]
+    return program, gaps
 
 
 def field_cases(lanes):
@@ -500,6 +597,9 @@ def main():
                         help="dense contractions start at slot 0, so no slot waits at their start")
     parser.add_argument("--fields", action="store_true",
                         help="directed CONTRACTs of the field rules and their error codes")
+    parser.add_argument("--stationary", choices=["b2b", "modes", "cross"],
+                        help="directed preload and compute sequences")
+    parser.add_argument("--pairs", type=int, default=6)
     args = parser.parse_args()
     if args.fields:
         write_fields(args.out, args.lanes)
@@ -512,6 +612,16 @@ def main():
     for number, level in enumerate(levels):
         level["trip"] = 1
         ring.append(loop_command(number, level))
+    gaps = []
+    if args.stationary:
+        program, gaps = stationary_program(args.stationary, args.mode, args.pairs)
+        for nest, c in program:
+            for level, lvl in enumerate(nest):
+                levels[level] = lvl
+                ring.append(loop_command(level, lvl))
+            assert not field_error(c, levels, args.lanes)
+            expected.append(expand(c, [dict(l) for l in levels], args.lanes, len(expected)))
+            ring.append(contract_command(c))
     for _ in range(args.contracts if args.dense else 0):
         mode = rng.choice([0, 1, 2]) if args.mode is None else args.mode
         nest = dense_nest(rng, args.lanes, mode)
@@ -524,9 +634,9 @@ def main():
         if args.aligned:
             c["slot"] = 0
         assert not field_error(c, levels, args.lanes)
-        expected.append(expand(c, [dict(l) for l in levels], args.lanes))
+        expected.append(expand(c, [dict(l) for l in levels], args.lanes, len(expected)))
         ring.append(contract_command(c))
-    for _ in range(0 if args.dense else args.contracts):
+    for _ in range(0 if args.dense or args.stationary else args.contracts):
         depth = rng.randint(1, 6)
         # Reload a random choice of levels, keeping the step count bounded
         for level in range(6):
@@ -551,7 +661,7 @@ def main():
             ring.append(loop_command(0, levels[0]))
         assert not field_error(c, levels, args.lanes)
         ring.append(contract_command(c))
-        expected.append(expand(c, [dict(l) for l in levels], args.lanes))
+        expected.append(expand(c, [dict(l) for l in levels], args.lanes, len(expected)))
 
     with open(args.out, "w") as out:
         out.write(f"H {len(ring)}\n")
@@ -563,6 +673,8 @@ def main():
             for operand in ("a", "b"):
                 for addr in fetches[operand]:
                     out.write(f"F{operand.upper()} {addr}\n")
+        for gap in gaps:
+            out.write(f"G {gap}\n")
         out.write("E\n")
 
 

@@ -95,12 +95,16 @@ module tb_fnp_cmd;
   logic block_b_valid;
   logic fetch_a_conflict;
   logic fetch_b_conflict;
-  logic step_valid;
+  logic step_a_valid;
+  logic step_b_valid;
   operand_step_t step_a;
   operand_step_t step_b;
-  logic invalidate;
+  logic invalidate_a;
+  logic invalidate_b;
   logic ce_valid;
   ce_ctl_t ce_ctl;
+  logic ce_load_valid;
+  ce_ctl_t ce_load;
   logic landed;
   sb_tag_t landed_tag;
   logic nan;
@@ -196,12 +200,16 @@ module tb_fnp_cmd;
       .i_fetch_b_conflict(fetch_b_conflict),
       .i_fetch_a_dma_loss(1'b0),
       .i_fetch_b_dma_loss(1'b0),
-      .o_step_valid      (step_valid),
+      .o_step_a_valid    (step_a_valid),
       .o_step_a          (step_a),
+      .o_invalidate_a    (invalidate_a),
+      .o_step_b_valid    (step_b_valid),
       .o_step_b          (step_b),
-      .o_invalidate      (invalidate),
+      .o_invalidate_b    (invalidate_b),
       .o_ce_valid        (ce_valid),
       .o_ce_ctl          (ce_ctl),
+      .o_ce_load_valid   (ce_load_valid),
+      .o_ce_load         (ce_load),
       .i_landed          (landed),
       .i_landed_tag      (landed_tag),
       .i_nan             (nan),
@@ -224,19 +232,22 @@ module tb_fnp_cmd;
   assign engine_b = {PE_DIM{16'h3F80}};
 
   fnp_ce u_engine (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n && !abort),
-      .i_lanes_valid(ce_valid),
-      .i_a          (engine_a),
-      .i_a_present  (4'hF),
-      .i_b          (engine_b),
-      .i_b_present  (4'hF),
-      .i_ctl_valid  (ce_valid),
-      .i_ctl        (ce_ctl),
-      .o_valid      (engine_valid),
-      .o_sum        (engine_sum),
-      .o_present    (engine_present),
-      .o_update     (engine_update)
+      .i_clk       (clk),
+      .i_rst_n     (rst_n && !abort),
+      .i_a_valid   (ce_valid || ce_load_valid),
+      .i_a         (engine_a),
+      .i_a_present (4'hF),
+      .i_b_valid   (ce_valid || ce_load_valid),
+      .i_b         (engine_b),
+      .i_b_present (4'hF),
+      .i_ctl_valid (ce_valid),
+      .i_ctl       (ce_ctl),
+      .i_load_valid(ce_load_valid),
+      .i_load      (ce_load),
+      .o_valid     (engine_valid),
+      .o_sum       (engine_sum),
+      .o_present   (engine_present),
+      .o_update    (engine_update)
   );
 
   task automatic fail(string message);
@@ -440,18 +451,18 @@ module tb_fnp_cmd;
   int max_in_flight;
   int conflicts_checked;
 
-  task automatic record_issue(int index);
+  task automatic record_issue(int index, int at);
     if (issue_time.exists(index)) begin
       fail($sformatf("command %0d issued twice", index));
     end
-    issue_time[index] = cycle;
+    issue_time[index] = at;
     issue_order.push_back(index);
     in_flight++;
     if (in_flight > max_in_flight) max_in_flight = in_flight;
     for (int earlier = 0; earlier < index; earlier++) begin
       if (prog_kind.exists(earlier) && prog_kind[earlier] != 0 && conflicts(earlier, index)) begin
         conflicts_checked++;
-        if (!done_time.exists(earlier)) begin
+        if (!done_time.exists(earlier) || done_time[earlier] > at) begin
           fail($sformatf("command %0d issued before conflicting command %0d retired", index, earlier
                ));
         end
@@ -580,7 +591,7 @@ module tb_fnp_cmd;
         item.due = cycle + (dma_latency.exists(item.index) ? dma_latency[item.index] :
                             2 + $urandom_range(dma_latency_max));
         load_pending.push_back(item);
-        record_issue(item.index);
+        record_issue(item.index, cycle);
         if (load_cmd.xfer.dram_addr != 40'(item.index)) begin
           fail($sformatf(
                "load %0d carries the command of index %0d", item.index, load_cmd.xfer.dram_addr));
@@ -597,7 +608,7 @@ module tb_fnp_cmd;
         item.due = cycle + (dma_latency.exists(item.index) ? dma_latency[item.index] :
                             2 + $urandom_range(dma_latency_max));
         store_pending.push_back(item);
-        record_issue(item.index);
+        record_issue(item.index, cycle);
         if (store_cmd.xfer.dram_addr != 40'(item.index)) begin
           fail($sformatf(
                "store %0d carries the command of index %0d", item.index, store_cmd.xfer.dram_addr));
@@ -685,7 +696,7 @@ module tb_fnp_cmd;
         item.due = vpu_last_due;
         vpu_pending.push_back(item);
         vpu_tag_of[item.index] = item.tag;
-        record_issue(item.index);
+        record_issue(item.index, cycle);
         check_vpu(vpu_cmd);
       end
       vpu_ready <= !vpu_hold && $urandom_range(3) != 0;
@@ -777,14 +788,37 @@ module tb_fnp_cmd;
   int contracts_started;
   int running_contracts[$];
   int landing_contracts[$];
-  int step_time[$];
-  operand_step_t step_a_seen[$];
-  operand_step_t step_b_seen[$];
-  localparam int STEP_FIELDS = 33;
+  localparam int STEP_FIELDS = 36;
+  localparam int SLOT_FIELD = 10;
+  localparam int KIND_FIELD = 33;
+  localparam int NUMBER_FIELD = 34;
+  localparam int MODE_FIELD = 35;
 
-  int expected_step[$][STEP_FIELDS];
+  int preloads_beside;
+  int preloads_alone;
+
+  // Steps on each network, until the engine control of their step arrives
+  typedef struct {
+    int at;
+    operand_step_t step;
+    bit invalidate;
+  } net_record_s;
+
+  net_record_s a_records[$];
+  net_record_s b_records[$];
+
+  // Expected steps of each issue port, and what each command has issued
+  int expected_compute[$][STEP_FIELDS];
+  int expected_preload[$][STEP_FIELDS];
   int steps_checked;
   int invalidates;
+  bit command_preload[int];
+  mode_e command_mode[int];
+  logic [SLOTS-1:0] command_slots[int];
+  int command_steps[int];
+  int command_issued[int];
+  int command_last[int];
+  int slot_last[int];
 
   int predicted_time[$];
   int predicted_row[$];
@@ -804,9 +838,12 @@ module tb_fnp_cmd;
     row_time[row] = at;
   endtask
 
-  task automatic check_step(operand_step_t a, operand_step_t b, ce_ctl_t ctl);
+  // The operand that a step does not use has no network step, so its fields are not compared
+  task automatic check_step(operand_step_t a, operand_step_t b, ce_ctl_t ctl, bit preload,
+                            bit uses_a, bit uses_b, output int number);
     int seen[STEP_FIELDS];
     int want[STEP_FIELDS];
+    number = -1;
     seen = '{
         int'(a.install),
         int'(a.entry),
@@ -840,18 +877,98 @@ module tb_fnp_cmd;
         int'(ctl.update.pair),
         int'(ctl.update.pair_second),
         int'(ctl.update.segments_log2),
-        int'(ctl.update.segment_stride)
+        int'(ctl.update.segment_stride),
+        int'(preload),
+        -1,
+        int'(ctl.mode)
     };
-    if (expected_step.size() == 0) begin
+    if (preload ? expected_preload.size() == 0 : expected_compute.size() == 0) begin
       return;
     end
-    want = expected_step[0];
-    expected_step.delete(0);
+    if (preload) begin
+      want = expected_preload[0];
+      expected_preload.delete(0);
+    end else begin
+      want = expected_compute[0];
+      expected_compute.delete(0);
+    end
+    number = want[NUMBER_FIELD];
+    seen[NUMBER_FIELD] = number;
+    for (int field = 0; field < 5; field++) begin
+      if (!uses_a) seen[field] = want[field];
+      if (!uses_b) seen[5+field] = want[5+field];
+    end
+    for (int field = 0; field < 3; field++) begin
+      if (!uses_a) seen[21+field] = want[21+field];
+      if (!uses_b) seen[24+field] = want[24+field];
+    end
     if (seen != want) begin
       fail($sformatf("step %0d: seen %p, expected %p", steps_checked, seen, want));
     end
     steps_checked++;
   endtask
+
+  // The record of a step's network part, taken when its engine control arrives
+  task automatic take_record(ref net_record_s records[$], input bit uses, input string name,
+                             ref operand_step_t step, ref bit invalidate);
+    invalidate = 1'b0;
+    if (!uses) return;
+    if (records.size() == 0 || cycle - records[0].at != DNET_LATENCY) begin
+      fail($sformatf(
+           "engine control without a network %s step DNET_LATENCY before it (%0d)",
+           name,
+           (records.size() != 0) ? records[0].at : -1
+           ));
+      return;
+    end
+    step = records[0].step;
+    invalidate = records[0].invalidate;
+    void'(records.pop_front());
+  endtask
+
+  // Index order between the two ports. A compute command starts after the last
+  // step of every earlier preload, and a preload step of slot s after the last
+  // step of every earlier compute command that reads s, late enough that the
+  // last read of its PEs comes no later than the write: PE line p is read 4p
+  // cycles after a step of the preload's mode, and the preload's PEs up to 12
+  // cycles after a step of the other mode.
+  task automatic check_port_order(int number, bit preload, mode_e mode, int slot, int pe, int at);
+    if (number < 0) return;
+    foreach (command_steps[other]) begin
+      if (preload && other < number && !command_preload[other] && command_slots[other][slot]
+          && slot_last.exists(
+              4 * other + slot
+          ) && slot_last[4*other+slot] + ((command_mode[other] == mode) ? 4 * pe : 12) > at) begin
+        fail($sformatf(
+             "preload of slot %0d, PE line %0d, at %0d while command %0d still reads it (at %0d)",
+             slot,
+             pe,
+             at,
+             other,
+             slot_last[4*other+slot]
+             ));
+      end
+      if (other < number && command_preload[other] != preload
+          && (preload ? command_slots[other][slot] || command_mode[other] != mode
+                        : command_issued[number] == 0)
+          && (command_issued[other] != command_steps[other] || command_last[other] >= at)) begin
+        fail($sformatf(
+             "%s step of command %0d at %0d before the last step of command %0d (%0d of %0d steps, last at %0d)",
+             preload ? "preload" : "compute",
+             number,
+             at,
+             other,
+             command_issued[other],
+             command_steps[other],
+             command_last[other]
+             ));
+      end
+    end
+    command_issued[number]++;
+    command_last[number] = at;
+    if (!preload) slot_last[4*number+slot] = at;
+  endtask
+
 
   // An abort drops the work of the engines and the accumulation memory, as those units do
   always @(posedge clk) begin
@@ -866,9 +983,8 @@ module tb_fnp_cmd;
       landed_due.delete();
       landed_due_tag.delete();
       credit_due.delete();
-      step_time.delete();
-      step_a_seen.delete();
-      step_b_seen.delete();
+      a_records.delete();
+      b_records.delete();
       predicted_time.delete();
       predicted_row.delete();
       running_contracts.delete();
@@ -891,29 +1007,63 @@ module tb_fnp_cmd;
           void'(predicted_row.pop_front());
         end
       end
-      if (invalidate && !abort) begin
-        invalidates++;
-        if (contract_order.size() != 0) begin
-          record_issue(contract_order[contracts_started]);
-          running_contracts.push_back(contract_order[contracts_started]);
-          contracts_started++;
-        end
+      // A record left from an earlier cycle had no engine control
+      if (a_records.size() != 0 && cycle - a_records[0].at > DNET_LATENCY) begin
+        fail("network A step without engine control");
+        void'(a_records.pop_front());
       end
-      if (step_valid) begin
-        step_time.push_back(cycle);
-        step_a_seen.push_back(step_a);
-        step_b_seen.push_back(step_b);
+      if (b_records.size() != 0 && cycle - b_records[0].at > DNET_LATENCY) begin
+        fail("network B step without engine control");
+        void'(b_records.pop_front());
+      end
+      if (step_a_valid) a_records.push_back('{cycle, step_a, invalidate_a});
+      if (step_b_valid) b_records.push_back('{cycle, step_b, invalidate_b});
+      if (invalidate_a && !step_a_valid) fail("A invalidate without an A step");
+      if (invalidate_b && !step_b_valid) fail("B invalidate without a B step");
+      if (ce_load_valid) begin
+        automatic operand_step_t a = '0;
+        automatic operand_step_t b = '0;
+        automatic bit a_invalidate;
+        automatic bit b_invalidate;
+        automatic int number;
+        if (ce_load.kind != STEP_PRELOAD || ce_load.mode == MODE_OS)
+          fail("preload port with a compute or OS step");
+        take_record(a_records, ce_load.mode == MODE_IS, "A", a, a_invalidate);
+        take_record(b_records, ce_load.mode == MODE_WS, "B", b, b_invalidate);
+        check_step(a, b, ce_load, 1'b1, ce_load.mode == MODE_IS, ce_load.mode == MODE_WS, number);
+        check_port_order(number, 1'b1, ce_load.mode, int'(ce_load.slot), int'(ce_load.pe_index),
+                         cycle - DNET_LATENCY);
+        if (ce_valid) preloads_beside++;
+        else preloads_alone++;
+        if ((a_invalidate || b_invalidate) && !abort) begin
+          invalidates++;
+          if (contract_order.size() != 0) begin
+            record_issue(contract_order[contracts_started], cycle - DNET_LATENCY);
+            contracts_started++;
+          end
+        end
       end
       if (ce_valid) begin
+        automatic operand_step_t a = '0;
+        automatic operand_step_t b = '0;
+        automatic bit a_invalidate;
+        automatic bit b_invalidate;
+        automatic int number;
+        if (ce_ctl.kind != STEP_COMPUTE) fail("compute port with a preload step");
         if (ce_ctl.update.last) contract_tag_seen.push_back(ce_ctl.update.tag);
-        if (step_time.size() == 0 || cycle - step_time[0] != DNET_LATENCY) begin
-          fail($sformatf(
-               "engine control not DNET_LATENCY after its step (%0d)",
-               (step_time.size() != 0) ? step_time[0] : -1
-               ));
+        take_record(a_records, ce_ctl.mode != MODE_IS, "A", a, a_invalidate);
+        take_record(b_records, ce_ctl.mode != MODE_WS, "B", b, b_invalidate);
+        check_step(a, b, ce_ctl, 1'b0, ce_ctl.mode != MODE_IS, ce_ctl.mode != MODE_WS, number);
+        check_port_order(number, 1'b0, ce_ctl.mode, int'(ce_ctl.slot), 0, cycle - DNET_LATENCY);
+        compute_issued(number, cycle - DNET_LATENCY);
+        if ((a_invalidate || b_invalidate) && !abort) begin
+          invalidates++;
+          if (contract_order.size() != 0) begin
+            record_issue(contract_order[contracts_started], cycle - DNET_LATENCY);
+            running_contracts.push_back(contract_order[contracts_started]);
+            contracts_started++;
+          end
         end
-        check_step(step_a_seen.pop_front(), step_b_seen.pop_front(), ce_ctl);
-        void'(step_time.pop_front());
         if (ce_ctl.mode == MODE_OS) begin
           if (cycle - slot_time[ce_ctl.slot] < SLOTS)
             fail($sformatf("slot %0d reused", ce_ctl.slot));
@@ -935,7 +1085,7 @@ module tb_fnp_cmd;
               end
             end
           end
-        end else if (ce_ctl.kind == STEP_COMPUTE) begin
+        end else begin
           automatic int at = cycle + CE_CHAIN_LATENCY + RNET_LATENCY;
           automatic bit held = ce_ctl.update.pair && !ce_ctl.update.pair_second;
           arrival(int'(ce_ctl.update.row), at, held);
@@ -1044,41 +1194,47 @@ module tb_fnp_cmd;
 
   always @(posedge clk) begin
     if (rst_n && mac_busy) mac_busy_cycles++;
-    if (rst_n && ce_valid && ce_ctl.kind == STEP_COMPUTE) compute_steps++;
+    if (rst_n && ce_valid) compute_steps++;
   end
 
   int first_step_cycle;
   int last_step_cycle;
   int steps_issued;
+  int last_step_number;
 
-  // Idle cycles between the last step of a command and the first of the next
+  // Idle cycles between the last compute step of a command and the first of
+  // the next, in total and one by one
   int boundary_gaps;
+  int gap_seen[$];
+  int gap_expected[$];
 
-  always @(posedge clk) begin
-    if (rst_n && step_valid) begin
-      if (steps_issued != 0 && invalidate) begin
-        boundary_gaps += cycle - last_step_cycle - 1;
-        if ($test$plusargs("show_gaps") && cycle - last_step_cycle > 1)
-          $display("gap of %0d at %0d", cycle - last_step_cycle - 1, cycle);
-      end
-      if (steps_issued == 0) first_step_cycle = cycle;
-      last_step_cycle = cycle;
-      steps_issued++;
+  task automatic compute_issued(int number, int at);
+    if (steps_issued != 0 && number != last_step_number) begin
+      boundary_gaps += at - last_step_cycle - 1;
+      gap_seen.push_back(at - last_step_cycle - 1);
+      if ($test$plusargs("show_gaps") && at - last_step_cycle > 1)
+        $display("gap of %0d at %0d", at - last_step_cycle - 1, at);
     end
-  end
+    if (steps_issued == 0) first_step_cycle = at;
+    last_step_cycle  = at;
+    last_step_number = number;
+    steps_issued++;
+  endtask
 
   task automatic test_steps();
     bit loaded;
     int total;
     int min_rate;
     int max_gaps;
+    int max_alone;
     read_case(loaded);
     if (!loaded) return;
-    total = expected_step.size();
+    total = expected_compute.size() + expected_preload.size();
     if (total == 0) fail("case file holds no steps");
     start_ring(1024, program_length);
     wait_idle(TIMEOUT);
-    if (expected_step.size() != 0) fail($sformatf("%0d steps never issued", expected_step.size()));
+    if (expected_compute.size() + expected_preload.size() != 0)
+      fail($sformatf("%0d steps never issued", expected_compute.size() + expected_preload.size()));
     if (expected_fa.size() != 0 || expected_fb.size() != 0) fail("block fetches missing");
     if (mac_busy_cycles != compute_steps) begin
       fail($sformatf(
@@ -1087,9 +1243,22 @@ module tb_fnp_cmd;
     if (predicted_time.size() != 0)
       fail($sformatf("%0d engine outputs missing", predicted_time.size()));
     if (prec != prec_cfg_t'(8'h40)) fail($sformatf("PREC shows %h after CONFIG", prec));
-    $display("steps checked: %0d of %0d, %0d issued in %0d cycles, %0d idle between commands",
-             steps_checked, total, steps_issued, last_step_cycle - first_step_cycle + 1,
-             boundary_gaps);
+    $display(
+        "steps checked: %0d of %0d, %0d compute steps in %0d cycles, %0d idle between commands",
+        steps_checked, total, steps_issued, last_step_cycle - first_step_cycle + 1, boundary_gaps);
+    $display("preload steps: %0d beside a compute step, %0d alone", preloads_beside,
+             preloads_alone);
+    if (gap_expected.size() != 0) begin
+      $display("idle cycles at each command boundary: %p, expected %p", gap_seen, gap_expected);
+      if (gap_seen != gap_expected) fail("idle cycles between commands differ from the expected");
+    end
+    if ($value$plusargs("max_alone=%d", max_alone) && preloads_alone > max_alone) begin
+      fail($sformatf(
+           "%0d preload steps without a compute step beside them, at most %0d allowed",
+           preloads_alone,
+           max_alone
+           ));
+    end
     if ($value$plusargs("max_boundary_gaps=%d", max_gaps) && boundary_gaps > max_gaps) begin
       fail($sformatf(
            "%0d idle cycles between commands, at most %0d allowed", boundary_gaps, max_gaps));
@@ -1459,13 +1628,16 @@ module tb_fnp_cmd;
   task automatic test_abort();
     bit loaded;
     int waited = 0;
+    int abort_at;
     read_case(loaded);
     if (!loaded) return;
-    expected_step.delete();
+    expected_compute.delete();
+    expected_preload.delete();
     expected_fa.delete();
     expected_fb.delete();
+    if (!$value$plusargs("abort_at=%d", abort_at)) abort_at = 300;
     start_ring(1024, program_length);
-    repeat (300) @(posedge clk);
+    repeat (abort_at) @(posedge clk);
     abort_set <= 1'b1;
     @(posedge clk);
     abort_set <= 1'b0;
@@ -1482,6 +1654,47 @@ module tb_fnp_cmd;
     ctrl_clear <= 1'b0;
     repeat (10) @(posedge clk);
     if (!idle || abort_done || aborting || stopped) fail("not idle after clear");
+    if ($test$plusargs("rerun")) abort_rerun();
+  endtask
+
+  // The same program again after the abort, from a tail moved past the cut
+  // one. Every count that orders compute and preload steps must start afresh,
+  // or a ticket of an aborted command would hold a step forever.
+  task automatic abort_rerun();
+    bit loaded;
+    int base;
+    base = published;
+    command_steps.delete();
+    command_issued.delete();
+    command_last.delete();
+    command_slots.delete();
+    command_preload.delete();
+    command_mode.delete();
+    slot_last.delete();
+    gap_seen.delete();
+    steps_issued = 0;
+    read_case(loaded);
+    if (!loaded) return;
+    for (int index = 0; index < program_length; index++) begin
+      ring_mem[base+index] = ring_mem[index];
+    end
+    tail_write <= 1'b1;
+    tail_wdata <= cmd_index_t'(base);
+    @(posedge clk);
+    tail_write <= 1'b0;
+    publish(base + program_length);
+    @(posedge clk);
+    enable <= 1'b1;
+    wait_idle(TIMEOUT);
+    if (expected_compute.size() + expected_preload.size() != 0)
+      fail($sformatf(
+           "%0d steps never issued after the abort",
+           expected_compute.size() + expected_preload.size()
+           ));
+    if (expected_fa.size() != 0 || expected_fb.size() != 0)
+      fail("block fetches missing after the abort");
+    $display("after the abort: %0d compute steps, %0d preload steps beside compute steps",
+             steps_issued, preloads_beside);
   endtask
 
   // A CONTRACT at the head waits for a slow load, with nothing else to contract
@@ -1532,7 +1745,7 @@ module tb_fnp_cmd;
       publish(program_length);
       while (!(fetch_a_valid && fetch_a_ready)) @(posedge clk);
       request_at = cycle;
-      while (!step_valid) @(posedge clk);
+      while (!(step_a_valid || step_b_valid)) @(posedge clk);
       start[run] = cycle - request_at;
       wait_idle(TIMEOUT);
       $display("blocks staged %0d cycles after the request: first step after %0d",
@@ -1881,7 +2094,27 @@ module tb_fnp_cmd;
         prog_kind[slot] = 0;
       end else if (kind == "S") begin
         scan_step(line, values);
-        expected_step.push_back(values);
+        index = values[NUMBER_FIELD];
+        if (!command_steps.exists(index)) begin
+          command_steps[index]  = 0;
+          command_issued[index] = 0;
+          command_last[index]   = -1;
+          command_slots[index]  = '0;
+        end
+        command_steps[index]++;
+        command_preload[index] = values[KIND_FIELD] != 0;
+        command_mode[index] = mode_e'(values[MODE_FIELD]);
+        if (values[KIND_FIELD] == 0 && values[MODE_FIELD] != int'(MODE_OS)) begin
+          command_slots[index][values[SLOT_FIELD]] = 1'b1;
+        end
+        if (values[KIND_FIELD] != 0) begin
+          expected_preload.push_back(values);
+        end else begin
+          expected_compute.push_back(values);
+        end
+      end else if (kind == "G") begin
+        void'($sscanf(line, "G %d", value));
+        gap_expected.push_back(value);
       end else if (kind == "FA") begin
         void'($sscanf(line, "FA %d", slot));
         expected_fa.push_back(slot);

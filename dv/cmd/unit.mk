@@ -13,6 +13,9 @@ CMD_VLT      := order fetch_error barrier codes retail vector_nan vector_abort s
 CMD_TESTS := $(foreach seed,$(CMD_SEEDS),cmd_steps_$(seed)_sim cmd_steps_late_$(seed)_sim) \
              cmd_steps_small_sim cmd_abort_sim cmd_dense_os_sim cmd_dense_ws_sim \
              cmd_gapless_os_sim cmd_gapless_ws_sim cmd_fields_sim cmd_fields_small_sim \
+             cmd_b2b_ws_sim cmd_b2b_is_sim cmd_preload_order_sim cmd_steps_mode_sim \
+             cmd_preload_cross_sim cmd_abort_preload_sim \
+             cmd_b2b_ws_vlt cmd_steps_mode_vlt \
              $(addprefix cmd_,$(addsuffix _sim,$(CMD_DIRECTED))) \
              cmd_steps_1_vlt cmd_steps_small_vlt cmd_abort_vlt \
              $(foreach seed,$(CMD_SEEDS),cmd_vector_$(seed)_sim) cmd_vector_order_sim \
@@ -36,6 +39,10 @@ cmd-cases:
 	$(PYTHON) dv/cmd/step_model.py --out $(CMD_BUILD)/gapless_ws.txt --seed 9 --dense --mode 1 --aligned
 	$(PYTHON) dv/cmd/step_model.py --out $(CMD_BUILD)/fields.txt --fields
 	$(PYTHON) dv/cmd/step_model.py --out $(CMD_BUILD)/fields_small.txt --fields --lanes 16
+	$(PYTHON) dv/cmd/step_model.py --out $(CMD_BUILD)/b2b_ws.txt --stationary b2b --mode 1
+	$(PYTHON) dv/cmd/step_model.py --out $(CMD_BUILD)/b2b_is.txt --stationary b2b --mode 2
+	$(PYTHON) dv/cmd/step_model.py --out $(CMD_BUILD)/modes.txt --stationary modes
+	$(PYTHON) dv/cmd/step_model.py --out $(CMD_BUILD)/cross.txt --stationary cross
 
 define cmd_steps_rules
 test-cmd_steps_$(1)_sim: cmd-cases
@@ -70,6 +77,38 @@ test-cmd_gapless_os_sim: cmd-cases
 
 test-cmd_gapless_ws_sim: cmd-cases
 	$(call sim_test,cmd_gapless_ws_sim,$(CMD_TB),tb_fnp_cmd,9,+test=steps +steady +max_boundary_gaps=0 +cases=$(CMD_BUILD)/gapless_ws.txt)
+
+# Preload and compute pairs on slots 0 and 1 and slots 2 and 3 in turn. After
+# the first pair every preload step runs beside a compute step, and compute
+# steps issue in every cycle.
+CMD_B2B_ARGS := +test=steps +steady +max_boundary_gaps=0 +min_rate=100 +max_alone=8
+
+test-cmd_b2b_ws_sim: cmd-cases
+	$(call sim_test,cmd_b2b_ws_sim,$(CMD_TB),tb_fnp_cmd,3,$(CMD_B2B_ARGS) +cases=$(CMD_BUILD)/b2b_ws.txt)
+
+test-cmd_b2b_is_sim: cmd-cases
+	$(call sim_test,cmd_b2b_is_sim,$(CMD_TB),tb_fnp_cmd,4,$(CMD_B2B_ARGS) +cases=$(CMD_BUILD)/b2b_is.txt)
+
+test-cmd_b2b_ws_vlt: cmd-cases
+	$(call vlt_test,cmd_b2b_ws_vlt,$(CMD_TB),tb_fnp_cmd,3,$(CMD_B2B_ARGS) +cases=$(CMD_BUILD)/b2b_ws.txt)
+
+# The same pairs with late blocks, so that a compute command may wait with no
+# step in flight while the preload of its slots waits for it
+test-cmd_preload_order_sim: cmd-cases
+	$(call sim_test,cmd_preload_order_sim,$(CMD_TB),tb_fnp_cmd,5,+test=steps +late +cases=$(CMD_BUILD)/b2b_ws.txt)
+
+# Preloads into the slots of the compute command before them, in the other
+# mode, with blocks that arrive at once
+test-cmd_preload_cross_sim: cmd-cases
+	$(call sim_test,cmd_preload_cross_sim,$(CMD_TB),tb_fnp_cmd,7,+test=steps +steady +cases=$(CMD_BUILD)/cross.txt)
+
+# OS, WS, IS and OS compute with the preloads ahead, each boundary at the
+# idle cycles of the specification
+test-cmd_steps_mode_sim: cmd-cases
+	$(call sim_test,cmd_steps_mode_sim,$(CMD_TB),tb_fnp_cmd,6,+test=steps +steady +cases=$(CMD_BUILD)/modes.txt)
+
+test-cmd_steps_mode_vlt: cmd-cases
+	$(call vlt_test,cmd_steps_mode_vlt,$(CMD_TB),tb_fnp_cmd,6,+test=steps +steady +cases=$(CMD_BUILD)/modes.txt)
 
 # One directed CONTRACT per field rule, at the full and the layout size
 test-cmd_fields_sim: cmd-cases
@@ -108,6 +147,11 @@ test-cmd_vector_order_vlt: cmd-vector-cases
 
 test-cmd_abort_sim: cmd-cases
 	$(call sim_test,cmd_abort_sim,$(CMD_TB),tb_fnp_cmd,1,+test=abort +cases=$(CMD_BUILD)/steps_1.txt)
+
+# Abort with a compute command and a preload in flight, then the same
+# preloads and compute commands again
+test-cmd_abort_preload_sim: cmd-cases
+	$(call sim_test,cmd_abort_preload_sim,$(CMD_TB),tb_fnp_cmd,8,+test=abort +rerun +abort_at=150 +cases=$(CMD_BUILD)/b2b_ws.txt)
 
 test-cmd_abort_vlt: cmd-cases
 	$(call vlt_test,cmd_abort_vlt,$(CMD_TB),tb_fnp_cmd,2,+test=abort +cases=$(CMD_BUILD)/steps_2.txt)
