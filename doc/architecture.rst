@@ -717,14 +717,23 @@ and 3 (c2), compute on 2 and 3 (c3) and preload of 0 and 1 (c4), c2 runs
 alongside c1, but c4 waits for the last step of c1 even while c1 waits for
 a late block and has no step in flight. The counters are 4 bits wide,
 because at most eight commands are in the scoreboard between dispatch and
-retirement.
+retirement. A CTRL clear and an abort set every count back to zero, together
+with the staging credits, the hold-entry tags and the queues of both paths,
+because a ticket that counted an aborted command would otherwise hold its
+step forever.
 
 The compute issue stage also keeps, per slot, the cycles until the last
-issued compute step that reads it has read PE row (or column) 3. A preload
-step that writes PE row (column) ``p`` issues when that count is at most
-``(PE_DIM - 1 - p) * MAC_LATENCY``, since row ``p`` of that compute step
-is read ``p * MAC_LATENCY`` cycles after its issue and a write in the
-cycle of the read still lets the read see the old value.
+issued compute step that reads it has read PE row (or column) 3, and the
+mode of that step. A preload step that writes PE row (column) ``p`` issues
+when that count is at most ``(PE_DIM - 1 - p) * MAC_LATENCY`` if the step
+was of the preload's own mode, since row ``p`` of that compute step is read
+``p * MAC_LATENCY`` cycles after its issue and a write in the cycle of the
+read still lets the read see the old value. If the step was of the other
+mode, the count must be zero. An IS preload of column ``p`` writes the PEs
+``(0..3, p)``, and a WS step reads PE row ``i`` ``4i`` cycles after its
+issue, so it reads one of those PEs in every line up to row 3. Such a
+preload follows a WS compute command on the A network anyway, so the wait
+overlaps its block fetch.
 
 A compute command takes, as its ticket, the count of preloads dispatched
 before it, and its first step issues only when the count of finished

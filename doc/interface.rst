@@ -656,7 +656,9 @@ software keeps the two apart by slots (for example, computing on slots 0 and
 1 while slots 2 and 3 are preloaded). A preload waits for the last step of
 every earlier compute command that uses its operand's network (OS and IS
 compute for a WS preload, OS and WS compute for an IS preload), and a
-compute command waits for the last step of every earlier preload.
+compute command waits for the last step of every earlier preload. An abort
+drops every preload and compute command that has not finished, so after the
+restart no step waits for one of them.
 
 Mode changes. With its blocks fetched and its stationary operands preloaded,
 the first compute step of a new mode issues in the cycle after the last step
@@ -796,13 +798,15 @@ Counters
 --------
 
 ``MAC_BUSY`` counts cycles in which a compute step is issued to the engines.
-``CONFLICT`` counts cycles in which the compute or the preload issue port
-has a step ready except for an operand whose fetch lost a bank to any
-requester, the fetch port's own collisions included. ``DMA_STALL`` counts
-cycles in which the contraction queue is empty while the scoreboard head is
-a ``CONTRACT`` waiting on a DMA command, plus cycles in which an issue port
-waits for an operand whose fetch lost a bank to a DMA port. A cycle that
-fits both of the last two counts only as a DMA stall.
+``CONFLICT`` counts cycles in which the issue stage has a compute step ready
+except for an operand whose fetch lost a bank to any requester, the fetch
+port's own collisions included, or except for an earlier preload whose next
+step waits for such an operand. ``DMA_STALL`` counts cycles in which the
+contraction queue is empty while the scoreboard head is a ``CONTRACT``
+waiting on a DMA command, plus cycles of the same two kinds in which the
+operand lost a bank to a DMA port. A cycle that fits both counts only as a
+DMA stall. A preload that waits for a block beside issuing compute steps
+costs no MAC cycle and is not counted.
 
 Utilization. The MAC utilization of a measured window is the work's own
 multiply-accumulates divided by 512 times the window's ``CYCLES``. For one
