@@ -1,5 +1,6 @@
 fnp_cover_decode.sv
 fnp_cover_scoreboard.sv
+fnp_cover_issue.sv
 fnp_cover_dnet.sv
 fnp_cover_rnet.sv
 fnp_cover_acc.sv

@@ -25,6 +25,15 @@ bind fnp_cmd_scoreboard fnp_cover_scoreboard #(
     .i_b_transpose_log2(o_contract.setup.b_route.transpose_log2)
 );
 
+bind fnp_cmd fnp_cover_issue u_cover_issue (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_compute_valid(o_ce_valid),
+    .i_compute_mode (o_ce_ctl.mode),
+    .i_preload_valid(o_ce_load_valid),
+    .i_engines_busy (issue_busy)
+);
+
 bind fnp_dnet fnp_cover_dnet #(
     .LANES(LANES)
 ) u_cover_dnet (
