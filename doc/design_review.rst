@@ -12,11 +12,11 @@ reviewed after their RTL was written (rows 38 to 44). The re-pipelining of
 the vector unit, the accumulation memory and the unified memory for the
 clock, the sequencer's idle-start floor and the abort of the distribution
 networks and fetch ports were reviewed before their RTL was taken in
-(rows 45 to 51). Each row below is a fault that was shown with a concrete
+(rows 45 to 51), and so were the preload path and the mode changes of the
+engine tiling (rows 52 to 54). Each row below is a fault that was shown with a concrete
 case, the fix now in the specification (for rows 27 to 37, in the plan of
 the architecture document's section "Engine tiling"), and
-the test or run that covers it. Tests of parts of the engine tiling that are
-not built (the preload expander and mode changes without draining) are marked
+the test or run that covers it. Tests that are not written yet are marked
 as planned. A target that a covering test misses is
 listed in the known issues of the README.
 
@@ -168,12 +168,12 @@ listed in the known issues of the README.
      - WS: c1 computes on slots 0 and 1 for 64 steps, c2 preloads slots 2 and 3, c3 computes on them, c4 preloads slots 0 and 1. c1 waits 20 cycles for a late A block at step 40 with no step in flight, c4's preload of slot 0 issues, and steps 40 to 63 of c1 use the next set's B.
      - high
      - A preload step of slot ``s`` issues only after every earlier compute command that reads ``s`` has issued its last step. The decoder derives the slots each compute command reads and keeps, per slot, the index of the last one.
-     - planned ``cmd_preload_order_sim`` (that sequence with the A block of step 40 held back 20 cycles, the first step of c4 checked after the last step of c1), planned ``top_preload_order`` (the same, results against the model)
+     - ``cmd_preload_order_sim`` (pairs on slots 0 and 1 and slots 2 and 3 in turn with blocks up to 60 cycles late, every preload step checked after the last step of each earlier compute command that reads its slot), ``cmd_steps_1_sim`` to ``_3`` and ``cmd_steps_late_1_sim`` to ``_3`` (the same check on 40 random commands with preloads), ``cmd_b2b_ws_sim``, ``cmd_b2b_is_sim``; the top-level case with results against the model is planned
    * - 29
      - An OS ``CONTRACT`` that holds each B block over four slots, then a WS preload: the preload issues in the cycle of an OS step and both drive the B network, the preload empties B hold entries that the OS expander counts on, and the next OS step pops the preload's block from the staging queue. IS compute with a WS preload and WS compute with an IS preload meet the same way.
      - high
      - On each distribution network the block requests, staging entries, hold-entry invalidates and steps follow command index order. A preload overlaps only compute commands of its own mode, which use the other network, and otherwise waits in its expander and at issue for every earlier command on its network.
-     - planned ``top_preload_mixed`` (OS with B held over four slots then a WS preload and compute, IS compute then a WS preload, WS compute then an IS preload, results against the model), planned assertion in ``fnp_cmd_issue`` that no cycle issues two steps on one network, on in every top-level test
+     - Assertions ``a_one_path_a`` and ``a_one_path_b`` in ``fnp_cmd`` (requests, blocks and steps of one network never on both paths) and ``a_networks_apart`` in ``fnp_cmd_dispatch``, on in every unit and top-level test; ``cmd_steps_1_sim`` to ``_3`` (random OS, WS and IS compute and preloads, every block fetch of each network checked in index order); ``cmd_steps_mode_sim``; the top-level case ``top_preload_mixed`` with results against the model is planned
    * - 30
      - Every step fetching a new A and B block with the step and staging queues 32 deep: transposed strides 2, 17, 31 and 33 stall 3.9% to 4.2% against 0 at plain stride 2, and transposed stride 44 9.0%. The first-block rule evens out only the start of a command.
      - medium
@@ -193,7 +193,7 @@ listed in the known issues of the README.
      - An OS step at cycle t and a WS step at t + 1 are both in PE (0, j)'s four-stage MAC. The OS result must return to the slot accumulator and the WS result go to PE row 1 with an addend of 0, but the engine's mode is one register.
      - medium
      - A WS or IS step follows an OS step after ``MAC_LATENCY - 1`` (3) idle cycles, so every operation in an engine's MAC runs in one mode. The planning model counts the gap.
-     - Not built in this revision: a mode change still waits for the engines to empty, so the case cannot arise. Planned ``ce_sim`` case (OS then WS and OS then IS at the smallest gap, against the model) and ``cmd_steps_mode_sim`` (issue cycles after an OS step checked) for when it is built
+     - Built without the gap: the engine has no mode register, and every MAC operation takes its mode and slot from its own step in the step history, so WS or IS follows OS at once. ``cmd_steps_mode_sim`` and ``cmd_steps_mode_vlt`` (OS, WS, IS and OS back to back with 0, 12 and 12 idle cycles, a real engine on the control stream) with assertion ``a_pe_once`` in ``fnp_ce`` (no PE takes two operations in a cycle); the ``ce_sim`` case at the smallest gap is not written
    * - 34
      - IS with ``Er = Ec = 2`` and ``ec`` always lowest gives reduced lanes ``(i, ec, er)``, so the first 8-lane segment mixes rows 0 to 3 of column 0 with rows 0 to 3 of column 1.
      - low
@@ -284,3 +284,18 @@ listed in the known issues of the README.
      - medium
      - The unified memory raises ``o_fetch_idle`` once neither fetch port holds a request, a tag or an outgoing block, and the sequencer's abort waits for it beside the accumulation memory's quiet flag.
      - Assertion ``a_no_block_after_fetch_idle`` in the unified memory (a copy without the outstanding-tag term fails ``umem4_sim`` with it), ``umem_sim``, ``umem4_sim``, ``top_abort_traffic``, ``top_vector_abort``, ``top_abort_rerun``. A top-level case that clears ABORT at once while a fetch block is held back by bank conflicts is planned.
+   * - 52
+     - c1 is a WS compute on slot 0 whose last step issues in cycle u, and c2 an IS preload of slot 0 right after it. c2 follows c1 on the A network, fetches its block in about 9 cycles and writes PE column 0 of slot 0 at about u + 9, which the per-slot rule allows for any column, but c1's last step reads PE (3, 0) at u + 12 and gets the IS value.
+     - high
+     - The issue stage keeps the mode of the last step that reads each slot. A preload of the other mode waits until that step has read PE line 3 (the count is zero), and one of the same mode keeps the rule of its PE line.
+     - ``cmd_preload_cross_sim`` (WS and IS pairs on slots 0 and 1 in turn, both slots read in the last two steps, blocks at once; without the fix the testbench check and the assertion ``a_preload_after_use`` in ``fnp_ce`` both fail), ``cmd_steps_1_sim`` to ``_3``
+   * - 53
+     - The per-slot counts of dispatched and finished compute commands and the preload counts have no abort rule. A compute on slots 0 and 1 is cut by an abort before its last step, and after the restart a preload of slots 0 and 1 waits for its ticket forever.
+     - medium
+     - A CTRL clear and an abort set every count to zero together with the staging credits, hold-entry tags and queues of both paths, and the specification says that no step waits for a command cut by an abort.
+     - ``cmd_abort_preload_sim`` (abort with a compute on slots 0 and 1 and the next preload of those slots waiting, then the whole program again; with the counts kept through the abort it times out)
+   * - 54
+     - A WS preload waits for a block that lost a bank while WS compute steps issue every cycle beside it, and each of those cycles counts as CONFLICT although no MAC cycle is lost. A compute command that waits for its preload ticket behind such a block is not counted.
+     - low
+     - CONFLICT and the operand part of DMA_STALL count a cycle in which a compute step is ready except for a conflicted operand of its own or for an earlier preload whose next step waits for one.
+     - ``cmd_stall_sim`` and ``top_counters_exact`` unchanged; the preload term has no directed test
