@@ -392,12 +392,15 @@ drain segments with writeback addresses per word, reductions over a lane-bit
 field at positions 0, 2 and ``log2 LANES - g`` with adders in every fold
 stage, the pair fold of the extra stage, 64 writeback entries, the
 invalidate with the first step and the next ``CONTRACT`` taken in the last
-step's cycle. Three parts are not built: the preload expander with its
-issue port and the network and slot orders that go with it, mode changes
-without emptying the engines, and the map of engine output cycles. A WS or
-IS preload therefore still waits for the engines to drain, and
-``make test-top_perf_b2b_ws`` and ``test-top_perf_b2b_is`` miss their
-targets (see the README). Figures called planned come from the planning
+step's cycle, and for WS and IS the preload path beside the compute path
+with the network and slot orders, mode changes without emptying the
+engines and the output compare that stands for the map of engine output
+cycles. Where the built design departs from the reviewed plan, the
+subsections below say so. ``make test-top_perf_b2b_ws`` and
+``test-top_perf_b2b_is`` still miss their targets, by 67 and 18 idle cycles
+(116 and 71 before the preload path), and every one of those cycles is a
+compute step that waits for a writeback credit (see the first bullet under
+"Issue without idle cycles"). Figures called planned come from the planning
 model (``python3 dv/model/fnp_tiling.py``), not from a measurement. What
 the RTL reaches is the figure of ``make test-top_perf_ttlayer``: 92.8%
 combined, 89.2% forward and 94.7% backward, against the planning model's
@@ -612,7 +615,14 @@ The issue stage keeps its rules and loses its waits:
   the row has landed, and the round trip is about 60 cycles, so 64 credits
   cover the tiles in flight down to tiles of 16 cycles
   (``16 * ceil(60 / 16) = 64``). The buffer holds 64 entries of 32 words
-  and their addresses in the 1R1W RAM wrapper. With the untiled plan of the
+  and their addresses in the 1R1W RAM wrapper. That figure holds for OS
+  drains. A WS or IS chain update reaches the reduction network 12 cycles
+  later, and a stream of them that drains a row every step, as in
+  ``make test-top_perf_b2b_is``, needs about 73 credits, so it waits for
+  credits on about one step in eight after the first 64. A trial with 128
+  entries (not taken in) gave 6 idle cycles in that test and 11 in
+  ``test-top_perf_b2b_ws``, where every step also fetches a 16-word A block
+  and the bank load of fetch and writeback together stalls some blocks. With the untiled plan of the
   reference layer, 32 entries instead of 8 took ``make
   test-top_perf_ttlayer`` from 20.7% to 24.9% combined.
 * The invalidate of a command's hold entries is applied in the cycle of its

@@ -168,12 +168,12 @@ listed in the known issues of the README.
      - WS: c1 computes on slots 0 and 1 for 64 steps, c2 preloads slots 2 and 3, c3 computes on them, c4 preloads slots 0 and 1. c1 waits 20 cycles for a late A block at step 40 with no step in flight, c4's preload of slot 0 issues, and steps 40 to 63 of c1 use the next set's B.
      - high
      - A preload step of slot ``s`` issues only after every earlier compute command that reads ``s`` has issued its last step. The decoder derives the slots each compute command reads and keeps, per slot, the index of the last one.
-     - ``cmd_preload_order_sim`` (pairs on slots 0 and 1 and slots 2 and 3 in turn with blocks up to 60 cycles late, every preload step checked after the last step of each earlier compute command that reads its slot), ``cmd_steps_1_sim`` to ``_3`` and ``cmd_steps_late_1_sim`` to ``_3`` (the same check on 40 random commands with preloads), ``cmd_b2b_ws_sim``, ``cmd_b2b_is_sim``; the top-level case with results against the model is planned
+     - ``cmd_preload_order_sim`` (pairs on slots 0 and 1 and slots 2 and 3 in turn with blocks up to 60 cycles late, every preload step checked after the last step of each earlier compute command that reads its slot), ``cmd_steps_1_sim`` to ``_3`` and ``cmd_steps_late_1_sim`` to ``_3`` (the same check on 40 random commands with preloads), ``cmd_b2b_ws_sim``, ``cmd_b2b_is_sim``, ``top_preload_order`` and ``top_preload_inflight`` (results against the model)
    * - 29
      - An OS ``CONTRACT`` that holds each B block over four slots, then a WS preload: the preload issues in the cycle of an OS step and both drive the B network, the preload empties B hold entries that the OS expander counts on, and the next OS step pops the preload's block from the staging queue. IS compute with a WS preload and WS compute with an IS preload meet the same way.
      - high
      - On each distribution network the block requests, staging entries, hold-entry invalidates and steps follow command index order. A preload overlaps only compute commands of its own mode, which use the other network, and otherwise waits in its expander and at issue for every earlier command on its network.
-     - Assertions ``a_one_path_a`` and ``a_one_path_b`` in ``fnp_cmd`` (requests, blocks and steps of one network never on both paths) and ``a_networks_apart`` in ``fnp_cmd_dispatch``, on in every unit and top-level test; ``cmd_steps_1_sim`` to ``_3`` (random OS, WS and IS compute and preloads, every block fetch of each network checked in index order); ``cmd_steps_mode_sim``; the top-level case ``top_preload_mixed`` with results against the model is planned
+     - Assertions ``a_one_path_a`` and ``a_one_path_b`` in ``fnp_cmd`` (requests, blocks and steps of one network never on both paths) and ``a_networks_apart`` in ``fnp_cmd_dispatch``, on in every unit and top-level test; ``cmd_steps_1_sim`` to ``_3`` (random OS, WS and IS compute and preloads, every block fetch of each network checked in index order); ``cmd_steps_mode_sim``, ``top_preload_mix`` and ``top_preload_layout_switch`` (results against the model)
    * - 30
      - Every step fetching a new A and B block with the step and staging queues 32 deep: transposed strides 2, 17, 31 and 33 stall 3.9% to 4.2% against 0 at plain stride 2, and transposed stride 44 9.0%. The first-block rule evens out only the start of a command.
      - medium
@@ -293,7 +293,7 @@ listed in the known issues of the README.
      - The per-slot counts of dispatched and finished compute commands and the preload counts have no abort rule. A compute on slots 0 and 1 is cut by an abort before its last step, and after the restart a preload of slots 0 and 1 waits for its ticket forever.
      - medium
      - A CTRL clear and an abort set every count to zero together with the staging credits, hold-entry tags and queues of both paths, and the specification says that no step waits for a command cut by an abort.
-     - ``cmd_abort_preload_sim`` (abort with a compute on slots 0 and 1 and the next preload of those slots waiting, then the whole program again; with the counts kept through the abort it times out)
+     - ``cmd_abort_preload_sim`` (abort with a compute on slots 0 and 1 and the next preload of those slots waiting, then the whole program again; with the counts kept through the abort it times out), ``top_preload_abort``
    * - 54
      - A WS preload waits for a block that lost a bank while WS compute steps issue every cycle beside it, and each of those cycles counts as CONFLICT although no MAC cycle is lost. A compute command that waits for its preload ticket behind such a block is not counted.
      - low

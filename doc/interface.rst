@@ -660,16 +660,18 @@ compute command waits for the last step of every earlier preload. An abort
 drops every preload and compute command that has not finished, so after the
 restart no step waits for one of them.
 
-Mode changes. With its blocks fetched and its stationary operands preloaded,
-the first compute step of a new mode issues in the cycle after the last step
-of the previous mode when that mode is OS, and 13 cycles after it (12 idle
-cycles) when that mode is WS or IS. The 12 cycles are the time the last
+Mode changes. With its blocks fetched, a writeback credit for each row it
+drains and its stationary operands preloaded, the first compute step of a
+new mode issues in the cycle after the last step of the previous mode when
+that mode is OS, and 13 cycles after it (12 idle cycles) when that mode is
+WS or IS. The 12 cycles are the time the last
 step's partial sums take through PE rows (or columns) 1 to 3. After OS, a WS
 or IS step also waits while OS drains still queued in the engines would end
 after its own result, which needs tiles of fewer than four steps a slot. A
 sequence of OS, WS, IS and OS compute commands with tiles of four or more
 steps a slot therefore costs 24 idle cycles when the WS and IS preloads are
-placed before the first OS command. A preload placed between two compute
+placed before the first OS command. Steps that wait for a block or a
+writeback credit add their waits to that figure. A preload placed between two compute
 commands that use its network adds its block fetch and its own steps.
 
 Reduction
