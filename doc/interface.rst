@@ -785,6 +785,26 @@ neither are products that a multicast route repeats on more than one engine.
 ``MAC_BUSY`` counts issue cycles and is not a utilization. The figure of 85%
 applies to the forward and backward passes of the reference layer together.
 
+Bank conflicts. The figure of 3% applies to ``CONFLICT`` over ``CYCLES`` of a
+window that holds a contraction as host software plans it, with the engine
+grid, block rows, routes and slot tiling of the planning model (document
+"Reference TT layer", section "Commands"). Both operands are resident in the
+unified memory before the window opens. They are stored at one row pitch from
+1 to 64 words, and either both are M-last (N-last for B) or both are K-last.
+The window opens with the ``CTRL`` write that sets COUNTER_CLEAR, just before
+the ``RING_HEAD`` write that releases the work, and closes when the interrupt
+of a barrier behind the work is seen, so it holds the first command fetch. A
+contraction of fewer than 1,024 compute steps is repeated in its window, each
+copy into its own output, until the window has that many. Other command
+streams can stall more. When both fetch ports take a new block in every step,
+for example, every bank is needed in every cycle (document "Unified-memory
+bank map", section "Two streams at full rate").
+
+Transposed fetches. A contraction planned in this way with a K-last A takes
+no more cycles than the same contraction with an M-last A, both from the
+decode of its ``CONTRACT`` to its retirement and from its first compute step
+to its last.
+
 Vector unit
 -----------
 

@@ -926,3 +926,73 @@ def tt_layer(session, lay, ranks, passes=False):
 
 def bn(bits):
     return fn.bf16_bits_to_f32(bits).astype(np.float64)
+
+
+# Operands at any row pitch, and the planned contractions with the busiest fetch ports
+
+
+class StridedMatrix(Matrix):
+    """A BF16 matrix whose rows lie `pitch` words apart, at any pitch.
+
+    Below the row length the rows overlap, as in a sliding-window view of one run of
+    elements, so the values come from that run: element (r, c) is element
+    8 * pitch * r + c of `flat`.
+    """
+
+    def __init__(self, flat, rows, cols, pitch):
+        flat = np.asarray(flat, dtype=np.uint16)
+        assert len(flat) >= self.span(rows, cols, pitch)
+        index = 8 * pitch * np.arange(rows)[:, None] + np.arange(cols)[None, :]
+        self.values = flat[index]
+        self.flat = flat
+        self.rows, self.cols = rows, cols
+        self.base = 0
+        self.pitch = pitch
+        self.alloc_rows = rows
+
+    @staticmethod
+    def span(rows, cols, pitch):
+        """Elements from the first of row 0 to the last of the last row."""
+        return 8 * pitch * (rows - 1) + cols
+
+    @property
+    def overlapping(self):
+        return self.pitch < ceil_div(self.cols, 8)
+
+    @property
+    def words(self):
+        row_words = ceil_div(self.cols, 8)
+        return max(self.rows * self.pitch, (self.rows - 1) * self.pitch + row_words) + 16
+
+
+def fetch_rate(plan):
+    """Blocks that both fetch ports take per compute step under a plan of the model."""
+    return sum(plan["blocks"]) / plan["steps"]
+
+
+def busiest_layer_step(ranks=(32, 32, 32, 1)):
+    """The step of the reference layer whose plan fetches the most blocks per compute step."""
+    steps, _ = ft.plan_layer(ranks)
+    return max(steps, key=fetch_rate)
+
+
+DENSE_SIZES = (4, 8, 16, 32, 64, 128, 256)
+
+
+def busiest_dense_shape(k_last, sizes=DENSE_SIZES):
+    """(M, K, N) of the dense OS contraction whose plan fetches the most blocks per step.
+
+    Both operands are K-last or neither is. Among shapes of the same rate the one with the
+    most compute steps wins, then the smallest M, K and N in that order.
+    """
+    best = None
+    for M in sizes:
+        for K in sizes:
+            for N in sizes:
+                plan = ft.plan_mode((M, K, N, k_last, k_last), "OS", ft.WB_ENTRIES)
+                if plan is None:
+                    continue
+                key = (-fetch_rate(plan), -plan["steps"], M, K, N)
+                if best is None or key < best:
+                    best = key
+    return best[2:]

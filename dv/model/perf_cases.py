@@ -521,3 +521,277 @@ def perf_vector_quant(seed):
         return [], vc.vec(fv.QUANT, rows, cols, x=x, z=codes, z2=scales)
 
     return vector_perf_case("perf_vector_quant", seed, build)
+
+
+# Bank conflicts of planned contractions
+#
+# The contractions that host software gives, with A and B both stored at one row pitch.
+# Per stride there are two shapes, each plain (A M-last, B N-last) and transposed (both
+# K-last): the step of the reference layer whose plan fetches the most blocks per compute
+# step, and the dense shape with the highest such rate. A window holds the contraction
+# repeated until it has PLAN_STEPS compute steps, each copy into its own output, so that
+# the first fetch and the barrier weigh less in the figure.
+
+PLAN_STEPS = 1024
+PLAN_LAYOUTS = (("plain", ("km", "kn")), ("transposed", ("mk", "nk")))
+PLAN_FULL_GROUPS = 4
+
+
+def plan_shapes():
+    """(name, M, K, N, layout name, layouts) of every window of one stride."""
+    step = fp.busiest_layer_step()
+    shapes = []
+    for layout, layouts in PLAN_LAYOUTS:
+        shapes.append(("layer", step["M"], step["K"], step["N"], layout, layouts))
+    for layout, layouts in PLAN_LAYOUTS:
+        M, K, N = fp.busiest_dense_shape(layout == "transposed")
+        shapes.append(("dense", M, K, N, layout, layouts))
+    return shapes
+
+
+def strided_operand(s, lay, rows, cols, pitch):
+    """A random operand at the given row pitch and the commands that load it.
+
+    The operand is loaded as one run of elements, gaps between rows included, unless that
+    takes longer than a burst a row: about 16 cycles a burst with 16 reads in flight at
+    250 cycles of latency, against 32 bytes a cycle for a run.
+    """
+    flat = fp.random_bf16(s.rng, fp.StridedMatrix.span(rows, cols, pitch))
+    m = fp.StridedMatrix(flat, rows, cols, pitch)
+    m.base = lay.take_umem(m.words)
+    if m.overlapping or len(flat) * 2 // 32 <= 16 * rows:
+        source = lay.take_dram(len(flat) * 2)
+        s.place_bf16(source, flat)
+        return m, [fm.dma_load(source, m.base, len(flat) * 2)]
+    source = lay.take_dram(m.values.size * 2)
+    s.place_bf16(source, m.values.reshape(-1))
+    return m, [fm.dma_load(source, m.base, cols * 2, counts=(rows, 1, 1),
+                           umem_strides=(pitch, 0, 0), dram_strides=(cols * 2, 0, 0))]
+
+
+def output_area(s, lay, count, rows, cols):
+    """count BF16 outputs side by side, with one background load and one store for all."""
+    first = lay.umem
+    outputs = []
+    for _ in range(count):
+        c = fp.Matrix(np.zeros((rows, cols), np.uint16), 0, fp.ceil_div(cols, 8))
+        c.per_word = 8
+        c.base = lay.take_umem(c.words)
+        outputs.append(c)
+    words = lay.umem - first
+    back = lay.take_dram(words * 16)
+    s.place_bf16(back, lay.background(words * 8))
+    load = fm.dma_load(back, first, words * 16)
+    store = fm.dma_store(lay.take_dram(words * 16 + 64) + 32, first, words * 16)
+    return outputs, load, store
+
+
+def output_check(a, a_layout, b, b_layout, outputs):
+    """Every copy's drained result against float64, within the one BF16 rounding."""
+    am, bm = fp.matmul_inputs(a, a_layout, b, b_layout)
+    want = am @ bm
+
+    def check(model):
+        worst = 0.0
+        for index, c in enumerate(outputs):
+            data, unknown = model.umem.words(np.arange(c.base, c.base + c.rows * c.pitch))
+            if unknown.any():
+                raise fm.CaseError("output %d not fully written" % index)
+            got = fp.bn(data.reshape(-1).view(np.uint16)).reshape(c.rows, c.cols)
+            error = np.linalg.norm(got - want) / np.linalg.norm(want)
+            if not error <= 2.0 ** -8:
+                raise fm.CaseError("output %d off by %.3g" % (index, error))
+            worst = max(worst, error)
+        return worst
+
+    return check
+
+
+def planned_window(s, lay, label, pitch, shape, steps_wanted=PLAN_STEPS):
+    """Loads, the measured work and the store of one planned contraction at one pitch."""
+    name, M, K, N, layout, (a_layout, b_layout) = shape
+    k_last = layout == "transposed"
+    plan = ft.plan_mode((M, K, N, k_last, k_last), "OS", ft.WB_ENTRIES)
+    copies = fp.ceil_div(steps_wanted, plan["steps"])
+    lay.umem = 0
+    a_rows, a_cols = (M, K) if a_layout == "mk" else (K, M)
+    b_rows, b_cols = (K, N) if b_layout == "kn" else (N, K)
+    a, load_a = strided_operand(s, lay, a_rows, a_cols, pitch)
+    b, load_b = strided_operand(s, lay, b_rows, b_cols, pitch)
+    outputs, load_c, store = output_area(s, lay, copies, M, N)
+    if lay.umem > fm.UMEM_WORDS:
+        raise fm.CaseError("%s does not fit the unified memory" % label)
+    acc_rows = fp.AccRows()
+    work = []
+    for index, c in enumerate(outputs):
+        step = fp.TiledStep("%s copy %d" % (label, index), plan, a, a_layout, b, b_layout, c,
+                            acc_rows)
+        work += step.commands
+    order, routes = plan["route"]
+    fields = dict(pitch=pitch, M=M, K=K, N=N, er=plan["er"], ec=plan["ec"], ek=plan["ek"],
+                  a_block_rows=routes["A"][0], b_block_rows=routes["B"][0], copies=copies,
+                  copy_steps=plan["steps"], copy_commands=len(work) // copies,
+                  a_blocks=plan["blocks"][0], b_blocks=plan["blocks"][1],
+                  a_base=a.base, b_base=b.base)
+    for key, value in fields.items():
+        s.figure("%s_%s" % (label, key), value)
+    s.figure("%s_slots" % label, plan["slots"])
+    return load_a + load_b + [load_c], work, [store], output_check(a, a_layout, b, b_layout,
+                                                                   outputs)
+
+
+def stride_plan_case(name, seed, strides):
+    windows = [(stride, shape) for stride in strides for shape in plan_shapes()]
+    s = resident_session(name, seed, ring_size=1 << 16)
+    lay = fp.Layout(s, 0x0100_0000, umem_base=0)
+    s.errors = []
+    start(s)
+    for stride, shape in windows:
+        label = "s%02d_%s_%s" % (stride, shape[0], shape[4])
+        loads, work, store, check = planned_window(s, lay, label, stride, shape)
+        s.mark(label + " operands")
+        s.run(loads)
+        s.mark(label)
+        measure(s, label, work)
+        s.run(store)
+        # The next window loads over these outputs, so they are checked now
+        if s.model.reg["ERR_CODE"]:
+            raise fm.CaseError("command %d is illegal" % s.model.reg["ERR_INDEX"])
+        s.errors.append(check(s.model))
+    return finish(s)
+
+
+@case
+def perf_stride_plan(seed):
+    """Planned contractions with both operands at twelve row strides, plain and transposed."""
+    return stride_plan_case("perf_stride_plan", seed, SUBSET_STRIDES)
+
+
+@case
+def perf_stride_plan_full1(seed):
+    """Planned contractions at row strides 1 to 16. Slow, with the other three parts the
+    full sweep of perf-sweep."""
+    return stride_plan_case("perf_stride_plan_full1", seed, range(1, 17))
+
+
+@case
+def perf_stride_plan_full2(seed):
+    """Planned contractions at row strides 17 to 32."""
+    return stride_plan_case("perf_stride_plan_full2", seed, range(17, 33))
+
+
+@case
+def perf_stride_plan_full3(seed):
+    """Planned contractions at row strides 33 to 48."""
+    return stride_plan_case("perf_stride_plan_full3", seed, range(33, 49))
+
+
+@case
+def perf_stride_plan_full4(seed):
+    """Planned contractions at row strides 49 to 64."""
+    return stride_plan_case("perf_stride_plan_full4", seed, range(49, 65))
+
+
+# Transposed against plain, contraction by contraction
+#
+# Each contraction runs in four windows. The first is the usual one. The second holds as
+# many NOPs as the first has commands, so that its barrier arrives in the same cycle, and
+# the first less the second is the CONTRACT's time from decode to retirement (less the
+# NOP's own, which is the same for both layouts). The last two poll MAC_BUSY_LO for the
+# second and the last compute step and read CYCLES after each. A poll reads every two
+# cycles, so the fourth window starts its polls one cycle later than the third, and the
+# earlier of the two readings of each step is exact. MAC_BUSY holds 2 or 3 for at least
+# two cycles, so neither poll can step over it. The first step cannot be polled that way.
+
+TRANSPOSE_M, TRANSPOSE_K, TRANSPOSE_N = 64, 128, 128
+
+
+def nop_window(s, label, count):
+    s.push([fm.nop()] * count + [fm.barrier(irq=True)])
+    s.write("CTRL", CTRL_ENABLE | CTRL_COUNTER_CLEAR)
+    budget = s.kick()
+    s.wait_irq(budget)
+    s.print_counter("CYCLES", label + "_cycles")
+    s.read("IRQ_STATUS", fm.IRQ_BARRIER, fm.IRQ_BARRIER)
+    s.write("IRQ_STATUS", fm.IRQ_BARRIER)
+    s.model.reg["IRQ_STATUS"] &= ~fm.IRQ_BARRIER
+
+
+def polled_window(s, label, commands, delay):
+    first = len(s.model.contract_log)
+    s.push(list(commands) + [fm.barrier(irq=True)])
+    s.write("CTRL", CTRL_ENABLE | CTRL_COUNTER_CLEAR)
+    budget = s.kick()
+    if delay:
+        s.idle(delay)
+    steps = sum(entry["compute_steps"] for entry in s.model.contract_log[first:])
+    assert steps >= 3
+    s.poll("MAC_BUSY_LO", 0xFFFFFFFE, 2, budget)
+    s.print_counter("CYCLES", label + "_second_step")
+    s.poll("MAC_BUSY_LO", 0xFFFFFFFF, steps, budget)
+    s.print_counter("CYCLES", label + "_last_step")
+    s.wait_irq(budget)
+    s.read("IRQ_STATUS", fm.IRQ_BARRIER, fm.IRQ_BARRIER)
+    s.write("IRQ_STATUS", fm.IRQ_BARRIER)
+    s.model.reg["IRQ_STATUS"] &= ~fm.IRQ_BARRIER
+    s.read("ERR_CODE")
+
+
+def timed_contraction(s, label, commands):
+    s.mark(label)
+    measure(s, label, commands)
+    s.mark(label + " NOPs")
+    nop_window(s, label + "_nops", len(commands))
+    for phase in (0, 1):
+        s.mark("%s polled, phase %d" % (label, phase))
+        polled_window(s, "%s_polled%d" % (label, phase), commands, phase)
+
+
+def transpose_stride_run(s, lay, stride, layout):
+    """The planned 64 x 128 x 128 contraction, A M-last or K-last, A and B at one pitch."""
+    a_layout = "mk" if layout == "transposed" else "km"
+    a_rows, a_cols = ((TRANSPOSE_M, TRANSPOSE_K) if a_layout == "mk"
+                      else (TRANSPOSE_K, TRANSPOSE_M))
+    plan = ft.plan_mode((TRANSPOSE_M, TRANSPOSE_K, TRANSPOSE_N, a_layout == "mk", False), "OS",
+                        ft.WB_ENTRIES)
+    lay.umem = 0
+    a, load_a = strided_operand(s, lay, a_rows, a_cols, stride)
+    b, load_b = strided_operand(s, lay, TRANSPOSE_K, TRANSPOSE_N, stride)
+    outputs, load_c, store = output_area(s, lay, 1, TRANSPOSE_M, TRANSPOSE_N)
+    step = fp.TiledStep("s%02d %s" % (stride, layout), plan, a, a_layout, b, "kn", outputs[0],
+                        fp.AccRows())
+    label = "s%02d_%s" % (stride, layout)
+    s.figure(label + "_grid", plan["er"] * 10000 + plan["ec"] * 100 + plan["ek"])
+    return load_a + load_b + [load_c], step.commands, [store], output_check(
+        a, a_layout, b, "kn", outputs)
+
+
+@case
+def perf_transpose_contract(seed):
+    """Transposed against plain from decode to retirement and from the first compute step
+    to the last: the 64 x 128 x 128 contraction of perf_transpose, and the planned one with
+    A and B at each stride of perf_stride."""
+    s = resident_session("perf_transpose_contract", seed, ring_size=1 << 14)
+    lay = fp.Layout(s, 0x0100_0000, umem_base=0x0000)
+    s.errors = []
+    start(s)
+    for layout, a_layout in (("plain", "km"), ("transposed", "mk")):
+        lay.umem = 0
+        plan, loads, stores = build_contraction(
+            s, lay, (OS, a_layout, "kn", TRANSPOSE_M, TRANSPOSE_N, TRANSPOSE_K, 0, False), 0)
+        s.mark("dense %s operands" % layout)
+        s.run(loads)
+        timed_contraction(s, "dense_" + layout, plan.commands)
+        s.run(stores)
+        s.errors.append(plan.check(s.model))
+    for stride in SUBSET_STRIDES:
+        for layout in ("plain", "transposed"):
+            loads, commands, stores, check = transpose_stride_run(s, lay, stride, layout)
+            s.mark("s%02d %s operands" % (stride, layout))
+            s.run(loads)
+            timed_contraction(s, "s%02d_%s" % (stride, layout), commands)
+            s.run(stores)
+            s.errors.append(check(s.model))
+    if s.model.reg["ERR_CODE"]:
+        raise fm.CaseError("command %d is illegal" % s.model.reg["ERR_INDEX"])
+    return finish(s)

@@ -52,7 +52,8 @@ def read_figures(path):
         if not line.strip() or line.startswith("#"):
             continue
         label, value = line.split()
-        figures[label] = int(value)
+        # A plan's slot tiling is a name, every other figure a count
+        figures[label] = int(value) if value.lstrip("-").isdigit() else value
     return figures
 
 
@@ -149,6 +150,68 @@ def check_stride(judge):
                 judge.info(label[:-len("_transposed")] + " transposed/plain cycles",
                            "%.4f (%d against %d)" % (transposed_cycles / plain_cycles,
                                                      transposed_cycles, plain_cycles))
+
+
+PLAN_WINDOW = re.compile(r"^s(\d+)_(layer|dense)_(plain|transposed)$")
+
+
+def check_stride_plan(judge):
+    """CONFLICT over CYCLES of every window of a planned contraction, one row each."""
+    labels = sorted({label[:-len("_cycles")] for label in judge.metrics
+                     if PLAN_WINDOW.match(label[:-len("_cycles")])})
+    if not labels:
+        raise CheckError("no planned contraction was measured")
+    for label in labels:
+        conflict = judge.value(label + "_conflict")
+        cycles = judge.value(label + "_cycles")
+        busy = judge.value(label + "_mac_busy")
+        if busy != judge.value(label + "_steps"):
+            raise CheckError("%s: MAC_BUSY %d against %d compute steps" % (
+                label, busy, judge.value(label + "_steps")))
+        plan = "%d x %dx%dx%d, grid %dx%dx%d %s, rows %d/%d" % tuple(
+            judge.value("%s_%s" % (label, name)) for name in (
+                "copies", "M", "K", "N", "er", "ec", "ek", "slots", "a_block_rows",
+                "b_block_rows"))
+        judge.below(label + " CONFLICT/cycles", conflict / cycles, CONFLICT_MAX,
+                    "%.4f (%d of %d, MAC_BUSY %d, %.3f a step; %s)" % (
+                        conflict / cycles, conflict, cycles, busy, conflict / busy, plan))
+
+
+TRANSPOSE_RUN = re.compile(r"^(dense|s\d+)_(plain|transposed)$")
+
+
+def check_transpose_contract(judge):
+    """K-last against M-last, contraction by contraction, in two spans.
+
+    Decode to retirement is the first window less its window of NOPs. The compute span runs
+    from the second compute step to the last. Each is polled in two windows whose polls
+    fall on alternate cycles, and the earlier reading is the cycle of the step.
+    """
+    runs = sorted({label[:-len("_cycles")] for label in judge.metrics
+                   if TRANSPOSE_RUN.match(label[:-len("_cycles")])})
+    keys = sorted({TRANSPOSE_RUN.match(label).group(1) for label in runs})
+    if not keys:
+        raise CheckError("no contraction was measured")
+    for key in keys:
+        plain, transposed = key + "_plain", key + "_transposed"
+        if judge.value(plain + "_steps") != judge.value(transposed + "_steps"):
+            raise CheckError("%s: the two layouts differ in compute steps" % key)
+        spans = {}
+        for label in (plain, transposed):
+            decode = judge.value(label + "_cycles") - judge.value(label + "_nops_cycles")
+            compute = (min(judge.value("%s_polled%d_last_step" % (label, phase))
+                           for phase in (0, 1))
+                       - min(judge.value("%s_polled%d_second_step" % (label, phase))
+                             for phase in (0, 1)))
+            spans[label] = (decode, compute)
+            judge.info(label, "decode to retirement %d, compute steps %d in %d cycles, "
+                       "CONFLICT %d" % (decode, judge.value(label + "_steps"), compute,
+                                        judge.value(label + "_conflict")))
+        for index, name in enumerate(("decode to retirement", "second to last step")):
+            difference = spans[transposed][index] - spans[plain][index]
+            judge.at_most("%s %s, K-last less M-last" % (key, name), difference, 0,
+                          "%d (%d against %d)" % (difference, spans[transposed][index],
+                                                  spans[plain][index]))
 
 
 def check_stream(judge):
@@ -255,6 +318,12 @@ CHECKS = {
     "perf_transpose": check_transpose,
     "perf_stride": check_stride,
     "perf_stride_full": check_stride,
+    "perf_stride_plan": check_stride_plan,
+    "perf_stride_plan_full1": check_stride_plan,
+    "perf_stride_plan_full2": check_stride_plan,
+    "perf_stride_plan_full3": check_stride_plan,
+    "perf_stride_plan_full4": check_stride_plan,
+    "perf_transpose_contract": check_transpose_contract,
     "perf_stream": check_stream,
     "perf_abort": check_abort,
     "perf_ttlayer": check_ttlayer,

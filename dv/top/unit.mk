@@ -93,5 +93,26 @@ endef
 TESTS += $(addprefix top_,$(TOP_PERF_CASES))
 $(foreach case,$(TOP_PERF_CASES) $(TOP_PERF_SWEEP),$(eval $(call top_perf_rules,$(case))))
 
+.PHONY: perf-sweep-stress
+perf-sweep-stress: $(addprefix test-top_,$(TOP_PERF_SWEEP))
+
+# Planned contractions as host software runs them: bank conflicts with both
+# operands at one row pitch, and transposed against plain per contraction.
+# perf-sweep runs every stride from 1 to 64 in four cases side by side, and
+# fails if any window is at or above the target or any case fails.
+TOP_PERF_PLAN_CASES := perf_stride_plan perf_transpose_contract
+TOP_PERF_PLAN_SWEEP := perf_stride_plan_full1 perf_stride_plan_full2 perf_stride_plan_full3 \
+                       perf_stride_plan_full4
+
+TESTS += $(addprefix top_,$(TOP_PERF_PLAN_CASES))
+$(foreach case,$(TOP_PERF_PLAN_CASES) $(TOP_PERF_PLAN_SWEEP),$(eval $(call top_perf_rules,$(case))))
+
 .PHONY: perf-sweep
-perf-sweep: $(addprefix test-top_,$(TOP_PERF_SWEEP))
+perf-sweep:
+	@mkdir -p $(BUILD)/perf; rm -f $(foreach case,$(TOP_PERF_PLAN_SWEEP),$(BUILD)/results/top_$(case).result $(BUILD)/perf/$(case).txt)
+	-@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-top_,$(TOP_PERF_PLAN_SWEEP)) > $(BUILD)/perf/sweep.log 2>&1
+	@status=0; for case in $(TOP_PERF_PLAN_SWEEP); do \
+	  grep -h 'CONFLICT/cycles' $(BUILD)/perf/$$case.txt 2> /dev/null; \
+	  result=$$(cat $(BUILD)/results/top_$$case.result 2> /dev/null); \
+	  [ "$$result" = PASS ] || { echo "FAIL top_$$case (see $(patsubst $(ROOT)/%,%,$(BUILD))/perf/sweep.log)"; status=1; }; \
+	done; exit $$status
