@@ -234,7 +234,7 @@ Stride Plain    Transposed
 64     0        6.9%
 ====== ======== ===========
 
-Over all 64 strides (``make perf-sweep``), 30 plain and 9 transposed
+Over all 64 strides (``make perf-sweep-stress``), 30 plain and 9 transposed
 strides meet the figure. The plain ones are every stride from 1 to 18 and
 20, 24, 28, 30, 32, 36, 40, 48, 52, 56, 63 and 64, and the worst plain
 stride is 42 at 10.6%. The worst transposed stride is 48 at 16.6%.
@@ -249,6 +249,69 @@ stage's step queue and the staging queue both 32 deep, the twelve strides of
 ``make test-top_perf_stride`` measured 1.2% at transposed 16, 0.7% at 32,
 0.5% at 64 and 2.9% at 7. Transposed 2, 17, 31 and 33 then measured 3.9% to
 4.2%, and the plain figures did not change. Over all 64 strides (``make
-perf-sweep``) 13 transposed strides then met the figure, and the worst was
+perf-sweep-stress``) 13 transposed strides then met the figure, and the worst was
 44 at 9.0%. The rest of the misses, plain and transposed, need a matrix that
 spreads both operands of the sweep evenly, which we have not found.
+
+The same sweep on this tree (``make perf-sweep-stress``) keeps 30 plain and
+14 transposed strides under 3%. The worst plain strides are 42 and 55 at
+10.6%, and the worst transposed stride is 44 at 8.9%.
+
+Planned contractions
+--------------------
+
+Host software never gives a plan whose ports both take a new block in every
+step, so the figure of the requirement is measured on the plans of the
+planning model instead, under the conditions that the interface
+specification gives under Counters. A and B are both stored at the stride as
+their row pitch, and each shape runs plain (A M-last, B N-last) and
+transposed (both K-last):
+
+* step B4 of the reference layer at ranks 32 (32 x 384 x 8), whose plan
+  fetches the most blocks per compute step of the layer (0.625), on a
+  2 x 2 x 8 engine grid,
+* the dense shape whose plan fetches the most blocks per step among sizes
+  that are powers of two from 4 to 256, which is 4 x 256 x 16 plain and
+  4 x 256 x 8 transposed (1.5 blocks a step), on a 1 x 2 x 16 grid with K
+  split over the four slots.
+
+A window holds copies of the contraction until it has 1,024 compute steps,
+which is 6 copies of B4 and 32 or 64 of the dense shape. A stride below the
+row length (4 words for the plain A of B4, 48 for its transposed operands and
+32 for the transposed dense ones) makes the rows overlap, as in a
+sliding-window view. ``CONFLICT`` over ``CYCLES`` from ``make
+test-top_perf_stride_plan``:
+
+====== ======== ============= =========== ================
+Stride B4 plain B4 transposed Dense plain Dense transposed
+====== ======== ============= =========== ================
+1      0.07%    0.20%         0.72%       5.20%
+2      0.07%    0.07%         1.44%       0.37%
+3      0.13%    0.07%         7.56%       1.48%
+4      0.13%    0.07%         2.52%       0
+7      0.33%    0.13%         6.84%       0.74%
+8      0.07%    0.07%         1.08%       0
+16     0.13%    0             0           0.37%
+17     0.07%    0.13%         5.76%       1.11%
+31     0.27%    0.13%         15.12%      2.97%
+32     0.33%    0.73%         26.64%      1.11%
+33     0.27%    0.40%         8.64%       3.34%
+64     0.20%    0.33%         8.64%       3.71%
+====== ======== ============= =========== ================
+
+B4 stays far below the figure. The dense plain plan reads blocks of 16 rows
+of one word from both operands, and where it misses, most of its copies need
+more cycles in one bank than they have steps. Counting every word of every
+block that one 32-step copy fetches, one bank gets 64 at stride 32 (and 16
+banks get none), 52 at 31, 44 at 33, 42 at 7, 41 at 3 and 40 at 17. The stall
+cycles measured per copy (37, 21, 12, 9.5, 10.5 and 8) are close to that
+excess, so no setting of the queues can remove them. At stride 64 no bank
+gets more than 32 words, yet 12 cycles a copy are lost. The dense transposed
+misses at 1, 33 and 64 lose 4.5 to 7 cycles in a 16-step copy, where the
+busiest bank gets 19, 14 and 12 words. The bank loads do not explain these
+four.
+
+The dense copies are also bound by the command fetch rather than the
+engines. A copy has four commands, and 32 copies take about 4,400 cycles for
+1,024 steps, so ``CONFLICT`` over ``CYCLES`` understates the stalls per
+compute step (1.16 at plain 32, 0.25 at transposed 31).
