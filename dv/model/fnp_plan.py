@@ -959,10 +959,14 @@ class StridedMatrix(Matrix):
     def overlapping(self):
         return self.pitch < ceil_div(self.cols, 8)
 
+    @staticmethod
+    def size(rows, cols, pitch):
+        """Words of the operand's region, 16 words of block reach included."""
+        return max(rows * pitch, (rows - 1) * pitch + ceil_div(cols, 8)) + 16
+
     @property
     def words(self):
-        row_words = ceil_div(self.cols, 8)
-        return max(self.rows * self.pitch, (self.rows - 1) * self.pitch + row_words) + 16
+        return self.size(self.rows, self.cols, self.pitch)
 
 
 def fetch_rate(plan):

@@ -756,12 +756,19 @@ def transpose_stride_run(s, lay, stride, layout):
                         ft.WB_ENTRIES)
     lay.umem = 0
     a, load_a = strided_operand(s, lay, a_rows, a_cols, stride)
+    # B goes to the same word in both layouts, after the larger A, so that only A differs
+    lay.umem = a.base
+    lay.take_umem(max(fp.StridedMatrix.size(rows, cols, stride) for rows, cols in (
+        (TRANSPOSE_M, TRANSPOSE_K), (TRANSPOSE_K, TRANSPOSE_M))))
     b, load_b = strided_operand(s, lay, TRANSPOSE_K, TRANSPOSE_N, stride)
     outputs, load_c, store = output_area(s, lay, 1, TRANSPOSE_M, TRANSPOSE_N)
     step = fp.TiledStep("s%02d %s" % (stride, layout), plan, a, a_layout, b, "kn", outputs[0],
                         fp.AccRows())
     label = "s%02d_%s" % (stride, layout)
     s.figure(label + "_grid", plan["er"] * 10000 + plan["ec"] * 100 + plan["ek"])
+    s.figure(label + "_a_base", a.base)
+    s.figure(label + "_b_base", b.base)
+    s.figure(label + "_a_block_rows", plan["route"][1]["A"][0])
     return load_a + load_b + [load_c], step.commands, [store], output_check(
         a, a_layout, b, "kn", outputs)
 
