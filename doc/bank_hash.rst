@@ -299,6 +299,11 @@ Stride B4 plain B4 transposed Dense plain Dense transposed
 64     0.20%    0.33%         8.64%       3.71%
 ====== ======== ============= =========== ================
 
+Over all 64 strides (``make perf-sweep``) B4 stays under 0.8% plain and
+transposed. The dense plain plan meets the figure only at strides 1, 2, 4, 8
+and 16, and its worst stride is 32 at 26.6%. The dense transposed plan meets
+it at 60 strides and misses at 1, 33, 63 and 64, the worst at 5.2%.
+
 B4 stays far below the figure. The dense plain plan reads blocks of 16 rows
 of one word from both operands, and where it misses, most of its copies need
 more cycles in one bank than they have steps. Counting every word of every
@@ -315,3 +320,18 @@ The dense copies are also bound by the command fetch rather than the
 engines. A copy has four commands, and 32 copies take about 4,400 cycles for
 1,024 steps, so ``CONFLICT`` over ``CYCLES`` understates the stalls per
 compute step (1.16 at plain 32, 0.25 at transposed 31).
+
+Transposed against plain
+------------------------
+
+``make test-top_perf_transpose_contract`` compares a K-last A with an M-last
+A in the planned 64 x 128 x 128 contraction, with A and B at each stride of
+``make test-top_perf_stride`` and B at the same word in both runs. The time
+from decode to retirement is the window less a window of as many NOPs, and
+the compute span runs from the second compute step to the last, taken from
+polls of ``MAC_BUSY`` on alternate cycles in two more windows. Of about 2,140
+cycles, the K-last run takes 1 to 3 cycles more at strides 7, 16, 31 and 64
+and 11 more at stride 32, where it also has 9 conflict cycles against 3. It
+takes the same or fewer at strides 1, 2, 3, 4, 8, 17 and 33, though at 17 its
+compute span is one cycle longer. The same contraction at its dense pitch
+(``perf_transpose``) takes one cycle less K-last, counted from decode.
