@@ -534,7 +534,6 @@ def perf_vector_quant(seed):
 
 PLAN_STEPS = 1024
 PLAN_LAYOUTS = (("plain", ("km", "kn")), ("transposed", ("mk", "nk")))
-PLAN_FULL_GROUPS = 4
 
 
 def plan_shapes():
