@@ -266,6 +266,40 @@ CHECKS = {
 }
 
 
+# Idle issue cycles at a mode change, from the interface specification, section
+# "Engine modes": the first step of a new mode follows OS in the next cycle and WS or IS
+# after 12 idle cycles, with the blocks fetched and the stationary operands preloaded.
+MODE_CHANGE_IDLE = (("OS to WS", 0), ("WS to IS", 12), ("IS to OS", 12))
+
+
+def check_modes(judge):
+    """Idle cycles that the mode changes OS to WS to IS to OS add to the second window.
+
+    Both windows start with the same WS and IS preloads. The second then holds the first
+    window's OS contraction, WS and IS compute on the preloaded slots and another OS
+    contraction, so everything it adds is compute steps and mode changes.
+    """
+    judge.window("one", judge_utilization=False)
+    judge.window("chain", judge_utilization=False)
+    cycles = judge.value("chain_cycles") - judge.value("one_cycles")
+    busy = judge.value("chain_mac_busy") - judge.value("one_mac_busy")
+    steps = judge.value("chain_steps") - judge.value("one_steps")
+    preload = judge.value("chain_preload_steps") - judge.value("one_preload_steps")
+    if steps <= 0:
+        raise CheckError("the second window adds no compute step")
+    if preload != 0:
+        raise CheckError("the two windows differ in preload steps")
+    judge.at_most("added MAC_BUSY less added compute steps", abs(busy - steps), 0,
+                  "%d (%d against %d)" % (busy - steps, busy, steps))
+    target = sum(idle for _, idle in MODE_CHANGE_IDLE)
+    cost = cycles - busy
+    judge.at_most("mode changes OS to WS to IS to OS, idle cycles", cost, target,
+                  "%d (%d added cycles, %d compute steps)" % (cost, cycles, busy))
+
+
+CHECKS["perf_modes"] = check_modes
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("name", choices=sorted(CHECKS))

@@ -76,6 +76,8 @@ $(foreach case,$(TOP_VLT_CASES),$(eval $(call top_vlt_case_rules,$(case))))
 TOP_PERF_CASES := perf_dense perf_transpose perf_stride perf_stream perf_abort perf_ttlayer \
                   perf_b2b_os perf_b2b_ws perf_b2b_is \
                   perf_vector_adamw perf_vector_quant
+# Cost of mode changes between OS, WS and IS, measured back to back
+TOP_PERF_CASES += perf_modes
 TOP_PERF_SWEEP := perf_stride_full
 TOP_PERF_CHECK := dv/top/perf_check.py
 
