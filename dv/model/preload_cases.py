@@ -9,9 +9,11 @@ from fnp_case import Session
 from perf_cases import (CTRL_COUNTER_CLEAR, STRIDE_A, STRIDE_AREA, STRIDE_B, STRIDE_OUT,
                         b2b_os_step, measure, resident_session, rows_innermost, slot_base,
                         stride_contract)
-from signoff_cases import CTRL_ENABLE, abort, completed, either_area, four_engine_layout, store_area
+from signoff_cases import (CTRL_ENABLE, abort, completed, either_area, four_engine_layout,
+                           store_area)
 
-# Layouts of a one-pass stationary job, (A, B). The held operand is K-last in the second.
+# Layouts (A, B) of a one-pass stationary job. The held operand, B in WS and A in IS, is
+# K-last in the last two.
 WS_LAYOUTS = (("mk", "kn"), ("km", "kn"), ("mk", "nk"), ("km", "nk"))
 IS_LAYOUTS = (("km", "nk"), ("km", "kn"), ("mk", "nk"), ("mk", "kn"))
 
@@ -33,6 +35,16 @@ class Job:
                      if words[0] & 0xF == fm.OP_CONTRACT and fm.field(words[0], 16, 16)) + 1
         self.preload = commands[:split]
         self.compute = commands[split:]
+
+
+def repeated(commands, times):
+    """The same preload with one more loop level outside, which runs it times over on the
+    same blocks and slots, so the values it leaves are those of one run."""
+    commands = [list(words) for words in commands]
+    contract = commands[-1]
+    depth = fm.field(contract[3], 27, 25)
+    contract[3] = (contract[3] & ~(0x7 << 25)) | ((depth + 1) << 25)
+    return commands[:-1] + [fm.loop(depth, times), contract]
 
 
 def held_inner_limit(mode, layouts):
@@ -145,7 +157,7 @@ def preload_mix(seed):
 
 
 def late_operand(s, lay, size):
-    """A long load that every later load waits behind in the DMA load queue."""
+    """A load that every later load waits behind in the DMA load queue."""
     source = lay.take_dram(size)
     s.place(source, s.random_bytes(size))
     return fm.dma_load(source, lay.take_umem(size // 16), size)
@@ -155,8 +167,9 @@ def late_operand(s, lay, size):
 def preload_order(seed):
     """Compute on slots 0 and 1 (c1), preload of 2 and 3 (c2), compute on 2 and 3 (c3)
     and preload of 0 and 1 (c4), then compute on 0 and 1 with the new values. c1 streams
-    an operand whose load waits behind a 64 KiB load, so it starts late, and c4 must wait
-    for its last step. WS first, then IS, then WS with an IS job between."""
+    an operand whose load waits behind a 32 KiB load, so it starts late, and a 16 KiB
+    load beside it takes banks from its fetches. c4 must wait for its last step.
+    WS, then IS with an IS job after it, then WS again."""
     s = Session("preload_order", seed)
     lay = fp.Layout(s, 0x0100_0000)
     resident, stores, batches = [], [], []
@@ -169,11 +182,14 @@ def preload_order(seed):
         for job in (c1, c2, c4):
             plans.append(job.plan)
             stores += job.stores
-        # The streamed operand of c1 is loaded in the batch, behind the long load
+        # The streamed operand of c1 is loaded in the batch, behind a long load
         stream_loads = c1.loads[:2] if mode == WS else c1.loads[2:4]
         resident += [words for words in c1.loads if words not in stream_loads]
         resident += c2.loads + c4.loads
-        work += [late_operand(s, lay, 64 * 1024)] + stream_loads
+        # A second load lands in the unified memory while c1 computes, so some of
+        # c1's fetches lose banks to it and arrive late
+        late, beside = late_operand(s, lay, 32 * 1024), late_operand(s, lay, 16 * 1024)
+        work += [late] + stream_loads + [beside]
         work += c1.preload + c1.compute + c2.preload + c2.compute + c4.preload + c4.compute
         if mode == IS:
             between = Job(s, lay, IS, ("mk", "kn"), 8, 9, 5, rows.take(24), 1)
@@ -304,7 +320,10 @@ def preload_abort(seed):
     s.mark("operands")
     s.run(long_job.loads + next_job.loads)
 
-    work = long_job.preload + long_job.compute + next_job.preload + next_job.compute
+    # The preload of slots 2 and 3 runs its 8 steps 100 times over, so that it is still
+    # in flight beside the long compute when the abort comes
+    work = (long_job.preload + long_job.compute + repeated(next_job.preload, 100)
+            + next_job.compute)
     s.mark("abort with a compute and a preload in flight")
     scratch = completed(s, work)
     s.write("CTRL", CTRL_ENABLE | CTRL_COUNTER_CLEAR)
