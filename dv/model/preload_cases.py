@@ -205,8 +205,8 @@ def preload_order(seed):
 def preload_inflight(seed):
     """A preload into a slot whose last compute step is still in the engines: short
     computes of one to five rows, each followed at once by a new preload of the same
-    slots, in WS and IS and across a change between them, and slot sets that wrap
-    modulo 4 or share one slot with the next preload."""
+    slots, in WS and IS and across a change between them, slot sets that wrap modulo 4 or
+    share one slot with the next preload, and jobs of one slot each."""
     s = Session("preload_inflight", seed)
     lay = fp.Layout(s, 0x0100_0000)
     rows = Rows()
@@ -235,6 +235,19 @@ def preload_inflight(seed):
             stores += job.stores
         work += (wrapped.preload + wrapped.compute + after.preload + after.compute
                  + middle.preload + middle.compute + last.preload + last.compute)
+
+    # One slot a job (K of 4 or less), so that the next preload writes the very slot that
+    # the last compute step reads, in the same orientation and across WS and IS
+    single = [(WS, ("mk", "kn"), 0), (IS, ("km", "nk"), 0), (WS, ("km", "kn"), 0),
+              (WS, ("mk", "nk"), 0), (IS, ("mk", "kn"), 0), (IS, ("km", "nk"), 0),
+              (WS, ("mk", "kn"), 1.5), (IS, ("km", "kn"), 1.5), (WS, ("mk", "kn"), 1.5)]
+    for number, (mode, layouts, pair) in enumerate(single):
+        job = Job(s, lay, mode, layouts, 1 + number % 2, 13 - number, 3 + number % 2,
+                  rows.take(16), pair, fp32=number % 2 == 1)
+        plans.append(job.plan)
+        loads += job.loads
+        stores += job.stores
+        work += job.preload + job.compute
     return run_batches(s, [(plans, work)], loads, stores)
 
 
