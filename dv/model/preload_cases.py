@@ -425,7 +425,8 @@ def perf_modes(seed):
     slots 2 and 3. The first then holds one tiled OS contraction, the second the same
     contraction followed by WS and IS compute on the preloaded slots and another OS
     contraction. The second window less the first, less the compute steps it adds, is
-    the cost of the mode changes OS to WS to IS to OS."""
+    the cost of the mode changes OS to WS to IS to OS. Two more windows leave out the IS
+    or the WS compute and give OS to WS to OS and OS to IS to OS."""
     s = resident_session("perf_modes", seed)
     lay = fp.Layout(s, 0x0100_0000, umem_base=0x0000)
     M, K, N = 128, 32, 96
@@ -459,9 +460,13 @@ def perf_modes(seed):
     start(s)
     s.mark("operands")
     s.run(loads)
+    # The last two windows run the commands of the chain again with one stationary mode
+    # left out, which changes none of their results
+    between = os_steps[1], os_steps[2]
     for label, work in (("one", preloads + os_steps[0]),
-                        ("chain", preloads + os_steps[1] + ws.compute + is_.compute
-                         + os_steps[2])):
+                        ("chain", preloads + between[0] + ws.compute + is_.compute + between[1]),
+                        ("ws", preloads + between[0] + ws.compute + between[1]),
+                        ("is", preloads + between[0] + is_.compute + between[1])):
         s.mark(label)
         first = len(s.model.contract_log)
         measure(s, label, work)

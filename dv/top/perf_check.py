@@ -269,7 +269,8 @@ CHECKS = {
 # Idle issue cycles at a mode change, from the interface specification, section
 # "Engine modes": the first step of a new mode follows OS in the next cycle and WS or IS
 # after 12 idle cycles, with the blocks fetched and the stationary operands preloaded.
-MODE_CHANGE_IDLE = (("OS to WS", 0), ("WS to IS", 12), ("IS to OS", 12))
+IDLE_AFTER_OS = 0
+IDLE_AFTER_STATIONARY = 12
 
 
 def check_modes(judge):
@@ -291,10 +292,23 @@ def check_modes(judge):
         raise CheckError("the two windows differ in preload steps")
     judge.at_most("added MAC_BUSY less added compute steps", abs(busy - steps), 0,
                   "%d (%d against %d)" % (busy - steps, busy, steps))
-    target = sum(idle for _, idle in MODE_CHANGE_IDLE)
+    target = IDLE_AFTER_OS + 2 * IDLE_AFTER_STATIONARY
     cost = cycles - busy
     judge.at_most("mode changes OS to WS to IS to OS, idle cycles", cost, target,
                   "%d (%d added cycles, %d compute steps)" % (cost, cycles, busy))
+
+    # The same windows with one stationary mode, whose changes the same rules give
+    for mode in ("ws", "is"):
+        judge.window(mode, judge_utilization=False)
+        cycles = judge.value(mode + "_cycles") - judge.value("one_cycles")
+        busy = judge.value(mode + "_mac_busy") - judge.value("one_mac_busy")
+        steps = judge.value(mode + "_steps") - judge.value("one_steps")
+        if busy != steps or judge.value(mode + "_preload_steps") != judge.value(
+                "one_preload_steps"):
+            raise CheckError("the %s window differs from the first in steps" % mode)
+        judge.at_most("mode changes OS to %s to OS, idle cycles" % mode.upper(), cycles - busy,
+                      IDLE_AFTER_OS + IDLE_AFTER_STATIONARY,
+                      "%d (%d added cycles, %d compute steps)" % (cycles - busy, cycles, busy))
 
 
 CHECKS["perf_modes"] = check_modes
