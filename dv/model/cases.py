@@ -508,8 +508,8 @@ def abort_traffic(seed):
             s.forget_writes(words)
     s.model.dram_suspect.append(((late_store[14] | (late_store[15] & 0xFF) << 32),
                                  fm.field(late_store[15], 29, 8) * 16))
-    s.idle(600)
-    s.write("CTRL", 3)
+    # Abort with reads and writes outstanding, within 3,000 cycles of the start
+    s.abort_when(reads=2, writes=1, timeout=3000)
     s.poll("STATUS", fm.STATUS_ABORT_DONE, fm.STATUS_ABORT_DONE, 2500)
     s.read("STATUS", fm.STATUS_ABORT_DONE, fm.STATUS_ABORT_DONE | fm.STATUS_ABORTING)
     s.read("IRQ_STATUS", fm.IRQ_ABORT_DONE, fm.IRQ_ABORT_DONE)

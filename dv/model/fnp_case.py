@@ -91,6 +91,16 @@ class Session:
         self.line("IDLE %X" % cycles)
         self.cycles += cycles
 
+    def abort_when(self, reads=0, writes=0, counter=None, minimum=0, timeout=20000):
+        """Write CTRL with ENABLE and ABORT as soon as the ports show the state: at least
+        reads and writes AXI bursts outstanding and, with a counter, its LO register
+        grown between two reads in a row and at least at minimum. The testbench checks
+        that the state held at the abort write, and a state not seen within the timeout
+        fails the case."""
+        offset = REG[counter + "_LO"] if counter else 0
+        self.line("ABORTWHEN %X %X %03X %X %X" % (reads, writes, offset, minimum, timeout))
+        self.cycles += timeout
+
     def wait_irq(self, cycles):
         self.line("WAITIRQ %X" % cycles)
 

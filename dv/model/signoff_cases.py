@@ -65,22 +65,24 @@ def completed(s, commands):
     return scratch
 
 
-def cut_short(s, commands, cycles):
-    """Start commands and abort them after the given cycles from the RING_HEAD write."""
+def cut_short(s, commands, **state):
+    """Start commands and abort them once the ports show the given state. A counter in
+    the state counts from a clear just before the start."""
     scratch = completed(s, commands)
+    if state.get("counter"):
+        s.write("CTRL", CTRL_ENABLE | CTRL_COUNTER_CLEAR)
     s.kick_unfinished(commands)
     for words in commands:
         if words[0] & 0xF in (fm.OP_CONTRACT, fm.OP_DMA_LOAD, fm.OP_DMA_STORE):
             s.forget_writes(words)
-    s.idle(cycles)
-    abort(s)
+    abort(s, **state)
     return scratch
 
 
-def abort(s):
+def abort(s, **state):
     """Abort, check what the specification defines afterwards, and return to idle."""
     barriers = s.model.reg["BARRIER_COUNT"]
-    s.write("CTRL", CTRL_ENABLE | CTRL_ABORT)
+    s.abort_when(**state)
     s.poll("STATUS", fm.STATUS_ABORT_DONE, fm.STATUS_ABORT_DONE, 2100)
     s.read("STATUS", fm.STATUS_ABORT_DONE, fm.STATUS_ABORT_DONE | fm.STATUS_ABORTING
            | fm.STATUS_NAN_SEEN)
@@ -152,7 +154,7 @@ def abort_bursts(seed):
     s.run([load_background, store_data])
 
     s.mark("abort with bursts in flight")
-    scratch = cut_short(s, [load, store], 700)
+    scratch = cut_short(s, [load, store], reads=8, writes=2)
     s.mark("run after abort")
     s.run([check_store])
     either_area(s, scratch, load_target, FLIGHT_WORDS, check_dram)
@@ -206,7 +208,8 @@ def abort_accumulate(seed):
         "abort_accumulate", seed)
 
     s.mark("abort with accumulations and bursts in flight")
-    scratch = cut_short(s, plan.commands + [load, store], 800)
+    scratch = cut_short(s, plan.commands + [load, store], reads=4, writes=2, counter="MAC_BUSY",
+                        minimum=64)
     s.mark("drained rows and loaded words after the abort")
     output, output_dram = store_area(s, lay, c.base, c.words)
     loaded, loaded_dram = store_area(s, lay, load_target, FLIGHT_WORDS)
@@ -217,7 +220,7 @@ def abort_accumulate(seed):
 
     restart(s)
     s.mark("abort with accumulations in flight")
-    scratch = cut_short(s, plan.commands, 800)
+    scratch = cut_short(s, plan.commands, counter="MAC_BUSY", minimum=64)
     s.mark("drained rows after the abort")
     output, output_dram = store_area(s, lay, c.base, c.words)
     s.run([output])
@@ -236,7 +239,7 @@ def abort_rerun(seed):
     reset between. Nothing of the aborted command may reach the new one."""
     s, lay, plan, c, _ = accumulate_setup("abort_rerun", seed)
     s.mark("abort with accumulations in flight")
-    cut_short(s, plan.commands, 800)
+    cut_short(s, plan.commands, counter="MAC_BUSY", minimum=64)
     s.mark("the contraction again after the abort")
     s.run(plan.commands + [lay.store(c)])
     s.errors = [plan.check(s.model)]

@@ -880,8 +880,9 @@ def vector_abort(seed):
     s.kick_unfinished(batch)
     for words in (early_load, early_store, long_words):
         s.forget_writes(words)
-    s.idle(1200)
-    s.write("CTRL", 3)
+    # The store of the copy starts once its load has landed. The VECTOR's 8,192 port
+    # accesses take longer than the timeout, so the abort lands inside the VECTOR.
+    s.abort_when(writes=2, timeout=4000)
     s.poll("STATUS", fm.STATUS_ABORT_DONE, fm.STATUS_ABORT_DONE, 2000)
     s.read("STATUS", fm.STATUS_ABORT_DONE, fm.STATUS_ABORT_DONE | fm.STATUS_ABORTING)
     s.read("IRQ_STATUS", fm.IRQ_ABORT_DONE, fm.IRQ_ABORT_DONE)

@@ -22,6 +22,10 @@ module fnp_tb_apb_driver
     input  logic                  i_pslverr,
     input  logic                  i_irq,
 
+    // AXI bursts in flight, as the memory counts them
+    input int unsigned i_reads_outstanding,
+    input int unsigned i_writes_outstanding,
+
     // Memory controls
     output logic             o_inject_valid,
     output logic             o_inject_clear,
@@ -30,6 +34,13 @@ module fnp_tb_apb_driver
     output logic       [1:0] o_inject_resp,
     output logic             o_inject_write,
     output logic             o_abort_active,
+
+    // State that an ABORTWHEN promised for its abort write, held until that write ends
+    output logic                         o_abort_armed,
+    output int unsigned                  o_abort_reads,
+    output int unsigned                  o_abort_writes,
+    output logic        [APB_ADDR_W-1:0] o_abort_counter,
+    output logic        [APB_DATA_W-1:0] o_abort_minimum,
 
     output logic o_done
 );
@@ -49,6 +60,8 @@ module fnp_tb_apb_driver
     input i_pready;
     input i_pslverr;
     input i_irq;
+    input i_reads_outstanding;
+    input i_writes_outstanding;
   endclocking
 
   function automatic string where();
@@ -106,6 +119,67 @@ module fnp_tb_apb_driver
     o_rst_n <= 1'b1;
   endtask
 
+  // Abort from an observed state. The AXI counts can fall by one a cycle each, and
+  // the abort write takes effect two edges after the decision, so the wait asks for
+  // ABORT_MARGIN more bursts than the testbench checks at the write.
+  localparam int unsigned ABORT_MARGIN = 2;
+
+  function automatic int unsigned with_margin(input int unsigned count);
+    return (count == 0) ? 0 : count + ABORT_MARGIN;
+  endfunction
+
+  task automatic abort_when(input int unsigned reads, input int unsigned writes,
+                            input logic [APB_ADDR_W-1:0] counter,
+                            input logic [APB_DATA_W-1:0] minimum, input longint unsigned timeout);
+    longint unsigned cycles;
+    logic [APB_DATA_W-1:0] value;
+    logic [APB_DATA_W-1:0] previous;
+    logic [APB_DATA_W-1:0] rdata;
+    logic have_previous;
+    logic error;
+    bit seen;
+    o_abort_armed   <= 1'b1;
+    o_abort_reads   <= reads;
+    o_abort_writes  <= writes;
+    o_abort_counter <= counter;
+    o_abort_minimum <= minimum;
+    cycles = 0;
+    previous = '0;
+    have_previous = 1'b0;
+    seen = 0;
+    while (!seen && cycles < timeout) begin
+      if (counter != '0) begin
+        apb_access(1'b0, counter, '0, value, error);
+        cycles += 2;
+        seen = !error && !$isunknown(value) && have_previous && value != previous &&
+            value >= minimum;
+        previous = value;
+        have_previous = !error && !$isunknown(value);
+      end else begin
+        @(sample);
+        cycles++;
+        seen = 1;
+      end
+      seen = seen && sample.i_reads_outstanding >= with_margin(reads) &&
+          sample.i_writes_outstanding >= with_margin(writes);
+    end
+    if (!seen) begin
+      fnp_tb_pkg::tb_error($sformatf(
+                           "%s: ABORTWHEN state (%0d reads, %0d writes, counter %03h from %0d) not seen in %0d cycles",
+                           where(),
+                           reads,
+                           writes,
+                           counter,
+                           minimum,
+                           timeout
+                           ));
+    end
+    apb_access(1'b1, CTRL_OFFSET, APB_DATA_W'((1 << CTRL_ENABLE) | (1 << CTRL_ABORT)), rdata,
+               error);
+    if (error) fnp_tb_pkg::tb_error($sformatf("%s: abort write answered PSLVERR", where()));
+    o_abort_armed <= 1'b0;
+  endtask
+
   task automatic run_script();
     int file;
     string line;
@@ -115,6 +189,7 @@ module fnp_tb_apb_driver
     logic [63:0] arg1;
     logic [63:0] arg2;
     logic [63:0] arg3;
+    logic [63:0] arg4;
     string direction;
     int fields;
     logic [APB_DATA_W-1:0] rdata;
@@ -321,6 +396,15 @@ module fnp_tb_apb_driver
           o_inject_clear <= 1'b0;
         end
 
+        "ABORTWHEN": begin
+          fields = $sscanf(line, "%s %h %h %h %h %h", keyword, arg0, arg1, arg2, arg3, arg4);
+          if (fields != 6 || arg4 == 0) begin
+            fnp_tb_pkg::tb_error($sformatf("%s: bad line '%s'", where(), line));
+            continue;
+          end
+          abort_when(int'(arg0), int'(arg1), arg2[APB_ADDR_W-1:0], arg3[APB_DATA_W-1:0], arg4);
+        end
+
         "MARK": begin
           text = (line.len() > 5) ? line.substr(5, line.len() - 1) : "";
           $display("MARK %0t: %s", $time, text);
@@ -352,6 +436,11 @@ module fnp_tb_apb_driver
     o_inject_resp = '0;
     o_inject_write = 1'b0;
     o_abort_active = 1'b0;
+    o_abort_armed = 1'b0;
+    o_abort_reads = 0;
+    o_abort_writes = 0;
+    o_abort_counter = '0;
+    o_abort_minimum = '0;
     o_done = 1'b0;
     enabled = 1'b0;
 

@@ -77,6 +77,11 @@ module tb_fnp_top;
   logic abort_active;
   int unsigned reads_outstanding;
   int unsigned writes_outstanding;
+  logic abort_armed;
+  int unsigned abort_need_reads;
+  int unsigned abort_need_writes;
+  logic [APB_ADDR_W-1:0] abort_counter;
+  logic [APB_DATA_W-1:0] abort_minimum;
 
   // Run settings from meta.txt
   int unsigned latency = DEFAULT_LATENCY;
@@ -158,6 +163,8 @@ module tb_fnp_top;
       .i_pready(pready),
       .i_pslverr(pslverr),
       .i_irq(irq),
+      .i_reads_outstanding(reads_outstanding),
+      .i_writes_outstanding(writes_outstanding),
       .o_inject_valid(inject_valid),
       .o_inject_clear(inject_clear),
       .o_inject_first(inject_first),
@@ -165,6 +172,11 @@ module tb_fnp_top;
       .o_inject_resp(inject_resp),
       .o_inject_write(inject_write),
       .o_abort_active(abort_active),
+      .o_abort_armed(abort_armed),
+      .o_abort_reads(abort_need_reads),
+      .o_abort_writes(abort_need_writes),
+      .o_abort_counter(abort_counter),
+      .o_abort_minimum(abort_minimum),
       .o_done(done)
   );
 
@@ -545,6 +557,63 @@ module tb_fnp_top;
   else begin
     $error("AXI still busy %0d cycles after the abort", ABORT_BOUND);
     fnp_tb_pkg::error_count++;
+  end
+
+  // An abort that the script started from an observed state (ABORTWHEN) must find
+  // that state at its own write: the AXI bursts it waited for still outstanding and,
+  // with a counter, growth between the last two reads, which end at most two cycles
+  // before the write. A compute step counted there has not reached the accumulation
+  // memory when the abort takes effect.
+  localparam int unsigned CTRL_ABORT_BIT = 1;
+  localparam longint unsigned WATCH_GAP = 2;
+
+  logic [APB_DATA_W-1:0] watch_value[2];
+  longint unsigned watch_cycle[2];
+  int unsigned watch_reads;
+  int unsigned aborts_checked = 0;
+  logic abort_write;
+  logic counter_grew;
+
+  assign abort_write = psel && penable && pready && !pslverr && pwrite &&
+      paddr[APB_ADDR_W-1:2] == CTRL_OFFSET[APB_ADDR_W-1:2] && pwdata[CTRL_ABORT_BIT];
+  assign counter_grew = watch_reads >= 2 && cycle_count - watch_cycle[1] <= WATCH_GAP &&
+      watch_cycle[1] - watch_cycle[0] <= WATCH_GAP && watch_value[1] != watch_value[0] &&
+      watch_value[1] >= abort_minimum;
+
+  always @(posedge clk) begin
+    if (!rst_n || !abort_armed) begin
+      watch_reads <= 0;
+    end else if (psel && penable && pready && !pslverr && !pwrite && abort_counter != '0 &&
+                 paddr[APB_ADDR_W-1:2] == abort_counter[APB_ADDR_W-1:2]) begin
+      watch_value[0] <= watch_value[1];
+      watch_value[1] <= prdata;
+      watch_cycle[0] <= watch_cycle[1];
+      watch_cycle[1] <= cycle_count;
+      if (watch_reads < 2) watch_reads <= watch_reads + 1;
+    end
+    if (rst_n && abort_armed && abort_write) begin
+      aborts_checked <= aborts_checked + 1;
+      $display("Abort written at cycle %0d with %0d reads and %0d writes outstanding%s",
+               cycle_count, reads_outstanding, writes_outstanding,
+               abort_counter == '0 ? "" : $sformatf
+               (", counter %03h at %0d after %0d", abort_counter, watch_value[1], watch_value[0]));
+    end
+  end
+
+  a_abort_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    abort_armed && abort_write |-> reads_outstanding >= abort_need_reads &&
+        writes_outstanding >= abort_need_writes && (abort_counter == '0 || counter_grew))
+  else begin
+    $error("abort written without the state it waited for: %0d reads, %0d writes outstanding",
+           reads_outstanding, writes_outstanding);
+    fnp_tb_pkg::error_count++;
+  end
+
+  final begin
+    if (aborts_checked != 0) begin
+      $display("Checked the observed state of %0d aborts", aborts_checked);
+    end
   end
 
   // Outputs held low while reset is asserted, from its second cycle on,
