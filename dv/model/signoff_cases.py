@@ -4,7 +4,9 @@ import copy
 
 import fnp_model as fm
 import fnp_plan as fp
+import fnp_watch as fw
 from cases import IS, OS, WS, build_contraction, case, copy_job, finish, padded, prefill, start
+from cases import wait_stop
 from fnp_case import Session
 from perf_cases import CTRL_COUNTER_CLEAR, CTRL_ENABLE, resident_session
 
@@ -361,4 +363,205 @@ def counters_exact(seed):
               lay.store(stationary_out)] + is_stores
     s.run(stores)
     s.errors = [stationary.check(s.model), input_stationary.check(s.model)]
+    return finish(s)
+
+
+# DMA bursts that span rows
+
+# Row patterns of the cases, as (title, row bytes, offset of the first row from a
+# 1 KiB boundary, counts, DRAM strides). A stride equal to the row length makes the
+# rows one run in DRAM, any other stride keeps one run per row.
+MERGE_PATTERNS = (
+    ("512-byte rows on a 1 KiB boundary", 512, 0, (8, 1, 1), (512, 0, 0)),
+    ("512-byte rows 5 bytes past a boundary", 512, 5, (6, 1, 1), (512, 0, 0)),
+    ("rows of whole beats", 96, 64, (12, 1, 1), (96, 0, 0)),
+    ("100-byte rows that share beats, past 16 rows", 100, 0, (40, 1, 1), (100, 0, 0)),
+    ("7-byte rows, several in one beat", 7, 3, (50, 1, 1), (7, 0, 0)),
+    ("rows ending one byte short of a beat", 31, 1, (20, 1, 1), (31, 0, 0)),
+    ("one run over two dimensions", 64, 16, (4, 3, 1), (64, 256, 0)),
+    ("runs of four rows", 64, 16, (4, 3, 1), (64, 1000, 0)),
+    ("one run over three dimensions", 40, 24, (3, 2, 2), (40, 120, 240)),
+    ("a run across a 4 KiB boundary", 200, 0xC00 - 0x400 + 13, (12, 1, 1), (200, 0, 0)),
+    ("strided rows, one run each", 300, 17, (6, 1, 1), (332, 0, 0)),
+    ("strided rows one beat apart", 64, 0, (6, 1, 1), (96, 0, 0)),
+    ("one long row", 3000, 9, (1, 1, 1), (0, 0, 0)),
+    ("rows that overlap, the later one wins", 64, 8, (5, 1, 1), (48, 0, 0)),
+    ("512-byte rows at a 1 KiB stride", 512, 0, (4, 1, 1), (1024, 0, 0)),
+    ("512-byte rows at a 1 KiB stride, 5 bytes past a boundary", 512, 5, (4, 1, 1),
+     (1024, 0, 0)),
+)
+
+
+def continues(pattern):
+    """Whether any row of a pattern continues the row before it in DRAM."""
+    _, row_bytes, _, counts, strides = pattern
+    return (counts[0] > 1 and strides[0] == row_bytes) or (
+        counts[1] > 1 and strides[1] == row_bytes + (counts[0] - 1) * strides[0])
+
+
+def merge_extent(row_bytes, counts, strides):
+    return row_bytes + sum((count - 1) * stride for count, stride in zip(counts, strides))
+
+
+def dram_on_boundary(lay, length, offset):
+    """DRAM for a pattern: a 4 KiB boundary, then offset bytes."""
+    address = lay.take_dram(length + offset + 8192)
+    return ((address + 4095) & ~4095) + offset
+
+
+def merge_commands(s, lay, pattern):
+    """A load of a row pattern from DRAM, a store of the same pattern back, and a plain
+    store of the loaded words, which shows the load on its own."""
+    _, row_bytes, offset, counts, strides = pattern
+    row_words = fp.ceil_div(row_bytes, 16)
+    extent = merge_extent(row_bytes, counts, strides)
+    source = dram_on_boundary(lay, extent, offset)
+    s.place(source, s.random_bytes(extent))
+    rows = counts[0] * counts[1] * counts[2]
+    words = lay.take_umem(rows * row_words + 4)
+    umem_strides = (row_words, row_words * counts[0], row_words * counts[0] * counts[1])
+    shape = dict(counts=counts, umem_strides=umem_strides, dram_strides=strides)
+    load = fm.dma_load(source, words, row_bytes, **shape)
+    target = dram_on_boundary(lay, extent, offset + 1024)
+    prefill(s, target, extent)
+    store = fm.dma_store(target, words, row_bytes, **shape)
+    plain = lay.take_dram(rows * row_words * 16 + 256) + 64
+    prefill(s, plain, rows * row_words * 16)
+    check = fm.dma_store(plain, words, rows * row_words * 16)
+    return [load, store, check]
+
+
+def merge_case(name, seed, exact, patterns=MERGE_PATTERNS):
+    s = fw.WatchSession(name, seed)
+    s.exact_bursts = exact
+    lay = fp.Layout(s, 0x0100_0000, umem_base=0x0100)
+    commands = []
+    for pattern in patterns:
+        commands += merge_commands(s, lay, pattern)
+    four_engine_layout(lay)
+    s.watch(commands)
+    start(s)
+    s.mark("DMA rows that continue each other")
+    s.run(commands)
+    return finish(s)
+
+
+@case
+def dma_merge(seed):
+    """Loads and stores of contiguous, strided and overlapping rows at every alignment of
+    start and end, byte-exact, with the rules that every burst keeps."""
+    return merge_case("dma_merge", seed, exact=False)
+
+
+@case
+def dma_merge_bursts(seed):
+    """The same transfers as dma_merge, every burst exactly as the specification cuts it."""
+    return merge_case("dma_merge_bursts", seed, exact=True)
+
+
+@case
+def dma_strided_bursts(seed):
+    """The transfers of dma_merge whose rows never continue each other, every burst
+    exactly as the specification cuts it: one run a row, cut at the boundaries."""
+    return merge_case("dma_strided_bursts", seed, exact=True,
+                      patterns=[p for p in MERGE_PATTERNS if not continues(p)])
+
+
+@case
+def dma_merge_slverr(seed):
+    """SLVERR in the middle of a write burst and of a read burst that span rows."""
+    s = fw.WatchSession("dma_merge_slverr", seed)
+    s.exact_bursts = False
+    lay = fp.Layout(s, 0x0100_0000, umem_base=0x0100)
+
+    # Sixteen 128-byte rows from a 1 KiB boundary, two write bursts of eight rows each.
+    # The error hits row 5 alone, inside the first burst.
+    row_bytes, rows = 128, 16
+    words = lay.take_umem(rows * row_bytes // 16)
+    source = dram_on_boundary(lay, rows * row_bytes, 0)
+    s.place(source, s.random_bytes(rows * row_bytes))
+    shape = dict(counts=(rows, 1, 1), umem_strides=(row_bytes // 16, 0, 0),
+                 dram_strides=(row_bytes, 0, 0))
+    load = fm.dma_load(source, words, row_bytes, **shape)
+    target = dram_on_boundary(lay, rows * row_bytes, 0)
+    prefill(s, target, rows * row_bytes)
+    store = fm.dma_store(target, words, row_bytes, **shape)
+    # The reload reads the store's DRAM, so it waits for the store and never issues
+    reload = fm.dma_load(target, lay.take_umem(rows * row_bytes // 16), rows * row_bytes)
+    s.errinj(target + 5 * row_bytes + 40, target + 5 * row_bytes + 60, 2, "W")
+    start(s, fm.IRQ_ERROR | fm.IRQ_BARRIER)
+    s.run([load])
+    s.mark("SLVERR inside a write burst of eight rows")
+    s.watch([load, store])
+    s.push([store, reload])
+    store_index = s.head - 2
+    s.kick()
+    assert s.model.reg["ERR_INDEX"] == store_index
+    wait_stop(s)
+    s.errclr()
+    s.reset()
+
+    # Thirty-two 64-byte rows 32 bytes past a 512-byte boundary: read bursts of eight
+    # and of sixteen rows. The error hits row 11, inside the second burst.
+    row_bytes, rows = 64, 32
+    words = lay.take_umem(rows * row_bytes // 16)
+    source = dram_on_boundary(lay, rows * row_bytes, 32)
+    s.place(source, s.random_bytes(rows * row_bytes))
+    shape = dict(counts=(rows, 1, 1), umem_strides=(row_bytes // 16, 0, 0),
+                 dram_strides=(row_bytes, 0, 0))
+    load = fm.dma_load(source, words, row_bytes, **shape)
+    target = dram_on_boundary(lay, rows * row_bytes, 0)
+    prefill(s, target, rows * row_bytes)
+    store = fm.dma_store(target, words, row_bytes, **shape)
+    s.errinj(source + 11 * row_bytes + 8, source + 11 * row_bytes + 8, 2, "R")
+    start(s, fm.IRQ_ERROR, tail=s.head)
+    s.mark("SLVERR inside a read burst of sixteen rows")
+    s.watch([load])
+    s.push([load, store])
+    load_index = s.head - 2
+    s.kick()
+    assert s.model.reg["ERR_INDEX"] == load_index
+    wait_stop(s)
+    s.errclr()
+    four_engine_layout(lay)
+    s.end()
+    return s
+
+
+@case
+def dma_merge_abort(seed):
+    """Abort with merged read and write bursts outstanding, then a clean run."""
+    s = fw.WatchSession("dma_merge_abort", seed)
+    s.exact_bursts = False
+    lay = fp.Layout(s, 0x0100_0000, umem_base=0x0100)
+    load_target, load_background = area(s, lay, FLIGHT_WORDS)
+    store_source, store_data = area(s, lay, FLIGHT_WORDS)
+
+    # The rows of each command are contiguous in DRAM, and the store starts 5 bytes
+    # past a boundary, so that every one of its bursts holds a beat shared by two rows
+    row = s.random_bytes(FLIGHT_ROW_BYTES)
+    source = dram_on_boundary(lay, FLIGHT_ROWS * FLIGHT_ROW_BYTES, 0)
+    for number in range(FLIGHT_ROWS):
+        s.place(source + number * FLIGHT_ROW_BYTES, row)
+    store_target = dram_on_boundary(lay, FLIGHT_ROWS * FLIGHT_ROW_BYTES, 5)
+    prefill(s, store_target, FLIGHT_ROWS * FLIGHT_ROW_BYTES)
+    shape = dict(counts=(FLIGHT_ROWS, 1, 1), umem_strides=(0, 0, 0),
+                 dram_strides=(FLIGHT_ROW_BYTES, 0, 0))
+    load = fm.dma_load(source, load_target, FLIGHT_ROW_BYTES, **shape)
+    store = fm.dma_store(store_target, store_source, FLIGHT_ROW_BYTES, **shape)
+    check_store, check_dram = store_area(s, lay, load_target, FLIGHT_WORDS)
+    start(s, fm.IRQ_BARRIER | fm.IRQ_ABORT_DONE)
+    s.mark("operands")
+    s.run([load_background, store_data])
+
+    s.mark("abort with merged bursts in flight")
+    scratch = cut_short(s, [load, store], reads=4, writes=4)
+    s.mark("run after abort")
+    s.run([check_store])
+    either_area(s, scratch, load_target, FLIGHT_WORDS, check_dram)
+    either_dram(s, scratch, store_target, FLIGHT_ROWS * FLIGHT_ROW_BYTES)
+
+    copy_load, copy_store, _ = copy_job(s, lay, 700, rows=3)
+    four_engine_layout(lay)
+    s.run([copy_load, copy_store])
     return finish(s)

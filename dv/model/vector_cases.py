@@ -1,5 +1,7 @@
 """Top-level scenarios of the vector unit."""
 
+import copy
+
 import numpy as np
 
 import fnp_model as fm
@@ -945,4 +947,396 @@ def vector_reset(seed):
     store = arena.store(lay)
     s.run([again, store])
     either_in_store(s, arena, cut)
+    return finish_nan(s)
+
+
+# Commands back to back
+
+
+def b2b_session(name, seed, **kwargs):
+    """A session with the vector-unit monitor and without the burst monitor."""
+    import fnp_watch as fw
+    s = fw.WatchSession(name, seed, **kwargs)
+    s.burst_watch = False
+    return s
+
+
+# Scalars of the back-to-back cases: AdamW from P[0], SGD from P[7], SCALE and AXPY P[10]
+B2B_ADAMW_P, B2B_SGD_P, B2B_SCALE_P = 0, 7, 10
+
+
+def b2b_params(rng):
+    words = fv.adamw_scalars(1e-3, 0.01, 0.9, 0.999, 1e-8, 4) + fv.sgd_scalars(0.05, 0.01, 0.9)
+    words.append(int(f32_array([rng.standard_normal() * 2])[0]))
+    return fm.param(words + [0] * (15 - len(words)))
+
+
+def b2b_command(s, arena, op, rows, cols, formats, in_place=False, inputs=None):
+    """One VECTOR on new tensors, or on given input tensors, with its outputs new or in
+    place of its inputs."""
+    rng = s.rng
+    names = fv.OPS[op][1]
+    tensors = dict(inputs or {})
+    for i, name in enumerate(names):
+        if name in tensors:
+            continue
+        fmt = formats.get(name, formats.get("in", FP32))
+        if op == fv.DEQUANT and name == "y":
+            tensors[name] = arena.tensor(rows, cols, FP32, elements=fv.ceil_div(cols, 32),
+                                         values=random_values(rng, FP32,
+                                                              (rows, fv.ceil_div(cols, 32)),
+                                                              0.05, 0.0), extra=i % 2)
+            continue
+        values = random_values(rng, fmt, (rows, cols), 0.1 if name == "y" else 1.5, 0.02)
+        if name == "v":
+            values = positive(values, fmt)
+        tensors[name] = arena.tensor(rows, cols, fmt, values=values, extra=i % 3)
+    sources = (("z", "x"), ("z2", "u"), ("z3", "v"))
+    for out, source in sources[:len(fv.OPS[op][2])]:
+        fmt = formats.get(out, formats.get("out", FP32))
+        if op == fv.QUANT and out == "z2":
+            tensors[out] = arena.tensor(rows, cols, FP32, elements=fv.ceil_div(cols, 32), extra=1)
+        elif in_place and source in tensors and tensors[source].fmt == fmt:
+            tensors[out] = tensors[source]
+        else:
+            tensors[out] = arena.tensor(rows, cols, fmt, extra=(rows + cols) % 3)
+    p = {fv.ADAMW: B2B_ADAMW_P, fv.SGD: B2B_SGD_P, fv.SCALE: B2B_SCALE_P,
+         fv.AXPY: B2B_SCALE_P}.get(op, 0)
+    return vec(op, rows, cols, p, **tensors), tensors
+
+
+# Eight independent commands of the throughput figure: (operation, rows, columns,
+# formats, in place). Six are 1 to 4 beats tall and 1 to 32 columns wide, two larger.
+B2B_PERF_COMMANDS = (
+    (fv.ADD, 4, 32, dict(x=FP32, y=BF16, out=FP32), False),
+    (fv.AXPY, 32, 256, dict(x=FP32, y=FP32, out=FP32), False),
+    (fv.QUANT, 3, 20, dict(x=BF16, z=INT8), False),
+    (fv.FMA, 2, 17, dict(x=BF16, y=BF16, u=FP32, out=BF16), False),
+    (fv.SQRT, 1, 32, dict(x=FP32, out=FP32), True),
+    (fv.SGD, 16, 256, dict(x=BF16, y=BF16, u=BF16, z=BF16, z2=BF16), True),
+    (fv.ADAMW, 4, 32, dict(x=FP32, y=FP32, u=FP32, v=FP32, z=FP32, z2=FP32, z3=FP32), True),
+    (fv.DIV, 3, 9, dict(x=BF16, y=BF16, out=INT8), False),
+)
+
+
+def b2b_window(s, label, commands):
+    """CYCLES from a counter clear to a barrier behind the commands, fetched from a slot
+    that is a multiple of four, so that both windows fetch in the same bursts."""
+    from perf_cases import CTRL_COUNTER_CLEAR, CTRL_ENABLE
+    while s.head % 4:
+        s.run([])
+    s.push(list(commands) + [fm.barrier(irq=True)])
+    s.write("CTRL", CTRL_ENABLE | CTRL_COUNTER_CLEAR)
+    budget = s.kick()
+    s.wait_irq(budget)
+    s.print_counter("CYCLES", label + "_cycles")
+    s.read("IRQ_STATUS", fm.IRQ_BARRIER, fm.IRQ_BARRIER)
+    s.write("IRQ_STATUS", fm.IRQ_BARRIER)
+    s.model.reg["IRQ_STATUS"] &= ~fm.IRQ_BARRIER
+    s.read("BARRIER_INDEX")
+    s.read("ERR_CODE")
+
+
+@case
+def perf_vector_b2b(seed):
+    """Eight independent VECTOR commands of mixed operations back to back, against the
+    sum of their port-bound counts."""
+    from perf_cases import resident_session
+    s = resident_session("perf_vector_b2b", seed)
+    lay = fp.Layout(s, 0x0100_0000)
+    arena = Arena(s, 0x1000, 0xE000)
+    commands = []
+    for op, rows, cols, formats, in_place in B2B_PERF_COMMANDS:
+        words, _ = b2b_command(s, arena, op, rows, cols, formats, in_place)
+        commands.append(words)
+    start(s)
+    s.mark("perf_vector_b2b operands")
+    s.run([arena.load(lay), b2b_params(s.rng)])
+    s.mark("perf_vector_b2b baseline")
+    b2b_window(s, "baseline", [fm.nop()] * len(commands))
+    s.mark("perf_vector_b2b vectors")
+    first = len(s.model.vector_log)
+    b2b_window(s, "vector", commands)
+    log = s.model.vector_log[first:]
+    s.figure("b2b_commands", len(log))
+    s.figure("b2b_accesses", sum(entry["accesses"] for entry in log))
+    s.figure("b2b_largest", max(entry["accesses"] for entry in log))
+    s.run([arena.store(lay)])
+    return finish_nan(s)
+
+
+# Random mixes of dependent and independent commands
+
+
+MIX_GROUPS = ((2, 40), (4, 16), (1, 100), (3, 64), (2, 7))
+MIX_SLOTS = 5
+MIX_ELEMENTWISE = (fv.COPY, fv.ADD, fv.SUB, fv.MUL, fv.FMA, fv.MIN, fv.MAX, fv.SCALE, fv.AXPY,
+                   fv.DIV, fv.SQRT)
+
+
+class MixGroup:
+    """Slots of one shape that commands read and overwrite, so that later commands
+    depend on earlier ones by reading their outputs and by overwriting their inputs."""
+
+    def __init__(self, s, arena, rows, cols):
+        self.rows = rows
+        self.cols = cols
+        self.slots = []
+        for number in range(MIX_SLOTS):
+            fmt = (BF16, FP32, INT8, FP32, BF16)[number]
+            values = random_values(s.rng, fmt, (rows, cols), 2.0, 0.03)
+            tensor = arena.tensor(rows, cols, FP32, extra=number % 3)
+            arena.fill(Tensor(tensor.base, tensor.pitch, rows, cols, fmt), values)
+            self.slots.append([tensor, fmt])
+
+    def tensor(self, slot):
+        tensor, fmt = self.slots[slot]
+        return Tensor(tensor.base, tensor.pitch, self.rows, self.cols, fmt)
+
+
+def mix_command(s, group):
+    """A random legal VECTOR on the slots of a group."""
+    rng = s.rng
+    float_slots = [i for i in range(MIX_SLOTS) if group.slots[i][1] != INT8]
+    if rng.random() < 0.15 and len(float_slots) >= 4:
+        op = fv.ADAMW if rng.random() < 0.5 else fv.SGD
+        picks = [int(i) for i in rng.choice(float_slots, 4, replace=False)]
+        names = fv.OPS[op][1]
+        tensors = {name: group.tensor(picks[k]) for k, name in enumerate(names)}
+        tensors["z"], tensors["z2"] = tensors["x"], tensors["u"]
+        if op == fv.ADAMW:
+            tensors["z3"] = tensors["v"]
+        p = B2B_ADAMW_P if op == fv.ADAMW else B2B_SGD_P
+        return vec(op, group.rows, group.cols, p, **tensors)
+    op = int(rng.choice(MIX_ELEMENTWISE))
+    names = fv.OPS[op][1]
+    inputs = [int(rng.integers(MIX_SLOTS)) for _ in names]
+    out_fmt = int(rng.choice((BF16, FP32, INT8)))
+    tensors = {name: group.tensor(slot) for name, slot in zip(names, inputs)}
+    if rng.random() < 0.3 and group.slots[inputs[0]][1] == out_fmt:
+        out = inputs[0]
+        for name, slot in zip(names, inputs):
+            if slot == out and name != "x":
+                tensors[name] = tensors["x"]
+    else:
+        free = [i for i in range(MIX_SLOTS) if i not in inputs]
+        if not free:
+            return None
+        out = int(rng.choice(free))
+    group.slots[out][1] = out_fmt
+    tensors["z"] = group.tensor(out)
+    p = B2B_SCALE_P if fv.OPS[op][3] else 0
+    return vec(op, group.rows, group.cols, p, **tensors)
+
+
+@case
+def vector_b2b_mix(seed):
+    """Random sequences of VECTOR commands on shared tensors with no barrier between,
+    each reading earlier outputs, overwriting earlier inputs or independent."""
+    s = b2b_session("vector_b2b_mix", seed)
+    lay = fp.Layout(s, 0x0100_0000)
+    arena = Arena(s, 0x2000, 0x3000)
+    groups = [MixGroup(s, arena, rows, cols) for rows, cols in MIX_GROUPS]
+    start(s)
+    s.mark("operands")
+    s.run([arena.load(lay), b2b_params(s.rng)])
+    for sequence in range(3):
+        commands = []
+        while len(commands) < 24:
+            words = mix_command(s, groups[int(s.rng.integers(len(groups)))])
+            if words is None:
+                continue
+            if fv.Vector(words, s.model.resolve).illegal():
+                raise fm.CaseError("mix command %d is illegal" % len(commands))
+            commands.append(words)
+        s.mark("random VECTOR sequence %d" % sequence)
+        s.run(commands)
+    s.run([arena.store(lay)])
+    return finish_nan(s)
+
+
+@case
+def vector_chain(seed):
+    """A dependent chain with no barrier between: every command reads the output of the
+    one before it, some in place, through every format."""
+    s = b2b_session("vector_chain", seed)
+    lay = fp.Layout(s, 0x0100_0000)
+    rng = s.rng
+    arena = Arena(s, 0x2000, 0x4000)
+    chains = []
+    for rows, cols in ((3, 45), (8, 200), (1, 5)):
+        steps = [
+            (fv.COPY, dict(x=BF16, out=FP32), False),
+            (fv.ADD, dict(y=BF16, out=FP32), True),
+            (fv.MUL, dict(y=FP32, out=BF16), False),
+            (fv.SCALE, dict(out=BF16), True),
+            (fv.FMA, dict(y=BF16, u=FP32, out=FP32), False),
+            (fv.QUANT, dict(z=INT8), False),
+            (fv.DEQUANT, dict(out=FP32), False),
+            (fv.AXPY, dict(y=FP32, out=FP32), True),
+            (fv.MAX, dict(y=BF16, out=BF16), False),
+            (fv.DIV, dict(y=FP32, out=FP32), False),
+            (fv.SQRT, dict(out=FP32), True),
+            (fv.SGD, dict(y=FP32, u=FP32, z=FP32, z2=FP32), True),
+            (fv.ADAMW, dict(y=BF16, u=FP32, v=FP32, z=FP32, z2=FP32, z3=FP32), True),
+            (fv.SUB, dict(y=FP32, out=INT8), False),
+            (fv.COPY, dict(out=BF16), False),
+        ]
+        commands = []
+        previous = None
+        for op, formats, in_place in steps:
+            inputs = {}
+            if previous is not None:
+                if op == fv.DEQUANT:
+                    inputs = dict(x=previous["z"], y=previous["z2"])
+                else:
+                    inputs = dict(x=previous["z"])
+            words, previous = b2b_command(s, arena, op, rows, cols, formats, in_place, inputs)
+            commands.append(words)
+        chains.append(commands)
+    start(s)
+    s.mark("operands")
+    s.run([arena.load(lay), b2b_params(rng)])
+    for number, commands in enumerate(chains):
+        s.mark("dependent chain %d" % number)
+        s.run(commands)
+    s.mark("the chains interleaved")
+    s.run([words for step in zip(*chains) for words in step])
+    s.run([arena.store(lay)])
+    return finish_nan(s)
+
+
+# NaN and abort with two commands in the vector unit
+
+
+def nan_pair_tensors(s, arena, rows, cols, nan_row):
+    """Inputs of an ADD whose result holds a NaN in one row, or none for nan_row None."""
+    rng = s.rng
+    x = random_values(rng, FP32, (rows, cols), 1.0, 0.0)
+    if nan_row is not None:
+        x[nan_row, cols // 2] = 0x7FC00000
+    y = random_values(rng, FP32, (rows, cols), 1.0, 0.0)
+    tensors = dict(x=arena.tensor(rows, cols, FP32, values=x),
+                   y=arena.tensor(rows, cols, FP32, values=y, extra=1))
+    tensors["z"] = arena.tensor(rows, cols, BF16, extra=2)
+    return vec(fv.ADD, rows, cols, **tensors)
+
+
+@case
+def vector_nan_pair(seed):
+    """NAN_INDEX with two commands in the vector unit: a NaN of the newer one, of both,
+    and of the older one, each after a reset."""
+    s = b2b_session("vector_nan_pair", seed)
+    s.vpu_watch = {"aborts": 0}
+    lay = fp.Layout(s, 0x0100_0000)
+    arena = Arena(s, 0x2000, 0x6000)
+    # (title, older command's NaN row, newer command's NaN row, which one NAN_INDEX names)
+    scenarios = (
+        ("the newer command stores a NaN", None, 0, 1),
+        ("both store a NaN, the older one in its last row", 23, 1, 0),
+        ("the older command stores a NaN in its first row", 0, None, 0),
+        ("a NaN in the newer command's last row", None, 2, 1),
+    )
+    pairs = []
+    for _, older_row, newer_row, _ in scenarios:
+        older = nan_pair_tensors(s, arena, 24, 256, older_row)
+        newer = nan_pair_tensors(s, arena, 3, 20, newer_row)
+        pairs.append((older, newer))
+    quiet = nan_pair_tensors(s, arena, 2, 8, None)
+    start(s, fm.IRQ_BARRIER | fm.IRQ_NAN)
+    s.mark("operands")
+    s.run([arena.load(lay)])
+    for number, ((title, _, _, named), (older, newer)) in enumerate(zip(scenarios, pairs)):
+        if number:
+            s.reset()
+            start(s, fm.IRQ_BARRIER | fm.IRQ_NAN, tail=s.head)
+        s.mark("NaN with two commands in the unit: " + title)
+        s.push([quiet, older, newer])
+        wanted = s.head - 2 + named
+        s.push([fm.barrier(irq=False)])
+        budget = s.kick()
+        assert s.model.reg["NAN_INDEX"] == wanted, title
+        s.poll("BARRIER_INDEX", 0xFFFFFFFF, s.head - 1, budget)
+        s.read("NAN_INDEX", wanted)
+        s.read("STATUS", fm.STATUS_NAN_SEEN, fm.STATUS_NAN_SEEN)
+        s.read("IRQ_STATUS", fm.IRQ_NAN, fm.IRQ_NAN)
+        s.write("IRQ_STATUS", fm.IRQ_NAN)
+        s.model.reg["IRQ_STATUS"] &= ~fm.IRQ_NAN
+    s.run([arena.store(lay)])
+    return finish_nan(s)
+
+
+@case
+def vector_abort_pair(seed):
+    """Abort with two long VECTOR commands in the vector unit, started once a store that
+    waited for an earlier VECTOR has write bursts outstanding."""
+    s = b2b_session("vector_abort_pair", seed)
+    s.vpu_watch = {"abort_held": 1, "abort_pair": 1, "abort_stores": 1, "aborts": 1}
+    lay = fp.Layout(s, 0x0100_0000)
+    rng = s.rng
+    arena = Arena(s, 0x1000, 0xE000)
+
+    # A short ADD, and a store of the area around its output that waits for it
+    first_x = arena.tensor(2, 40, FP32, values=random_values(rng, FP32, (2, 40), special=0.0))
+    first_y = arena.tensor(2, 40, BF16, values=random_values(rng, BF16, (2, 40), special=0.0))
+    area = arena.tensor(16, 256, FP32, values=random_values(rng, FP32, (16, 256)))
+    first_z = Tensor(area.base + 40, 20, 2, 40, FP32)
+    first = vec(fv.ADD, 2, 40, x=first_x, y=first_y, z=first_z)
+    store_dram = (lay.take_dram(16 * 2048 + 4096) + 4095) & ~4095
+    prefill(s, store_dram, 16 * 2048)
+    store = fm.dma_store(store_dram, area.base, 1024, counts=(16, 1, 1),
+                         umem_strides=(64, 0, 0), dram_strides=(2048, 0, 0))
+
+    # Two long commands behind it, a VECTOR that reads the first one's output and a
+    # load into the second one's input, which both wait and never start
+    long_words, long_input = long_vector(s, arena)
+    second_x = arena.tensor(32, 512, FP32, values=random_values(rng, FP32, (32, 512)))
+    second_y = arena.tensor(32, 512, BF16, values=random_values(rng, BF16, (32, 512)))
+    second_z = arena.tensor(32, 512, FP32, extra=1)
+    second = vec(fv.SUB, 32, 512, x=second_x, y=second_y, z=second_z)
+    reader = vec(fv.COPY, 4, 40, x=Tensor(second_z.base, second_z.pitch, 4, 40, FP32),
+                 z=arena.tensor(4, 40, BF16))
+    overwrite_source = lay.take_dram(LONG_ROWS * LONG_COLS)
+    s.place(overwrite_source, s.random_bytes(LONG_ROWS * LONG_COLS))
+    overwrite = fm.dma_load(overwrite_source, long_input.base, LONG_ROWS * LONG_COLS)
+    after = vec(fv.MUL, 2, 40, x=first_x, y=first_y, z=arena.tensor(2, 40, FP32))
+
+    start(s, fm.IRQ_BARRIER | fm.IRQ_ABORT_DONE)
+    s.mark("operands")
+    s.run([arena.load(lay)])
+
+    # The first ADD retires before the store issues, so the model runs it, and the
+    # store leaves every granule old or new
+    batch = [first, store, long_words, second, reader, overwrite]
+    indices = s.kick_unfinished(batch)
+    s.model.execute(indices[0], first)
+    scratch = copy.deepcopy(s.model)
+    scratch.execute(indices[1], store)
+    s.forget_writes(store)
+    for granule in range(store_dram // 16, (store_dram + 16 * 2048) // 16):
+        old, _ = s.model.dram.read(granule * 16, 16)
+        new, _ = scratch.dram.read(granule * 16, 16)
+        s.either_word(granule * 16, old, new)
+    cuts = [outcomes(s, long_words), outcomes(s, second)]
+    for words in (long_words, second):
+        s.forget_writes(words)
+    s.mark("abort with two long VECTOR commands in the unit")
+    s.abort_when(writes=4, timeout=6000)
+    s.poll("STATUS", fm.STATUS_ABORT_DONE, fm.STATUS_ABORT_DONE, 2000)
+    s.read("STATUS", fm.STATUS_ABORT_DONE, fm.STATUS_ABORT_DONE | fm.STATUS_ABORTING
+           | fm.STATUS_NAN_SEEN)
+    s.read("IRQ_STATUS", fm.IRQ_ABORT_DONE, fm.IRQ_ABORT_DONE | fm.IRQ_NAN)
+    s.read("NAN_INDEX")
+    s.write("CTRL", 0)
+    s.read("STATUS", fm.STATUS_IDLE, 0xF)
+    s.write("IRQ_STATUS", fm.IRQ_ABORT_DONE)
+    s.model.reg["IRQ_STATUS"] = 0
+
+    s.mark("run after abort")
+    s.ring_setup(tail=s.head)
+    s.enable()
+    arena_store = arena.store(lay)
+    s.run([after, arena_store])
+    for cut in cuts:
+        either_in_store(s, arena, cut)
     return finish_nan(s)

@@ -95,3 +95,48 @@ $(foreach case,$(TOP_PERF_CASES) $(TOP_PERF_SWEEP),$(eval $(call top_perf_rules,
 
 .PHONY: perf-sweep
 perf-sweep: $(addprefix test-top_,$(TOP_PERF_SWEEP))
+
+# Vector commands back to back and DMA bursts that span rows. These cases run with
+# the burst and vector-unit monitors of dv/top/top_watch.f, which a case switches on
+# with its bursts.txt and vpu_watch.txt, and dv/top/watch_check.py fails a case whose
+# monitor left no report. The DMA cases also run in Verilator, on the shared build
+# without the monitors, where they check the bytes and the AXI assertions only.
+TOP_WATCH_FILES := dv/top/top_watch.f
+TOP_WATCH_CHECK := dv/top/watch_check.py
+TOP_WATCH_CASES := vector_b2b_mix vector_chain vector_nan_pair vector_abort_pair \
+                   dma_merge dma_merge_bursts dma_strided_bursts dma_merge_slverr \
+                   dma_merge_abort
+TOP_WATCH_VLT_CASES := dma_merge dma_merge_slverr dma_merge_abort
+
+define top_watch_rules
+TESTS += top_$(1)
+.PHONY: test-top_$(1)
+test-top_$(1): filelists
+	@mkdir -p $$(TOP_BUILD) $$(BUILD)/results
+	@$$(call TOP_RANDOM_STATE_CHECK,top_$(1))
+	$$(PYTHON) dv/model/gen_case.py $(1) $$(TOP_BUILD)/$(1)
+	-$$(call sim_test,top_$(1),$$(TOP_WATCH_FILES),$$(TOP_TB),$$(TOP_SEED),+case=$$(TOP_BUILD)/$(1) $$(TOP_PARAMS) $$(top_random_state))
+	@$$(PYTHON) $$(TOP_WATCH_CHECK) top_$(1) --case $$(TOP_BUILD)/$(1) --log $$(BUILD)/test/top_$(1)/sim.log \
+	  --result $$(BUILD)/results/top_$(1).result
+endef
+
+$(foreach case,$(TOP_WATCH_CASES),$(eval $(call top_watch_rules,$(case))))
+$(foreach case,$(TOP_WATCH_VLT_CASES),$(eval $(call top_vlt_case_rules,$(case))))
+
+# Eight VECTOR commands back to back, judged by dv/top/perf_check_vector.py against
+# 1.05 times the sum of their port-bound counts plus 200 cycles
+TOP_VECTOR_PERF_CASES := perf_vector_b2b
+
+define top_vector_perf_rules
+TESTS += top_$(1)
+.PHONY: test-top_$(1)
+test-top_$(1): filelists
+	@mkdir -p $$(TOP_BUILD) $$(BUILD)/results $$(BUILD)/perf
+	@$$(call TOP_RANDOM_STATE_CHECK,top_$(1))
+	$$(PYTHON) dv/model/gen_case.py $(1) $$(TOP_BUILD)/$(1)
+	-$$(call sim_test,top_$(1),$$(TOP_FILES),$$(TOP_TB),$$(TOP_SEED),+case=$$(TOP_BUILD)/$(1) $$(TOP_PARAMS) $$(top_random_state))
+	@$$(PYTHON) dv/top/perf_check_vector.py $(1) --case $$(TOP_BUILD)/$(1) --log $$(BUILD)/test/top_$(1)/sim.log \
+	  --result $$(BUILD)/results/top_$(1).result --report $$(BUILD)/perf/$(1).txt
+endef
+
+$(foreach case,$(TOP_VECTOR_PERF_CASES),$(eval $(call top_vector_perf_rules,$(case))))

@@ -1,0 +1,27 @@
+// Monitors of DMA bursts and of the vector unit, switched on by files of the case
+bind tb_fnp_top fnp_tb_burst_watch u_burst_watch (
+    .i_clk(clk),
+    .i_rst_n(rst_n),
+    .i_done(done),
+    .i_awaddr(awaddr),
+    .i_awlen(awlen),
+    .i_awvalid(awvalid),
+    .i_awready(awready),
+    .i_araddr(araddr),
+    .i_arlen(arlen),
+    .i_arvalid(arvalid),
+    .i_arready(arready)
+);
+
+bind fnp_vpu fnp_tb_vpu_watch u_vpu_watch (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_abort(i_abort),
+    .i_cmd_valid(i_cmd_valid),
+    .o_cmd_ready(o_cmd_ready),
+    .o_done(o_done),
+    .o_nan(o_nan),
+    .o_vp_valid(o_vp_valid),
+    .o_vp_write(o_vp_write),
+    .i_vp_ready(i_vp_ready)
+);

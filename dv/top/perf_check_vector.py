@@ -1,0 +1,37 @@
+#!/usr/bin/env python3
+"""Judge perf_vector_b2b: eight VECTOR commands back to back against their port-bound counts."""
+
+import sys
+
+import perf_check
+from perf_check import VECTOR_FACTOR, VECTOR_FILL, CheckError
+
+B2B_COMMANDS = 8
+
+
+def check_vector_b2b(judge):
+    """The window of the eight VECTOR commands less the same window around eight NOPs.
+
+    Both windows hold the counter clear, the fetch of the commands and the barrier, and
+    the barrier's interrupt, so the difference runs from the first VECTOR's decode to
+    the last one's retirement. The model gives each command's port-bound count.
+    """
+    if judge.value("b2b_commands") != B2B_COMMANDS:
+        raise CheckError("%d VECTOR commands measured, expected %d"
+                         % (judge.value("b2b_commands"), B2B_COMMANDS))
+    accesses = judge.value("b2b_accesses")
+    window = judge.value("vector_cycles")
+    baseline = judge.value("baseline_cycles")
+    cycles = window - baseline
+    bound = round(VECTOR_FACTOR * accesses + VECTOR_FILL, 1)
+    judge.info("VECTOR window, cycles", str(window))
+    judge.info("NOP window, cycles", str(baseline))
+    judge.info("largest command, accesses", str(judge.value("b2b_largest")))
+    judge.info("sum of port-bound counts", str(accesses))
+    judge.at_most("eight VECTOR commands, cycles", cycles, bound,
+                  "%d (%.4f of the count, bound %s)" % (cycles, cycles / accesses, bound))
+
+
+if __name__ == "__main__":
+    perf_check.CHECKS["perf_vector_b2b"] = check_vector_b2b
+    sys.exit(perf_check.main())
