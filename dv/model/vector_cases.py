@@ -1266,18 +1266,26 @@ def vector_nan_pair(seed):
     return finish_nan(s)
 
 
+# Cycles from the NaN report of the first command to the abort, time for the first
+# stores of the command behind it
+ABORT_PAIR_DELAY = 120
+
+
 @case
 def vector_abort_pair(seed):
-    """Abort with two long VECTOR commands in the vector unit, started once a store that
-    waited for an earlier VECTOR has write bursts outstanding."""
+    """Abort with two long VECTOR commands in the vector unit and a store in flight,
+    started a fixed time after an earlier VECTOR's NaN report is seen."""
     s = b2b_session("vector_abort_pair", seed)
     s.vpu_watch = {"abort_held": 1, "abort_pair": 1, "abort_stores": 1, "aborts": 1}
     lay = fp.Layout(s, 0x0100_0000)
     rng = s.rng
     arena = Arena(s, 0x1000, 0xE000)
 
-    # A short ADD, and a store of the area around its output that waits for it
-    first_x = arena.tensor(2, 40, FP32, values=random_values(rng, FP32, (2, 40), special=0.0))
+    # A short ADD that stores one NaN, and a store of the area around its output that
+    # waits for it
+    nan_x = random_values(rng, FP32, (2, 40), special=0.0)
+    nan_x[1, 7] = 0x7FC00000
+    first_x = arena.tensor(2, 40, FP32, values=nan_x)
     first_y = arena.tensor(2, 40, BF16, values=random_values(rng, BF16, (2, 40), special=0.0))
     area = arena.tensor(16, 256, FP32, values=random_values(rng, FP32, (16, 256)))
     first_z = Tensor(area.base + 40, 20, 2, 40, FP32)
@@ -1302,6 +1310,7 @@ def vector_abort_pair(seed):
     after = vec(fv.MUL, 2, 40, x=first_x, y=first_y, z=arena.tensor(2, 40, FP32))
 
     start(s, fm.IRQ_BARRIER | fm.IRQ_ABORT_DONE)
+    s.read("NAN_INDEX", 0)
     s.mark("operands")
     s.run([arena.load(lay)])
 
@@ -1320,16 +1329,20 @@ def vector_abort_pair(seed):
     cuts = [outcomes(s, long_words), outcomes(s, second)]
     for words in (long_words, second):
         s.forget_writes(words)
+    # The NaN report comes when the ADD retires, and the long commands start behind the
+    # store that waited for it. Their first stores follow within about 30 cycles.
     s.mark("abort with two long VECTOR commands in the unit")
-    s.abort_when(writes=4, timeout=6000)
+    s.poll("STATUS", fm.STATUS_NAN_SEEN, fm.STATUS_NAN_SEEN, 6000)
+    s.idle(ABORT_PAIR_DELAY)
+    s.abort_when(writes=1, timeout=100)
     s.poll("STATUS", fm.STATUS_ABORT_DONE, fm.STATUS_ABORT_DONE, 2000)
-    s.read("STATUS", fm.STATUS_ABORT_DONE, fm.STATUS_ABORT_DONE | fm.STATUS_ABORTING
-           | fm.STATUS_NAN_SEEN)
-    s.read("IRQ_STATUS", fm.IRQ_ABORT_DONE, fm.IRQ_ABORT_DONE | fm.IRQ_NAN)
+    s.read("STATUS", fm.STATUS_ABORT_DONE | fm.STATUS_NAN_SEEN,
+           fm.STATUS_ABORT_DONE | fm.STATUS_ABORTING | fm.STATUS_NAN_SEEN)
+    s.read("IRQ_STATUS", fm.IRQ_ABORT_DONE | fm.IRQ_NAN, fm.IRQ_ABORT_DONE | fm.IRQ_NAN)
     s.read("NAN_INDEX")
     s.write("CTRL", 0)
-    s.read("STATUS", fm.STATUS_IDLE, 0xF)
-    s.write("IRQ_STATUS", fm.IRQ_ABORT_DONE)
+    s.read("STATUS", fm.STATUS_IDLE | fm.STATUS_NAN_SEEN, 0xF)
+    s.write("IRQ_STATUS", fm.IRQ_ABORT_DONE | fm.IRQ_NAN)
     s.model.reg["IRQ_STATUS"] = 0
 
     s.mark("run after abort")
