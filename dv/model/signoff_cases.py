@@ -431,11 +431,31 @@ def merge_commands(s, lay, pattern):
     return [load, store, check]
 
 
-def merge_case(name, seed, exact, patterns=MERGE_PATTERNS):
+def adjacent_commands(s, lay):
+    """Two loads of DRAM rows that follow each other across the two commands, and two
+    stores that write them back the same way. Rows of two commands never share a burst."""
+    row_bytes, rows = 100, 6
+    length = row_bytes * rows
+    source = dram_on_boundary(lay, 2 * length, 44)
+    s.place(source, s.random_bytes(2 * length))
+    target = dram_on_boundary(lay, 2 * length, 44)
+    prefill(s, target, 2 * length)
+    words = fp.ceil_div(row_bytes, 16)
+    commands = []
+    for half in range(2):
+        base = lay.take_umem(rows * words)
+        shape = dict(counts=(rows, 1, 1), umem_strides=(words, 0, 0),
+                     dram_strides=(row_bytes, 0, 0))
+        commands.append(fm.dma_load(source + half * length, base, row_bytes, **shape))
+        commands.append(fm.dma_store(target + half * length, base, row_bytes, **shape))
+    return commands
+
+
+def merge_case(name, seed, exact, patterns=MERGE_PATTERNS, adjacent=True):
     s = fw.WatchSession(name, seed)
     s.exact_bursts = exact
     lay = fp.Layout(s, 0x0100_0000, umem_base=0x0100)
-    commands = []
+    commands = adjacent_commands(s, lay) if adjacent else []
     for pattern in patterns:
         commands += merge_commands(s, lay, pattern)
     four_engine_layout(lay)
@@ -464,7 +484,7 @@ def dma_strided_bursts(seed):
     """The transfers of dma_merge whose rows never continue each other, every burst
     exactly as the specification cuts it: one run a row, cut at the boundaries."""
     return merge_case("dma_strided_bursts", seed, exact=True,
-                      patterns=[p for p in MERGE_PATTERNS if not continues(p)])
+                      patterns=[p for p in MERGE_PATTERNS if not continues(p)], adjacent=False)
 
 
 @case
