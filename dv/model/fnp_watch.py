@@ -71,6 +71,7 @@ class WatchSession(Session):
         self.watched = []
         self.exact_bursts = True
         self.burst_watch = True
+        self.first_read_error = 0
         self.vpu_watch = {}
 
     def watch(self, commands):
@@ -92,6 +93,8 @@ class WatchSession(Session):
             out.write("# %s: DMA bursts of the specification\n" % self.name)
             out.write("ring %X %X\n" % (self.ring_base, 64 * self.ring_size))
             out.write("exact %d\n" % (1 if self.exact_bursts else 0))
+            if self.first_read_error:
+                out.write("first_read_error %d\n" % self.first_read_error)
             if self.exact_bursts:
                 for words in self.watched:
                     for direction, address, beats in command_bursts(words):

@@ -585,3 +585,42 @@ def dma_merge_abort(seed):
     four_engine_layout(lay)
     s.run([copy_load, copy_store])
     return finish(s)
+
+
+@case
+def dma_merge_two_errors(seed):
+    """A load of contiguous rows with SLVERR in its first read burst and DECERR in a
+    later one. The memory returns the oldest burst last, so the DECERR arrives first,
+    and the error record still holds the response of the first failing burst in issue
+    order."""
+    s = fw.WatchSession("dma_merge_two_errors", seed)
+    s.exact_bursts = False
+    s.meta["ooo"] = 2
+    lay = fp.Layout(s, 0x0100_0000, umem_base=0x0100)
+    row_bytes, rows = 64, 64
+    words = lay.take_umem(rows * row_bytes // 16)
+    source = dram_on_boundary(lay, rows * row_bytes, 0)
+    s.place(source, s.random_bytes(rows * row_bytes))
+    shape = dict(counts=(rows, 1, 1), umem_strides=(row_bytes // 16, 0, 0),
+                 dram_strides=(row_bytes, 0, 0))
+    load = fm.dma_load(source, words, row_bytes, **shape)
+    target = dram_on_boundary(lay, rows * row_bytes, 0)
+    prefill(s, target, rows * row_bytes)
+    store = fm.dma_store(target, words, row_bytes, **shape)
+    # The landing buffer lets only a few bursts out at a time, so the DECERR sits in
+    # the burst after the first one, rows 8 to 15 when rows are joined
+    s.errinj(source + 20, source + 30, 2, "R")
+    s.errinj(source + 12 * row_bytes + 16, source + 12 * row_bytes + 20, 3, "R")
+    s.first_read_error = 3
+    start(s, fm.IRQ_ERROR)
+    s.mark("SLVERR in the first read burst, DECERR in a later one")
+    s.push([load, store])
+    load_index = s.head - 2
+    s.kick()
+    assert s.model.reg["ERR_CODE"] == fm.ERR_SLVERR
+    assert s.model.reg["ERR_INDEX"] == load_index
+    wait_stop(s)
+    s.errclr()
+    four_engine_layout(lay)
+    s.end()
+    return s

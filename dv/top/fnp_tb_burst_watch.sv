@@ -10,10 +10,15 @@ module fnp_tb_burst_watch
     input logic       [AXI_LEN_W-1:0] i_awlen,
     input logic                       i_awvalid,
     input logic                       i_awready,
+    input logic       [ AXI_ID_W-1:0] i_arid,
     input dram_addr_t                 i_araddr,
     input logic       [AXI_LEN_W-1:0] i_arlen,
     input logic                       i_arvalid,
-    input logic                       i_arready
+    input logic                       i_arready,
+    input logic       [ AXI_ID_W-1:0] i_rid,
+    input logic       [          1:0] i_rresp,
+    input logic                       i_rvalid,
+    input logic                       i_rready
 );
 
   localparam longint unsigned BEAT_BYTES = AXI_DATA_W / 8;
@@ -32,7 +37,9 @@ module fnp_tb_burst_watch
   int unsigned writes_seen = 0;
   int unsigned reads_seen = 0;
   int unsigned fetches_seen = 0;
-  int unsigned spanning_bursts = 0;
+  int unsigned first_read_error = 0;
+  logic [1:0] read_error_seen = 2'b00;
+  dram_addr_t read_address[AXI_MAX_READS];
 
   function automatic string burst_key(input string direction, input longint unsigned address,
                                       input longint unsigned beats);
@@ -63,6 +70,8 @@ module fnp_tb_burst_watch
             ring_bytes = beats;
           end else if (word == "exact" && $sscanf(line, "%s %d", word, beats) == 2) begin
             exact = (beats != 0);
+          end else if (word == "first_read_error" && $sscanf(line, "%s %d", word, beats) == 2) begin
+            first_read_error = int'(beats);
           end else if ((word == "R" || word == "W") && $sscanf(
                   line, "%s %h %d", direction, address, beats
               ) == 3) begin
@@ -105,7 +114,13 @@ module fnp_tb_burst_watch
         note("W", longint'(i_awaddr), longint'(i_awlen) + 1, WRITE_BOUNDARY);
         writes_seen++;
       end
+      if (i_rvalid && i_rready && i_rresp != AXI_RESP_OKAY && read_error_seen == 2'b00) begin
+        read_error_seen = i_rresp;
+        $display("BURSTWATCH first failing read beat in time: response %0d, burst at %0h", i_rresp,
+                 read_address[i_rid]);
+      end
       if (i_arvalid && i_arready) begin
+        read_address[i_arid] = i_araddr;
         if (longint'(i_araddr) >= ring_first && longint'(i_araddr) < ring_first + ring_bytes) begin
           fetches_seen++;
         end else begin
@@ -122,6 +137,13 @@ module fnp_tb_burst_watch
     if (active && i_done && !compared) begin
       compared  = 1;
       differing = 0;
+      if (first_read_error != 0 && int'(read_error_seen) != first_read_error) begin
+        fnp_tb_pkg::tb_error($sformatf(
+                             "first failing read beat had response %0d, the case needs %0d first",
+                             read_error_seen,
+                             first_read_error
+                             ));
+      end
       if (exact) begin
         foreach (expected[key]) begin
           if (!seen.exists(key) || seen[key] != expected[key]) begin

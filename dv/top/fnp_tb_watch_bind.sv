@@ -7,10 +7,15 @@ bind tb_fnp_top fnp_tb_burst_watch u_burst_watch (
     .i_awlen(awlen),
     .i_awvalid(awvalid),
     .i_awready(awready),
+    .i_arid(arid),
     .i_araddr(araddr),
     .i_arlen(arlen),
     .i_arvalid(arvalid),
-    .i_arready(arready)
+    .i_arready(arready),
+    .i_rid(rid),
+    .i_rresp(rresp),
+    .i_rvalid(rvalid),
+    .i_rready(rready)
 );
 
 bind fnp_vpu fnp_tb_vpu_watch u_vpu_watch (
