@@ -48,6 +48,20 @@ def cut_run(rows, boundary):
     return bursts
 
 
+def store_strobes(words):
+    """(address, strobes) of every write beat of a DMA_STORE: the bytes of its run."""
+    beats = []
+    for run in runs(fm.Dma(words)):
+        first = run[0][0]
+        last = first + sum(length for _, length in run) - 1
+        for address, count in cut_run(run, WRITE_BOUNDARY):
+            for beat in range(address, address + count * BEAT_BYTES, BEAT_BYTES):
+                low = max(first, beat) - beat
+                high = min(last, beat + BEAT_BYTES - 1) - beat
+                beats.append((beat, ((1 << (high + 1)) - 1) ^ ((1 << low) - 1)))
+    return beats
+
+
 def command_bursts(words):
     """("R" or "W", address, beats) of every burst of a DMA_LOAD or DMA_STORE."""
     d = fm.Dma(words)
@@ -99,3 +113,6 @@ class WatchSession(Session):
                 for words in self.watched:
                     for direction, address, beats in command_bursts(words):
                         out.write("%s %X %d\n" % (direction, address, beats))
+                    if words[0] & 0xF == fm.OP_DMA_STORE:
+                        for address, strobes in store_strobes(words):
+                            out.write("S %X %08X\n" % (address, strobes))

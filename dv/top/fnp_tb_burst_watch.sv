@@ -6,19 +6,22 @@ module fnp_tb_burst_watch
     input logic i_rst_n,
     input logic i_done,
 
-    input dram_addr_t                 i_awaddr,
-    input logic       [AXI_LEN_W-1:0] i_awlen,
-    input logic                       i_awvalid,
-    input logic                       i_awready,
-    input logic       [ AXI_ID_W-1:0] i_arid,
-    input dram_addr_t                 i_araddr,
-    input logic       [AXI_LEN_W-1:0] i_arlen,
-    input logic                       i_arvalid,
-    input logic                       i_arready,
-    input logic       [ AXI_ID_W-1:0] i_rid,
-    input logic       [          1:0] i_rresp,
-    input logic                       i_rvalid,
-    input logic                       i_rready
+    input dram_addr_t                  i_awaddr,
+    input logic       [ AXI_LEN_W-1:0] i_awlen,
+    input logic                        i_awvalid,
+    input logic                        i_awready,
+    input logic       [AXI_STRB_W-1:0] i_wstrb,
+    input logic                        i_wvalid,
+    input logic                        i_wready,
+    input logic       [  AXI_ID_W-1:0] i_arid,
+    input dram_addr_t                  i_araddr,
+    input logic       [ AXI_LEN_W-1:0] i_arlen,
+    input logic                        i_arvalid,
+    input logic                        i_arready,
+    input logic       [  AXI_ID_W-1:0] i_rid,
+    input logic       [           1:0] i_rresp,
+    input logic                        i_rvalid,
+    input logic                        i_rready
 );
 
   localparam longint unsigned BEAT_BYTES = AXI_DATA_W / 8;
@@ -41,9 +44,26 @@ module fnp_tb_burst_watch
   logic [1:0] read_error_seen = 2'b00;
   dram_addr_t read_address[AXI_MAX_READS];
 
+  // Write beats wait for their burst's address, which may come later
+  longint unsigned burst_address[$];
+  longint unsigned burst_beats[$];
+  longint unsigned burst_sent = 0;
+  logic [AXI_STRB_W-1:0] beat_strobes[$];
+
   function automatic string burst_key(input string direction, input longint unsigned address,
                                       input longint unsigned beats);
     return $sformatf("%s %0h %0d", direction, address, beats);
+  endfunction
+
+  function automatic string strobe_key(input longint unsigned address,
+                                       input logic [AXI_STRB_W-1:0] strobes);
+    return $sformatf("S %0h %0h", address, strobes);
+  endfunction
+
+  function automatic void expect_entry(input string key);
+    if (expected.exists(key)) expected[key]++;
+    else expected[key] = 1;
+    expected_count++;
   endfunction
 
   // bursts.txt in the case folder switches the monitor on
@@ -54,6 +74,7 @@ module fnp_tb_burst_watch
     string direction;
     longint unsigned address;
     longint unsigned beats;
+    logic [AXI_STRB_W-1:0] strobes;
     int file;
     int line_number;
     if ($value$plusargs("case=%s", folder)) begin
@@ -75,12 +96,9 @@ module fnp_tb_burst_watch
           end else if ((word == "R" || word == "W") && $sscanf(
                   line, "%s %h %d", direction, address, beats
               ) == 3) begin
-            if (expected.exists(burst_key(direction, address, beats))) begin
-              expected[burst_key(direction, address, beats)]++;
-            end else begin
-              expected[burst_key(direction, address, beats)] = 1;
-            end
-            expected_count++;
+            expect_entry(burst_key(direction, address, beats));
+          end else if (word == "S" && $sscanf(line, "%s %h %h", word, address, strobes) == 3) begin
+            expect_entry(strobe_key(address, strobes));
           end else begin
             fnp_tb_pkg::tb_error($sformatf("bursts.txt:%0d: bad line '%s'", line_number, line));
           end
@@ -107,12 +125,38 @@ module fnp_tb_burst_watch
     end
   endfunction
 
-  // Bursts as they are accepted
+  function automatic void note_strobes(input longint unsigned address,
+                                       input logic [AXI_STRB_W-1:0] strobes);
+    string key;
+    if (!exact) return;
+    key = strobe_key(address, strobes);
+    if (seen.exists(key)) seen[key]++;
+    else seen[key] = 1;
+  endfunction
+
+  // Bursts as they are accepted, and the strobes of every write beat at its address
   always @(posedge i_clk) begin
-    if (active && i_rst_n) begin
+    if (!i_rst_n) begin
+      burst_address.delete();
+      burst_beats.delete();
+      beat_strobes.delete();
+      burst_sent = 0;
+    end else if (active) begin
       if (i_awvalid && i_awready) begin
         note("W", longint'(i_awaddr), longint'(i_awlen) + 1, WRITE_BOUNDARY);
         writes_seen++;
+        burst_address.push_back(longint'(i_awaddr));
+        burst_beats.push_back(longint'(i_awlen) + 1);
+      end
+      if (i_wvalid && i_wready) beat_strobes.push_back(i_wstrb);
+      while (burst_address.size() > 0 && beat_strobes.size() > 0) begin
+        note_strobes(burst_address[0] + burst_sent * BEAT_BYTES, beat_strobes.pop_front());
+        burst_sent++;
+        if (burst_sent == burst_beats[0]) begin
+          void'(burst_address.pop_front());
+          void'(burst_beats.pop_front());
+          burst_sent = 0;
+        end
       end
       if (i_rvalid && i_rready && i_rresp != AXI_RESP_OKAY && read_error_seen == 2'b00) begin
         read_error_seen = i_rresp;
@@ -162,8 +206,8 @@ module fnp_tb_burst_watch
           end
         end
         if (differing != 0) begin
-          fnp_tb_pkg::tb_error($sformatf("%0d DMA bursts differ from the specification", differing
-                               ));
+          fnp_tb_pkg::tb_error(
+              $sformatf("%0d DMA bursts or write beats differ from the specification", differing));
         end
       end
       $display("BURSTWATCH %0d write and %0d read bursts, %0d fetches, %0d expected, %0d differ%s",
