@@ -1020,11 +1020,8 @@ B2B_PERF_COMMANDS = (
 
 
 def b2b_window(s, label, commands):
-    """CYCLES from a counter clear to a barrier behind the commands, fetched from a slot
-    that is a multiple of four, so that both windows fetch in the same bursts."""
+    """CYCLES from a counter clear to a barrier behind the commands."""
     from perf_cases import CTRL_COUNTER_CLEAR, CTRL_ENABLE
-    while s.head % 4:
-        s.run([])
     s.push(list(commands) + [fm.barrier(irq=True)])
     s.write("CTRL", CTRL_ENABLE | CTRL_COUNTER_CLEAR)
     budget = s.kick()
@@ -1041,7 +1038,7 @@ def b2b_window(s, label, commands):
 def perf_vector_b2b(seed):
     """Eight independent VECTOR commands of mixed operations back to back, against the
     sum of their port-bound counts."""
-    from perf_cases import resident_session
+    from perf_cases import resident_session, vector_window
     s = resident_session("perf_vector_b2b", seed)
     lay = fp.Layout(s, 0x0100_0000)
     arena = Arena(s, 0x1000, 0xE000)
@@ -1052,8 +1049,10 @@ def perf_vector_b2b(seed):
     start(s)
     s.mark("perf_vector_b2b operands")
     s.run([arena.load(lay), b2b_params(s.rng)])
+    # The baseline is one NOP and the barrier in one fetch burst. Eight NOPs would
+    # wait for three fetch bursts, which the VECTOR commands overlap with their work.
     s.mark("perf_vector_b2b baseline")
-    b2b_window(s, "baseline", [fm.nop()] * len(commands))
+    vector_window(s, "baseline", fm.nop())
     s.mark("perf_vector_b2b vectors")
     first = len(s.model.vector_log)
     b2b_window(s, "vector", commands)

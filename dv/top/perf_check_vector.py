@@ -10,11 +10,12 @@ B2B_COMMANDS = 8
 
 
 def check_vector_b2b(judge):
-    """The window of the eight VECTOR commands less the same window around eight NOPs.
+    """The window of the eight VECTOR commands less a window around one NOP.
 
-    Both windows hold the counter clear, the fetch of the commands and the barrier, and
-    the barrier's interrupt, so the difference runs from the first VECTOR's decode to
-    the last one's retirement. The model gives each command's port-bound count.
+    Both windows hold the counter clear, the first fetch burst, the barrier and its
+    interrupt, so the difference runs from the first VECTOR's decode to the last one's
+    retirement, with any wait for the later fetch bursts in it. It is an upper bound of
+    the time from the first issue. The model gives each command's port-bound count.
     """
     if judge.value("b2b_commands") != B2B_COMMANDS:
         raise CheckError("%d VECTOR commands measured, expected %d"
