@@ -106,7 +106,7 @@ TOP_WATCH_CHECK := dv/top/watch_check.py
 TOP_WATCH_CASES := vector_b2b_mix vector_chain vector_nan_pair vector_abort_pair \
                    dma_merge dma_merge_bursts dma_strided_bursts dma_merge_slverr \
                    dma_merge_abort dma_merge_two_errors
-TOP_WATCH_VLT_CASES := dma_merge dma_merge_slverr dma_merge_abort
+TOP_WATCH_VLT_CASES := dma_merge dma_merge_slverr dma_merge_abort dma_merge_two_errors
 
 define top_watch_rules
 TESTS += top_$(1)
