@@ -859,14 +859,16 @@ is completed with its strobes low.
 Vector unit
 -----------
 
-``fnp_vpu`` runs one ``VECTOR`` at a time on 32 FP32 lanes. A command is cut
+``fnp_vpu`` holds up to two ``VECTOR`` commands on 32 FP32 lanes. A command is cut
 into beats, each up to 32 consecutive columns of one row, and a beat is the
 unit that moves through the three parts of the vector unit: the load side
 reads the input beats through the vector port of the unified memory, the
 lanes compute, and the store side converts, packs and writes the output beats
 through the same port. The three parts are pipelined and run at the same
 time, so while the lanes work on beat ``n``, the port reads the inputs of
-later beats and writes the outputs of earlier ones.
+later beats and writes the outputs of earlier ones. The next command starts
+its loads and enters the lanes while the previous one's program and stores
+drain, so the port stays busy from one command to the next.
 
 Ports
 ~~~~~
@@ -876,8 +878,9 @@ Port                Dir   Description
 =================== ===== ============================================================
 ``i_cmd_valid``     in    A ``vpu_cmd_t`` from the vector queue.
 ``i_cmd``           in    The command. ``param[k]`` holds ``P[p + k]``.
-``o_cmd_ready``     out   High while no command runs, no abort is asserted and the
-                          port owes nothing.
+``o_cmd_ready``     out   High while a command context is free and no abort is
+                          asserted, and after an abort only once the port owes
+                          nothing.
 ``o_done``          out   Pulse when the last write of a command has landed.
 ``o_done_tag``      out   Scoreboard tag of the finished command.
 ``o_nan``           out   Pulse, in the cycle of ``o_done``, when the command stored
@@ -965,10 +968,13 @@ The lanes (``fnp_vpu_lane``) run in lockstep. Each lane has one FMA
 min/max comparator and nine result registers. The FMA takes five stages
 (multiply and align, the low half of the add, the high half with the sign
 select, the leading-zero count, then normalize, round and pack). The divider
-is a radix-2 SRT recurrence with a carry-save remainder in fifteen stages:
-the first digit with the operand set-up, twelve stages of two digits, then
-the remainder sign with the normalization and, last, the round and pack.
-Each is fully pipelined. The group maximum of ``QUANT``
+is a radix-2 SRT recurrence with a carry-save remainder in 28 stages
+(``VPU_DIVSQRT_LATENCY``): the operand set-up, 25 stages of one digit each,
+then the remainder sign with the normalization and, last, the round and
+pack. Each is fully pipelined. A stage of two digits met the clock by only
+6 ps when the unit was synthesized alone and missed it by 129 ps in the
+full-size run, so each digit stage now holds one digit and a whole digit
+step of margin, at the cost of 13 more stages of recurrence registers. The group maximum of ``QUANT``
 is a shared two-stage tree over the 32 lanes (``fnp_vpu_amax``). A loaded
 beat enters the lanes only on a cycle of the operation's grid, every ``II``
 cycles, and only when the store side has room for all its records, so
@@ -1016,9 +1022,9 @@ F1          ``t1 = (1 - b1) * g``    backward from F2 (g is read again)
 F6          ``w' = delta * w - q``   forward from D1, stored to Z
 =========== ======================== ======================================
 
-With an FMA latency of 5 and a divider latency of 15 the stages are F0 2,
-F3 10, F4 18, D0 25, F1 33, F2 41, F5 42, D1 49 and F6 71, and the stores of
-Z3, Z2 and Z fall at 25, 48 and 78, so about eleven beats are in flight.
+With an FMA latency of 5 and a divider latency of 28 the stages are F0 2,
+F3 10, F4 18, D0 25, F1 43, F2 54, F5 55, D1 62 and F6 98, and the stores of
+Z3, Z2 and Z fall at 25, 61 and 105, so about fifteen beats are in flight.
 
 ``SGD`` runs ``g1 = lambda * w + g``, ``m' = mu * m + g1`` and
 ``w' = -eta * m' + w`` on three of the five FMA residues. The two-input
@@ -1055,8 +1061,8 @@ word is full or a row ends.
 The store buffer is a 64-entry ``fnp_ram_1r1w`` whose read data is the
 record offered to the port. The next record is read in the cycle the port
 takes one, so records still leave one a cycle. A beat reserves its records
-when it enters the lanes. ``ADAMW`` holds about 33 records reserved at full
-rate with the latencies above (eleven beats of three records), so 64 entries
+when it enters the lanes. ``ADAMW`` holds about 45 records reserved at full
+rate with the latencies above (fifteen beats of three records), so 64 entries
 leave room for a port that stalls.
 
 The port request register takes a write when the store buffer has one and a
@@ -1076,24 +1082,95 @@ Command                      Port-bound   Cycles        Overhead
 ``QUANT`` 16 x 512, BF16     576          643           67
 ============================ ============ ============= ========
 
+Two commands in the unit
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A single command pays a fill of a few cycles and a drain as long as its
+program, 67 to 101 cycles, so a stream of short commands would leave the
+port idle most of the time if each waited for the previous one to finish. The
+unit therefore has two command contexts, used in turn. A context holds what
+the command's beats need after they have left the load walker: the
+operation, formats, scalars, tag, the output walkers, the ``QUANT`` scale
+packing and the NaN flag. A command is taken into the free context, and the
+older of the two commands is always the next one to report done.
+
+The load walker runs the commands one after the other. It moves on to the
+newer command in the cycle after the last read of the older one is taken, so
+the newer command's loads fill the port cycles that the older one's drain
+leaves free. Every entry of the tracking FIFO carries its context, so
+returning words are written and later converted with the formats of their
+own command. Input slots are still taken in ring order, but each slot has a
+busy bit and is freed by its own token, because the programs of two
+commands free their slots at different stages. The walker waits while the
+next slot of the ring is busy.
+
+Every token carries its context, and each context has its own program
+register in the decode. The controls of the two programs are merged, which
+is safe only if no unit is used by both in one cycle. A reservation table
+makes sure of that. For every shared resource (the FMA, the divider, the
+min/max comparator, the max tree, the store action, each input buffer's read
+port and each of the nine result registers) it keeps a shift register of one
+bit per future cycle, where bit ``k`` means that the resource is booked
+``k`` cycles from now. Each operation has a constant mask of the same shape,
+built at elaboration from its program: a unit is booked in the cycle its
+controls are decoded, a read port in the cycle of its read, and a result
+register from its capture through the last read of its value. A beat enters
+when it is loaded, its records fit into the store buffer, it is at least
+``II`` cycles behind the previous beat of its own command, and its mask meets
+no booked bit. Its mask is then ORed into the table, and the table shifts by
+one bit every cycle. Beats of one command never meet in the table, because
+the modulo schedule already keeps beats ``II`` apart clear of each other, and
+a check at elaboration confirms it for every operation. The table therefore
+only delays the first beats of a newer command while the last beats of the
+older one are in flight. For example, behind ``ADAMW``, whose FMA is busy at
+every residue modulo 7, a ``COPY`` beat enters once its FMA, result register
+and store cycles fall on cycles that the last ``ADAMW`` beats leave free,
+which takes a few cycles rather than the 105 stages of the ``ADAMW``
+program. Beats still enter in command order.
+
+The FMA and divider operand controls carry the context of the token that
+fires them, and the scalar multiplexers in front of the lanes pick the
+parameters of that context. Store actions carry their context to the store
+side, which converts and addresses the beat with that context's formats and
+walkers. The records of the two commands can interleave in the store buffer,
+since every record carries its own address.
+
+The unit keeps no order between the accesses of its two commands, because
+the scoreboard never lets two commands that share a word into it together.
+A ``VECTOR`` that reads a word an earlier ``VECTOR`` writes, or writes a word
+it reads or writes, waits at the head of the scoreboard until the earlier one
+has retired, which happens with its ``o_done`` after its last write has
+landed. By the time the newer command is taken, the older command's stores
+have reached the banks.
+
 NaN, completion and abort
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A NaN found by the store conversion in a present lane of a BF16 or FP32
-output, or in a scale, sets a flag of the command. The command is done when
-every beat has been stored, the store buffer and the request register are
-empty and every write has been acknowledged. Then ``o_done`` pulses with the
-tag, together with ``o_nan`` if the flag is set, and the unit can take the
-next command in the following cycle.
+output, or in a scale, sets the NaN flag of the store action's context. Each
+context counts its records that the port has not yet taken. When a context
+has stored every beat and has no record left, it notes how many writes the
+port then owes, which includes its own last one, and counts the write
+acknowledgements from there. Acknowledgements come in write order, so the
+command is done when that count reaches zero. Then ``o_done`` pulses with
+the tag, together with ``o_nan`` if the flag is set, and the context is free
+again in the following cycle. Commands report done in the order they were
+taken. A newer command that finishes first waits until the older one has
+reported, and at most one command reports in a cycle, so a NaN report always
+names the command that stored the NaN and two NaN reports arrive in command
+order.
 
 Abort empties the unit in the cycle it arrives: the walker, the token
-pipeline, the store buffer and the command are dropped, and no new request
-is presented. A request already presented stays unchanged until the port
+pipeline, the reservation table, the store buffer and both contexts are
+dropped, and no new request is presented. A request already presented stays unchanged until the port
 takes it, as the handshake requires, and the bank drops its write because
 abort is high. The unit keeps counting the read data and write
 acknowledgements that the port owes and raises ``o_idle`` when none is
 left, 15 cycles after the abort in ``make test-vpu_sim`` and 26 in
-``make test-vpu_slow_sim``. An aborted command reports neither done nor NaN.
+``make test-vpu_slow_sim``. An aborted command reports neither done nor NaN,
+whether it was the older or the newer of the two, and a command whose done
+would have pulsed in the cycle the abort arrives does not report either. No
+command is taken until ``o_idle`` rises.
 
 Errors and abort
 ----------------

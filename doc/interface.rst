@@ -725,6 +725,8 @@ Two errors                                    The first in time is recorded, lat
 A ``VECTOR`` output in place of its input     Each element is read before it is written.
 Two rows of one ``VECTOR`` output on one word Illegal (pitch below the row words).
 NaN from drain and vector unit in one cycle   ``NAN_INDEX`` takes the lower command index.
+Two ``VECTOR`` commands in the vector unit    Regions never conflict, order free, retire in order.
+Abort with two ``VECTOR`` in the vector unit  Both dropped, neither reports done or NaN.
 ============================================= =========================================================
 
 Errors and abort
@@ -788,8 +790,9 @@ applies to the forward and backward passes of the reference layer together.
 Vector unit
 -----------
 
-The vector unit executes one ``VECTOR`` at a time, in the order of the
-vector queue. It works on tensors of ``rows`` x ``columns`` elements. Each
+The vector unit executes the commands of the vector queue in order and
+holds up to two of them, so the next command starts while the previous one
+drains. It works on tensors of ``rows`` x ``columns`` elements. Each
 operand has its own base and row pitch, so a ``VECTOR`` can work in place on
 the drained output of a ``CONTRACT`` or on a gradient tile inside a larger
 tensor.
@@ -924,15 +927,30 @@ to retire, and a ``VECTOR`` that reads a drained gradient waits for the
 free, because an output never overlaps an input except element for element,
 and each element is read before it is written.
 
+Two ``VECTOR`` commands run at the same time only when their regions do not
+conflict. A ``VECTOR`` that reads or writes a word that an earlier
+``VECTOR`` writes, or writes a word that the earlier one reads, issues only
+after the earlier one has retired, so every store of the older command has
+landed before the newer one makes its first read. Between two commands that
+do run together the order of accesses is free. Vector commands retire in
+vector queue order.
+
 A ``VECTOR`` with a NaN result in any element it stores (a NaN scale
 included, and a NaN that an INT8 output stores as 0, but not the codes of
 ``QUANT``, whose group scale already carries the NaN) sets
 ``STATUS.NAN_SEEN`` and ``IRQ_STATUS.NAN`` and, if it is the first such
 command, writes its index to ``NAN_INDEX``. The report is made when the
-command retires, so a command stopped by an abort reports nothing. Issue does not stop. On abort
-the vector unit issues no further unified-memory access, no vector write
-lands after the abort, and the unit is idle well within the 2,000 cycles of
-the abort rule.
+command retires, so a command stopped by an abort reports nothing. Issue
+does not stop. With two commands in the vector unit each report names the
+command that stored the NaN, and because vector commands retire in order,
+the older command's report comes first when both store a NaN.
+
+On abort the vector unit issues no further unified-memory access, no vector
+write lands after the abort, and the unit is idle well within the 2,000
+cycles of the abort rule. Both commands in the unit are dropped and neither
+reports done or NaN, also a command whose last write landed in the cycle of
+the abort. Every word that a dropped command may write holds either its old
+value or the value the command computes for it.
 
 Throughput
 ~~~~~~~~~~
@@ -948,6 +966,13 @@ port-bound count plus a fixed fill and drain latency when the port meets no
 conflict. A ``VECTOR`` of at least 4,096 accesses that runs alone in the
 block must finish within 1.05 times its port-bound count plus 200 cycles,
 counted from its issue to its retirement.
+
+Commands back to back overlap, so a sequence pays the fill and drain about
+once. Eight ``VECTOR`` commands with no conflicting regions, of mixed
+operations, each 1 to 4 beats tall and 1 to 32 columns wide with a few larger
+ones among them, issued one after the other with nothing else running, must
+finish within 1.05 times the sum of their port-bound counts plus 200 cycles,
+counted from the first one's issue to the last one's retirement.
 
 Unit interfaces
 ---------------
@@ -1002,8 +1027,12 @@ Port                Dir   Type                         Description
 =================== ===== ============================ ===========================================
 ``i_cmd_valid``     in    1                            Vector queue valid.
 ``i_cmd``           in    ``vpu_cmd_t``                Decoded command, held until accepted.
-``o_cmd_ready``     out   1                            Vector queue ready.
-``o_done``          out   1                            Pulse, the command's last write has landed.
+``o_cmd_ready``     out   1                            Vector queue ready: fewer than two
+                                                       commands held, no abort, and after an
+                                                       abort not before ``o_idle``.
+``o_done``          out   1                            Pulse, the command's last write has
+                                                       landed. Commands report in the order
+                                                       they were taken, one a cycle.
 ``o_done_tag``      out   ``sb_tag_t``                 Its scoreboard tag.
 ``o_nan``           out   1                            Pulse, the command stored a NaN (once a
                                                        command).
