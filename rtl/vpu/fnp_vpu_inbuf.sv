@@ -1,7 +1,7 @@
 // Vector unit input buffers, one per input operand, with conversion to FP32
 //
 // Each buffer holds the raw words of up to BUFFER_SLOTS beats. A read returns the
-// beat one cycle later as 32 FP32 lanes, converted from the operand's format
+// beat one cycle later as LANES FP32 lanes, converted from the operand's format
 // (BF16 and INT8 values are exact in FP32).
 module fnp_vpu_inbuf
   import fnp_pkg::*;
@@ -43,12 +43,26 @@ module fnp_vpu_inbuf
     return result;
   endfunction
 
+  // A build with fewer lanes keeps only the words its lanes read. FP32 lanes
+  // read the most, so LANES words of FP32 cover every format.
+  localparam int STORED_W = (LANES * FP32_W < BEAT_W) ? LANES * FP32_W : BEAT_W;
+
+  if (STORED_W < BEAT_W) begin : g_unused_words
+    logic unused_words;
+    always_comb begin
+      unused_words = 1'b0;
+      for (int operand = 0; operand < VEC_INPUTS; operand++) begin
+        unused_words = unused_words ^ (^i_wdata[operand][BEAT_W-1:STORED_W]);
+      end
+    end
+  end
+
   for (genvar operand = 0; operand < VEC_INPUTS; operand++) begin : g_operand
-    logic [BEAT_W-1:0] raw;
+    logic [STORED_W-1:0] raw;
 
     fnp_ram_1r1w #(
         .WORDS(BUFFER_SLOTS),
-        .WIDTH(BEAT_W)
+        .WIDTH(STORED_W)
     ) u_ram (
         .i_clk  (i_clk),
         .i_ren  (i_re[operand]),
@@ -56,7 +70,7 @@ module fnp_vpu_inbuf
         .o_rdata(raw),
         .i_wen  (i_we[operand]),
         .i_waddr(i_wslot),
-        .i_wdata(i_wdata[operand])
+        .i_wdata(i_wdata[operand][STORED_W-1:0])
     );
 
     // Format of the beat being read
