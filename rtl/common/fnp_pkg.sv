@@ -243,7 +243,7 @@ package fnp_pkg;
   localparam int unsigned PARAM_WORDS = 15;
   localparam int unsigned VEC_GROUP = 32;
   localparam int unsigned VPU_FMA_LATENCY = 5;
-  localparam int unsigned VPU_DIVSQRT_LATENCY = 15;
+  localparam int unsigned VPU_DIVSQRT_LATENCY = 28;
 
   typedef enum logic [3:0] {
     VOP_COPY    = 4'd0,

@@ -24,8 +24,9 @@ module fnp_vpu_divsqrt
   // Pipeline shape
   //
   // The package latency sets the number of digit stages, and the digits that
-  // do not fill a whole stage go into stage 0. Latency 15 gives two steps a
-  // stage for 2.78 ns at the slow corner, where three steps missed by 172 ps.
+  // do not fill a whole stage go into stage 0. Latency 28 gives one step a
+  // stage. Two steps a stage (latency 15) met 2.78 ns at the slow corner by
+  // only 6 ps with the unit alone and missed it by 129 ps in the full-size run.
   localparam int unsigned LATENCY = VPU_DIVSQRT_LATENCY;
   localparam int unsigned LOOP_STAGES = LATENCY - 3;
   localparam int unsigned STEPS_PER_STAGE = DIGITS / LOOP_STAGES;
@@ -199,11 +200,15 @@ module fnp_vpu_divsqrt
   recurrence_t stage_r  [LOOP_STAGES+1];
   recurrence_t stage_nxt[  LOOP_STAGES];
 
-  always_comb begin
-    head = start;
-    for (int unsigned step = 0; step < HEAD_STEPS; step++) begin
-      head = digit_step(head, step + 1);
+  if (HEAD_STEPS > 0) begin : g_head_steps
+    always_comb begin
+      head = start;
+      for (int unsigned step = 0; step < HEAD_STEPS; step++) begin
+        head = digit_step(head, step + 1);
+      end
     end
+  end else begin : g_no_head_steps
+    assign head = start;
   end
 
   always_ff @(posedge i_clk) begin
