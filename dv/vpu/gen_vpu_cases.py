@@ -545,12 +545,74 @@ def suite(rng, test, memory, first_tag):
         for rows in [4, 16]:
             add_command("QUANT", rows, 512, fmts=qfmts,
                         values={"X": quant_values(rng, rows, 512, BF16)}).perf = True
+    elif test == "b2b":
+        # Batches of independent commands handed to the unit back to back
+        def small(op, special=0.02):
+            rows, cols = rng.randrange(1, 5), rng.randrange(1, 33)
+            fmts = formats_for(rng, op)
+            kwargs = {"special": special}
+            if op == "ADAMW":
+                kwargs["params"] = adamw_params(rng)
+                kwargs["values"] = optimizer_values(rng, op, rows, cols, fmts)
+            if op == "SGD":
+                kwargs["params"] = [float_bits(1e-4), float_bits(0.9), float_bits(-0.01)] + [0] * 5
+            if op == "QUANT":
+                kwargs["values"] = {"X": quant_values(rng, rows, cols, fmts["X"])}
+            return add_command(op, rows, cols, fmts=fmts, **kwargs)
+
+        def batch(members, perf=False, interrupt=None):
+            members[0].batch = (len(members), perf, interrupt)
+
+        fp = {role: FP32 for role in ROLES}
+        # Measured: eight mixed commands, three of them large, on a port that is always ready
+        for _ in range(2):
+            kinds = ["small"] * 5 + ["ADAMW", "QUANT", "ADD"]
+            rng.shuffle(kinds)
+            members = []
+            for kind in kinds:
+                if kind == "ADAMW":
+                    members.append(add_command("ADAMW", 4, 256, fmts=fp, params=adamw_params(rng),
+                                               values=optimizer_values(rng, "ADAMW", 4, 256, fp)))
+                elif kind == "QUANT":
+                    members.append(add_command("QUANT", 4, 512,
+                                               fmts={"X": BF16, "Z": INT8, "Z2": FP32},
+                                               values={"X": quant_values(rng, 4, 512, BF16)}))
+                elif kind == "ADD":
+                    members.append(add_command("ADD", 8, 128))
+                else:
+                    members.append(small(rng.choice(OPS)))
+            batch(members, perf=True)
+        # Short commands behind the longest programs, every pair of program kinds
+        for first in ["ADAMW", "QUANT", "SQRT", "SGD", "COPY", "MIN"]:
+            members = [small(first)] + [small(op) for op in
+                                        rng.sample(["COPY", "MAX", "DIV", "QUANT", "DEQUANT",
+                                                    "SGD", "ADAMW", "FMA"], 3)]
+            batch(members, perf=True)
+        # Random batches with NaNs, on a port that stalls
+        for _ in range(6):
+            members = [small(rng.choice(OPS), special=rng.choice([0.0, 0.05, 0.3]))
+                       for _ in range(rng.randrange(2, 7))]
+            batch(members)
+        # NaN in both commands in the unit, and in only the newer one
+        members = [small("ADD", special=0.5), small("SQRT", special=0.5)]
+        batch(members)
+        members = [small("ADAMW", special=0.0), small("COPY", special=0.5)]
+        batch(members)
+        # Abort and reset while two commands are in the unit
+        for kind in ["abort", "reset"]:
+            for after in [3, 20, 60]:
+                fmts = formats_for(rng, "ADAMW")
+                members = [add_command("ADAMW", 2, 64, fmts=fmts, params=adamw_params(rng),
+                                       values=optimizer_values(rng, "ADAMW", 2, 64, fmts)),
+                           small(rng.choice(["COPY", "QUANT", "DIV"])),
+                           small("ADD")]
+                batch(members, interrupt=(kind, after))
     else:
         raise SystemExit(f"unknown test {test}")
     return commands
 
 
-SUITES = ["ops", "random", "formats", "inplace", "quant", "nan", "abort", "reset", "perf"]
+SUITES = ["ops", "random", "formats", "inplace", "quant", "nan", "abort", "reset", "perf", "b2b"]
 
 
 def main():
@@ -567,6 +629,11 @@ def main():
     lines = []
     for command in commands:
         kind, after = getattr(command, "interrupt", ("", 0))
+        if hasattr(command, "batch"):
+            count, perf, interrupt = command.batch
+            batch_kind, batch_after = interrupt or ("", 0)
+            lines.append(f"batch {count} {int(perf)} {batch_after if batch_kind == 'abort' else 0} "
+                         f"{batch_after if batch_kind == 'reset' else 0}")
         before = dict(memory.expect)
         memory.expect = {}
         lines += command.emit(memory, after if kind == "abort" else 0,

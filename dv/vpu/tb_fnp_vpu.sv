@@ -73,6 +73,7 @@ module tb_fnp_vpu;
   logic [UMEM_WORD_W-1:0] init_image[int];
   logic [UMEM_WORD_W-1:0] expect_all[int];
   logic [UMEM_WORD_W-1:0] expect_now[int];
+  logic [UMEM_WORD_W-1:0] batch_words[int];
 
   // Port model: requests complete in acceptance order after a random latency
   typedef struct {
@@ -119,7 +120,11 @@ module tb_fnp_vpu;
           end else begin
             for (int word = 0; word < VPU_PORT_WORDS; word++) begin
               if (vp_en[word]) begin
-                if (!expect_now.exists(int'(vp_addr[word]))) begin
+                if (!expect_now.exists(
+                        int'(vp_addr[word])
+                    ) && !batch_words.exists(
+                        int'(vp_addr[word])
+                    )) begin
                   $error("write to %h outside the command's output", vp_addr[word]);
                   errors++;
                 end
@@ -150,10 +155,22 @@ module tb_fnp_vpu;
   sb_tag_t last_done_tag;
   sb_tag_t last_nan_tag;
 
+  // Tags that a batch expects to see done, in order
+  sb_tag_t batch_tags[$];
+  bit batch_nan[sb_tag_t];
+
   always @(posedge clk) begin
     if (rst_n && done) begin
       done_count++;
       last_done_tag = done_tag;
+      if (batch_tags.size() > 0) begin
+        if (done_tag != batch_tags[0]) begin
+          $error("done tag %0d out of order, expected %0d", done_tag, batch_tags[0]);
+          errors++;
+        end
+        void'(batch_tags.pop_front());
+        if (nan) batch_nan[done_tag] = 1'b1;
+      end
     end
     if (rst_n && nan) begin
       nan_count++;
@@ -279,6 +296,141 @@ module tb_fnp_vpu;
     end
   endtask
 
+  // A batch of independent commands, handed over as fast as the unit takes
+  // them. An abort or reset comes the given number of cycles after the second
+  // command is taken, so that two commands are in the unit.
+  typedef struct {
+    vpu_cmd_t command;
+    int accesses;
+    bit expect_nan;
+    logic [UMEM_WORD_W-1:0] words[int];
+  } member_t;
+
+  member_t members[$];
+
+  task automatic run_batch(input bit perf, input int abort_after, input int reset_after);
+    longint first_taken;
+    longint finish_cycle;
+    longint interrupt_cycle;
+    int sent;
+    int done_before;
+    int sum;
+    bit interrupted;
+    int finished;
+
+    done_before = done_count;
+    batch_nan.delete();
+    batch_tags.delete();
+    sum = 0;
+    batch_words.delete();
+    foreach (members[index]) begin
+      batch_tags.push_back(members[index].command.tag);
+      sum += members[index].accesses;
+      foreach (members[index].words[addr]) batch_words[addr] = members[index].words[addr];
+    end
+    sent = 0;
+    first_taken = 0;
+    interrupt_cycle = 0;
+    interrupted = 1'b0;
+    cmd <= members[0].command;
+    cmd_valid <= 1'b1;
+    while (done_count - done_before < members.size() && !interrupted) begin
+      @(posedge clk);
+      if (cmd_valid && cmd_ready) begin
+        if (sent == 0) first_taken = cycle;
+        if (sent == 1 && abort_after + reset_after != 0) begin
+          interrupt_cycle = cycle + longint'(abort_after) + longint'(reset_after);
+        end
+        sent++;
+        if (sent < members.size()) begin
+          cmd <= members[sent].command;
+        end else begin
+          cmd_valid <= 1'b0;
+        end
+      end
+      if (interrupt_cycle != 0 && cycle == interrupt_cycle) begin
+        cmd_valid <= 1'b0;
+        interrupted = 1'b1;
+        if (abort_after != 0) begin
+          abort_cycle = cycle;
+          writes_in_abort = 0;
+          abort <= 1'b1;
+          @(posedge clk);
+          while (!quiet) begin
+            @(posedge clk);
+            if (cycle - abort_cycle > QUIET_LIMIT) begin
+              $error("not quiet %0d cycles after abort", QUIET_LIMIT);
+              errors++;
+              break;
+            end
+          end
+          $display("abort: batch quiet %0d cycles after the request, %0d of %0d commands done",
+                   cycle - abort_cycle, done_count - done_before, members.size());
+          if (writes_in_abort > 1) begin
+            $error("%0d writes accepted during abort", writes_in_abort);
+            errors++;
+          end
+          wait_cycles(3);
+          abort <= 1'b0;
+          wait_cycles(2);
+        end else begin
+          reset_dut();
+          wait_cycles(2);
+        end
+      end
+      if (cycle - first_taken > COMMAND_LIMIT && sent > 0) begin
+        $fatal(1, "batch did not finish within %0d cycles", COMMAND_LIMIT);
+      end
+    end
+    finish_cycle = cycle;
+    finished = done_count - done_before;
+    wait_cycles(2);
+
+    // Commands that reported done hold their results, the others old or new words
+    foreach (members[index]) begin
+      bit reported;
+      bit reported_nan;
+      reported = index < finished;
+      foreach (members[index].words[addr]) begin
+        if (reported && mem[addr] !== members[index].words[addr]) begin
+          $error("batch command %0d op %0d word %h: %h, expected %h", index,
+                 members[index].command.op, addr, mem[addr], members[index].words[addr]);
+          errors++;
+        end else if (!reported && mem[addr] !== members[index].words[addr]
+                     && mem[addr] !== init_image[addr]) begin
+          $error("word %h of interrupted batch command %0d is %h", addr, index, mem[addr]);
+          errors++;
+        end
+        mem[addr] = members[index].words[addr];
+      end
+      reported_nan = batch_nan.exists(members[index].command.tag);
+      if (reported && reported_nan != members[index].expect_nan) begin
+        $error("batch command %0d: NaN report %0d, expected %0d", index, reported_nan,
+               members[index].expect_nan);
+        errors++;
+      end
+    end
+    if (!interrupted && batch_tags.size() != 0) begin
+      $error("%0d commands of the batch not done", batch_tags.size());
+      errors++;
+    end
+    batch_tags.delete();
+    batch_words.delete();
+
+    if (perf) begin
+      longint taken;
+      longint bound;
+      taken = finish_cycle - first_taken;
+      bound = (longint'(sum) * 105 + 99) / 100 + 200;
+      $display("perf: batch of %0d commands, %0d cycles for %0d port accesses, bound %0d",
+               members.size(), taken, sum, bound);
+      if (taken > bound) begin
+        $error("batch took %0d cycles, bound %0d", taken, bound);
+        errors++;
+      end
+    end
+  endtask
+
   // Case file
   initial begin
     string path;
@@ -290,6 +442,10 @@ module tb_fnp_vpu;
     int op, rows, cols, tag, accesses, nan_flag, abort_after, reset_after, perf_flag;
     int stall_setting;
     int latency_setting;
+    int batch_size;
+    int batch_perf;
+    int batch_abort;
+    int batch_reset;
     longint taken;
     longint first_overhead;
     int perf_index;
@@ -301,6 +457,7 @@ module tb_fnp_vpu;
     command_count = 0;
     perf_index = 0;
     first_overhead = 0;
+    batch_size = 0;
     if (!$value$plusargs("stall=%d", stall_pct)) stall_pct = 30;
     if (!$value$plusargs("lat_min=%d", latency_min)) latency_min = 6;
     if (!$value$plusargs("lat_max=%d", latency_max)) latency_max = 14;
@@ -367,6 +524,30 @@ module tb_fnp_vpu;
         count = $fscanf(fd, "%h %h", addr, data);
         expect_now[addr] = data;
         expect_all[addr] = data;
+      end else if (word == "batch") begin
+        count = $fscanf(fd, "%d %d %d %d", batch_size, batch_perf, batch_abort, batch_reset);
+        members.delete();
+      end else if (word == "end" && batch_size > 0) begin
+        member_t member;
+        member.command = command;
+        member.accesses = accesses;
+        member.expect_nan = nan_flag != 0;
+        foreach (expect_now[addr]) member.words[addr] = expect_now[addr];
+        members.push_back(member);
+        command_count++;
+        if (members.size() == batch_size) begin
+          stall_setting   = stall_pct;
+          latency_setting = latency_max;
+          if (batch_perf != 0) begin
+            stall_pct   = 0;
+            latency_max = latency_min;
+            wait_cycles(2);
+          end
+          run_batch(batch_perf != 0, batch_abort, batch_reset);
+          stall_pct   = stall_setting;
+          latency_max = latency_setting;
+          batch_size  = 0;
+        end
       end else if (word == "end") begin
         // Measured commands see a port that is always ready, at a fixed latency
         stall_setting   = stall_pct;

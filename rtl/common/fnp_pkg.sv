@@ -299,6 +299,11 @@ package fnp_pkg;
   localparam int unsigned VPU_ACTIONS = 12;
   localparam int unsigned VPU_STAGE_W = 8;
 
+  // Commands held by the vector unit, as many as the scoreboard can issue
+  localparam int unsigned VPU_CONTEXTS = SB_ENTRIES;
+  localparam int unsigned VPU_CONTEXT_W = $clog2(VPU_CONTEXTS);
+  typedef logic [VPU_CONTEXT_W-1:0] vpu_context_t;
+
   typedef enum logic [2:0] {
     VUNIT_NONE    = 3'd0,
     VUNIT_FMA     = 3'd1,
@@ -348,6 +353,8 @@ package fnp_pkg;
   // A beat in the schedule's token pipeline
   typedef struct packed {
     logic valid;
+    vec_op_e op;
+    vpu_context_t command;
     logic [$clog2(VPU_SLOTS)-1:0] slot;
     logic [4:0] cols_m1;
     logic [1:0] group;

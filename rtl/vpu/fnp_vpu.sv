@@ -1,12 +1,13 @@
-// Vector unit: one VECTOR at a time on 32 FP32 lanes
+// Vector unit: up to eight VECTOR commands on 32 FP32 lanes
 //
-// The load side walks the command in beats of up to 32 columns and reads the
-// input beats through the vector port, the schedule lets each loaded beat
-// into the lanes on its operation's grid and fires the program's actions as
-// the beat moves down its token pipeline, and the store side packs and writes
-// the output beats. All three run at once, and the port takes a write
-// whenever the store buffer has one and a read otherwise. Abort drops
-// everything except the count of accesses the port still owes.
+// Each command takes a context that holds its scalars, formats and output
+// walkers until it reports done. The load side walks one command at a time in
+// beats of up to 32 columns, the schedule lets each loaded beat into the lanes
+// once its program's resources are free and fires the actions as the beat
+// moves down its token pipeline, and the store side packs and writes the
+// output beats. The port takes a write whenever the store buffer has one and
+// a read otherwise. Abort drops everything except the count of accesses the
+// port still owes.
 module fnp_vpu
   import fnp_pkg::*;
 #(
@@ -45,6 +46,11 @@ module fnp_vpu
   localparam int STORE_COUNT_W = $clog2(VPU_STORE_SLOTS + 1);
   localparam int BEAT_W = UMEM_WORD_W * VPU_PORT_WORDS;
   localparam int OUTSTANDING_W = 8;
+  localparam int RECORDS_W = STORE_COUNT_W + 1;
+
+  // A read that has waited behind this many writes in a row goes next, which
+  // bounds its wait while the store buffer drains
+  localparam int READ_TURN = 4;
 
   localparam logic [FP32_W-1:0] FP32_ONE = 32'h3F80_0000;
   localparam logic [FP32_W-1:0] FP32_NEG_ZERO = 32'h8000_0000;
@@ -52,28 +58,40 @@ module fnp_vpu
   localparam logic [FP32_W-1:0] FP32_127 = 32'h42FE_0000;
   localparam logic [FP32_W-1:0] FP32_127_SMALL = 32'h22FE_0000;
 
-  // Command
+  // Command contexts, taken, loaded and reported in ring order
   logic start;
-  logic busy_r;
   logic finish;
-  logic [VEC_PARAMS-1:0][FP32_W-1:0] param_r;
-  prec_e [VEC_INPUTS-1:0] read_fmt_r;
-  sb_tag_t tag_r;
-  logic nan_seen_r;
+  vpu_context_t take_r;
+  vpu_context_t load_r;
+  vpu_context_t done_r;
+  logic [VPU_CONTEXTS-1:0] held_r;
+  logic [VPU_CONTEXTS-1:0] load_wait_r;
+  logic [VPU_CONTEXTS-1:0] entered_last_r;
+  logic [VPU_CONTEXTS-1:0] nan_r;
+  logic [VPU_CONTEXTS-1:0] acking_r;
+  logic [VPU_CONTEXTS-1:0][OUTSTANDING_W-1:0] acks_left_r;
+  logic [VPU_CONTEXTS-1:0][RECORDS_W-1:0] records_r;
+  vec_op_e [VPU_CONTEXTS-1:0] op_r;
+  sb_tag_t [VPU_CONTEXTS-1:0] tag_r;
+  logic [VPU_CONTEXTS-1:0][VEC_PARAMS-1:0][FP32_W-1:0] param_r;
+  prec_e [VPU_CONTEXTS-1:0][VEC_INPUTS-1:0] read_fmt_r;
+  logic [VPU_CONTEXTS-1:0][VEC_DIM_W-1:0] rows_r;
+  logic [VPU_CONTEXTS-1:0][VEC_DIM_W-1:0] cols_r;
+  vec_operand_t [VPU_CONTEXTS-1:0][VEC_INPUTS-1:0] inputs_r;
+  sb_tag_t done_tag_r;
 
   // Port
-  logic req_valid_r;
-  logic req_write_r;
-  umem_addr_t req_addr_r;
-  logic [VPU_PORT_WORDS-1:0] req_en_r;
-  logic [VPU_PORT_WORDS-1:0][UMEM_WORD_W-1:0] req_data_r;
-  logic req_free;
+  vpu_context_t req_context;
   logic accept;
+  logic write_accept;
   logic [OUTSTANDING_W-1:0] reads_out_r;
   logic [OUTSTANDING_W-1:0] writes_out_r;
+  logic [OUTSTANDING_W-1:0] writes_out_nxt;
   logic port_clear;
 
   // Load side
+  logic load_start;
+  logic load_ready;
   logic read_valid;
   umem_addr_t read_addr;
   logic [VPU_PORT_WORDS-1:0] read_en;
@@ -88,21 +106,27 @@ module fnp_vpu
   logic enter_row_last;
   logic enter_last;
   logic enter;
-  logic slot_free;
+  vpu_context_t enter_context;
+  logic [1:0] enter_records;
+  logic [VPU_SLOTS-1:0] free_mask;
 
   // Schedule
   logic [VEC_INPUTS-1:0] read_buffer;
   logic [VEC_INPUTS-1:0][SLOT_W-1:0] read_slot;
+  vpu_context_t [VEC_INPUTS-1:0] read_context;
+  prec_e [VEC_INPUTS-1:0] read_fmt;
   logic fma_fire;
   vpu_src_t fma_a;
   vpu_src_t fma_b;
   vpu_src_t fma_c;
   logic fma_negate_c;
   logic fma_tiny;
+  vpu_context_t fma_context;
   logic divsqrt_fire;
   vpu_src_t divsqrt_a;
   vpu_src_t divsqrt_b;
   logic divsqrt_sqrt;
+  vpu_context_t divsqrt_context;
   logic minmax_max;
   logic amax_fire;
   logic [4:0] amax_cols_m1;
@@ -113,8 +137,7 @@ module fnp_vpu
   logic [3:0] store_hold;
   logic [1:0] store_group;
   logic store_scale_push;
-  logic sched_active;
-  logic entered_last;
+  vpu_context_t store_context;
 
   // Datapath
   logic [VEC_INPUTS-1:0][LANES-1:0][FP32_W-1:0] input_lanes;
@@ -127,9 +150,10 @@ module fnp_vpu
   // Store side
   logic [STORE_COUNT_W-1:0] store_count;
   logic store_push;
-  logic store_busy;
   logic store_nan;
+  vpu_context_t store_nan_context;
   logic head_valid;
+  vpu_context_t head_context;
   umem_addr_t head_addr;
   logic [VPU_PORT_WORDS-1:0] head_en;
   logic [VPU_PORT_WORDS-1:0][UMEM_WORD_W-1:0] head_data;
@@ -139,47 +163,116 @@ module fnp_vpu
   logic unused_index;
   assign unused_index = ^i_cmd.index;
 
-  // Command acceptance and completion
-  assign port_clear = !req_valid_r && reads_out_r == '0 && writes_out_r == '0;
-  assign o_cmd_ready = !busy_r && !i_abort && port_clear;
+  // Command acceptance. With no command held the port must also be clear, so
+  // that nothing an abort left behind meets the next command.
+  assign port_clear = !o_vp_valid && reads_out_r == '0 && writes_out_r == '0;
+  assign o_cmd_ready = !held_r[take_r] && !i_abort && (held_r != '0 || port_clear);
   assign start = i_cmd_valid && o_cmd_ready;
-  assign finish = busy_r && entered_last && !sched_active && !store_busy && !req_valid_r
-      && writes_out_r == '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
-      busy_r <= 1'b0;
-    end else if (start) begin
-      busy_r <= 1'b1;
-    end else if (finish) begin
-      busy_r <= 1'b0;
+      take_r <= '0;
+      load_r <= '0;
+      done_r <= '0;
+    end else begin
+      if (start) take_r <= take_r + VPU_CONTEXT_W'(1);
+      if (load_start) load_r <= load_r + VPU_CONTEXT_W'(1);
+      if (finish) done_r <= done_r + VPU_CONTEXT_W'(1);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      param_r <= '0;
-      read_fmt_r <= '0;
-      tag_r <= '0;
-    end else if (start) begin
-      param_r <= i_cmd.param;
-      tag_r   <= i_cmd.tag;
-      for (int operand = 0; operand < VEC_INPUTS; operand++) begin
-        read_fmt_r[operand] <= i_cmd.operand[operand].fmt;
+    for (int entry = 0; entry < VPU_CONTEXTS; entry++) begin
+      if (!i_rst_n || i_abort) begin
+        held_r[entry] <= 1'b0;
+        load_wait_r[entry] <= 1'b0;
+      end else if (start && int'(take_r) == entry) begin
+        held_r[entry] <= 1'b1;
+        load_wait_r[entry] <= 1'b1;
+      end else begin
+        if (finish && int'(done_r) == entry) held_r[entry] <= 1'b0;
+        if (load_start && int'(load_r) == entry) load_wait_r[entry] <= 1'b0;
       end
-      // The load side fills Y of DEQUANT with FP32 scales and U of QUANT with X
-      if (i_cmd.op == VOP_DEQUANT) read_fmt_r[VOPND_Y] <= PREC_FP32;
-      if (i_cmd.op == VOP_QUANT) read_fmt_r[VOPND_U] <= i_cmd.operand[VOPND_X].fmt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || start) begin
-      nan_seen_r <= 1'b0;
-    end else if (store_nan) begin
-      nan_seen_r <= 1'b1;
+    for (int entry = 0; entry < VPU_CONTEXTS; entry++) begin
+      if (!i_rst_n) begin
+        op_r[entry] <= VOP_COPY;
+        param_r[entry] <= '0;
+        read_fmt_r[entry] <= '0;
+        tag_r[entry] <= '0;
+        rows_r[entry] <= '0;
+        cols_r[entry] <= '0;
+        inputs_r[entry] <= '0;
+      end else if (start && int'(take_r) == entry) begin
+        op_r[entry] <= i_cmd.op;
+        param_r[entry] <= i_cmd.param;
+        tag_r[entry] <= i_cmd.tag;
+        rows_r[entry] <= i_cmd.rows;
+        cols_r[entry] <= i_cmd.cols;
+        inputs_r[entry] <= i_cmd.operand[VEC_INPUTS-1:0];
+        for (int operand = 0; operand < VEC_INPUTS; operand++) begin
+          read_fmt_r[entry][operand] <= i_cmd.operand[operand].fmt;
+        end
+        // The load side fills Y of DEQUANT with FP32 scales and U of QUANT with X
+        if (i_cmd.op == VOP_DEQUANT) read_fmt_r[entry][VOPND_Y] <= PREC_FP32;
+        if (i_cmd.op == VOP_QUANT) read_fmt_r[entry][VOPND_U] <= i_cmd.operand[VOPND_X].fmt;
+      end
     end
   end
+
+  // The load side walks one command at a time
+  assign load_start = load_wait_r[load_r] && load_ready && !i_abort;
+
+  // Completion. A context has stored everything once its last beat has
+  // entered and the port has taken all its records. It then notes the write
+  // acknowledgements still owed, which come in write order, and is done when
+  // they are in. Contexts report in the order they were taken.
+  assign writes_out_nxt = writes_out_r + OUTSTANDING_W'(write_accept) - OUTSTANDING_W'(i_vp_done);
+
+  always_ff @(posedge i_clk) begin
+    for (int entry = 0; entry < VPU_CONTEXTS; entry++) begin
+      if (!i_rst_n || i_abort) begin
+        entered_last_r[entry] <= 1'b0;
+        records_r[entry] <= '0;
+        acking_r[entry] <= 1'b0;
+        acks_left_r[entry] <= '0;
+      end else if (start && int'(take_r) == entry) begin
+        entered_last_r[entry] <= 1'b0;
+        records_r[entry] <= '0;
+        acking_r[entry] <= 1'b0;
+      end else begin
+        if (enter && enter_last && int'(enter_context) == entry) begin
+          entered_last_r[entry] <= 1'b1;
+        end
+        records_r[entry] <= records_r[entry]
+            + RECORDS_W'((enter && int'(enter_context) == entry) ? enter_records : 2'd0)
+            - RECORDS_W'(write_accept && int'(req_context) == entry);
+        if (acking_r[entry]) begin
+          acks_left_r[entry] <= acks_left_r[entry]
+              - OUTSTANDING_W'(i_vp_done && acks_left_r[entry] != '0);
+        end else if (held_r[entry] && entered_last_r[entry] && records_r[entry] == '0) begin
+          acking_r[entry] <= 1'b1;
+          acks_left_r[entry] <= writes_out_nxt;
+        end
+        if (finish && int'(done_r) == entry) acking_r[entry] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int entry = 0; entry < VPU_CONTEXTS; entry++) begin
+      if (!i_rst_n || (start && int'(take_r) == entry)) begin
+        nan_r[entry] <= 1'b0;
+      end else if (store_nan && int'(store_nan_context) == entry) begin
+        nan_r[entry] <= 1'b1;
+      end
+    end
+  end
+
+  assign finish = held_r[done_r] && acking_r[done_r] && acks_left_r[done_r] == '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -187,50 +280,45 @@ module fnp_vpu
       o_nan  <= 1'b0;
     end else begin
       o_done <= finish && !i_abort;
-      o_nan  <= finish && !i_abort && nan_seen_r;
+      o_nan  <= finish && !i_abort && nan_r[done_r];
     end
   end
 
-  assign o_done_tag = tag_r;
-  assign o_nan_tag  = tag_r;
+  always_ff @(posedge i_clk) begin
+    if (finish) done_tag_r <= tag_r[done_r];
+  end
+
+  assign o_done_tag = done_tag_r;
+  assign o_nan_tag  = done_tag_r;
 
   // Port request register, writes first
-  assign req_free  = !req_valid_r || i_vp_ready;
-  assign head_take = req_free && !i_abort && head_valid;
-  assign read_take = req_free && !i_abort && !head_valid;
-  assign accept    = req_valid_r && i_vp_ready;
+  fnp_vpu_port #(
+      .READ_TURN(READ_TURN)
+  ) u_port (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_abort       (i_abort),
+      .i_head_valid  (head_valid),
+      .i_head_context(head_context),
+      .i_head_addr   (head_addr),
+      .i_head_en     (head_en),
+      .i_head_data   (head_data),
+      .o_head_take   (head_take),
+      .i_read_valid  (read_valid),
+      .i_read_addr   (read_addr),
+      .i_read_en     (read_en),
+      .o_read_take   (read_take),
+      .o_vp_valid    (o_vp_valid),
+      .o_vp_write    (o_vp_write),
+      .o_vp_context  (req_context),
+      .o_vp_addr     (o_vp_addr),
+      .o_vp_en       (o_vp_en),
+      .o_vp_data     (o_vp_data),
+      .i_vp_ready    (i_vp_ready)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      req_valid_r <= 1'b0;
-    end else if (req_free) begin
-      req_valid_r <= !i_abort && (head_valid || read_valid);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (req_free) begin
-      if (head_valid) begin
-        req_write_r <= 1'b1;
-        req_addr_r  <= head_addr;
-        req_en_r    <= head_en;
-        req_data_r  <= head_data;
-      end else begin
-        req_write_r <= 1'b0;
-        req_addr_r  <= read_addr;
-        req_en_r    <= read_en;
-      end
-    end
-  end
-
-  assign o_vp_valid = req_valid_r;
-  assign o_vp_write = req_write_r;
-  assign o_vp_en    = req_en_r;
-  assign o_vp_data  = req_data_r;
-
-  for (genvar word = 0; word < VPU_PORT_WORDS; word++) begin : g_addr
-    assign o_vp_addr[word] = req_addr_r + umem_addr_t'(word);
-  end
+  assign accept = o_vp_valid && i_vp_ready;
+  assign write_accept = accept && o_vp_write;
 
   // Accesses the port still owes
   always_ff @(posedge i_clk) begin
@@ -238,25 +326,24 @@ module fnp_vpu
       reads_out_r  <= '0;
       writes_out_r <= '0;
     end else begin
-      reads_out_r <= reads_out_r + OUTSTANDING_W'(accept && !req_write_r)
+      reads_out_r  <= reads_out_r + OUTSTANDING_W'(accept && !o_vp_write)
           - OUTSTANDING_W'(i_vp_data_valid);
-      writes_out_r <= writes_out_r + OUTSTANDING_W'(accept && req_write_r)
-          - OUTSTANDING_W'(i_vp_done);
+      writes_out_r <= writes_out_nxt;
     end
   end
 
-  assign o_idle = !busy_r && port_clear;
+  assign o_idle = held_r == '0 && port_clear;
 
   // Load side
   fnp_vpu_load u_load (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_flush         (i_abort),
-      .i_start         (start),
-      .i_op            (i_cmd.op),
-      .i_rows          (i_cmd.rows),
-      .i_cols          (i_cmd.cols),
-      .i_operand       (i_cmd.operand[VEC_INPUTS-1:0]),
+      .i_start         (load_start),
+      .i_op            (op_r[load_r]),
+      .i_rows          (rows_r[load_r]),
+      .i_cols          (cols_r[load_r]),
+      .i_operand       (inputs_r[load_r]),
       .o_read_valid    (read_valid),
       .o_read_addr     (read_addr),
       .o_read_en       (read_en),
@@ -273,7 +360,8 @@ module fnp_vpu
       .o_enter_row_last(enter_row_last),
       .o_enter_last    (enter_last),
       .i_enter         (enter),
-      .i_slot_free     (slot_free)
+      .i_free_mask     (free_mask),
+      .o_start_ready   (load_ready)
   );
 
   fnp_vpu_inbuf #(
@@ -285,17 +373,21 @@ module fnp_vpu
       .i_wdata(buffer_data),
       .i_re   (read_buffer),
       .i_rslot(read_slot),
-      .i_fmt  (read_fmt_r),
+      .i_fmt  (read_fmt),
       .o_lanes(input_lanes)
   );
+
+  for (genvar operand = 0; operand < VEC_INPUTS; operand++) begin : g_read_fmt
+    assign read_fmt[operand] = read_fmt_r[read_context[operand]][operand];
+  end
 
   // Schedule
   fnp_vpu_sched u_sched (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_flush           (i_abort),
-      .i_start           (start),
-      .i_op              (i_cmd.op),
+      .i_held            (held_r),
+      .i_ops             (op_r),
       .i_loaded          (loaded),
       .i_enter_slot      (enter_slot),
       .i_enter_cols_m1   (enter_cols_m1),
@@ -303,21 +395,26 @@ module fnp_vpu
       .i_enter_row_last  (enter_row_last),
       .i_enter_last      (enter_last),
       .o_enter           (enter),
-      .o_slot_free       (slot_free),
+      .o_enter_context   (enter_context),
+      .o_enter_records   (enter_records),
+      .o_free_mask       (free_mask),
       .i_store_count     (store_count),
       .i_store_push      (store_push),
       .o_read_en         (read_buffer),
       .o_read_slot       (read_slot),
+      .o_read_context    (read_context),
       .o_fma_fire        (fma_fire),
       .o_fma_a           (fma_a),
       .o_fma_b           (fma_b),
       .o_fma_c           (fma_c),
       .o_fma_negate_c    (fma_negate_c),
       .o_fma_tiny        (fma_tiny),
+      .o_fma_context     (fma_context),
       .o_divsqrt_fire    (divsqrt_fire),
       .o_divsqrt_a       (divsqrt_a),
       .o_divsqrt_b       (divsqrt_b),
       .o_divsqrt_sqrt    (divsqrt_sqrt),
+      .o_divsqrt_context (divsqrt_context),
       .o_minmax_max      (minmax_max),
       .o_amax_fire       (amax_fire),
       .o_amax_cols_m1    (amax_cols_m1),
@@ -329,9 +426,9 @@ module fnp_vpu
       .o_store_hold      (store_hold),
       .o_store_group     (store_group),
       .o_store_scale_push(store_scale_push),
-      .o_active          (sched_active),
-      .o_entered_last    (entered_last)
+      .o_store_context   (store_context)
   );
+
 
   // Values shared by every lane
   function automatic logic [FP32_W-1:0] scalar_value(
@@ -354,11 +451,16 @@ module fnp_vpu
     return result;
   endfunction
 
-  assign fma_scalar[0] = scalar_value(fma_a.index, param_r, amax, fma_tiny, tiny);
-  assign fma_scalar[1] = scalar_value(fma_b.index, param_r, amax, fma_tiny, tiny);
-  assign fma_scalar[2] = scalar_value(fma_c.index, param_r, amax, fma_tiny, tiny);
-  assign divsqrt_scalar[0] = scalar_value(divsqrt_a.index, param_r, amax, fma_tiny, tiny);
-  assign divsqrt_scalar[1] = scalar_value(divsqrt_b.index, param_r, amax, fma_tiny, tiny);
+  logic [VEC_PARAMS-1:0][FP32_W-1:0] fma_params;
+  logic [VEC_PARAMS-1:0][FP32_W-1:0] divsqrt_params;
+
+  assign fma_params = param_r[fma_context];
+  assign divsqrt_params = param_r[divsqrt_context];
+  assign fma_scalar[0] = scalar_value(fma_a.index, fma_params, amax, fma_tiny, tiny);
+  assign fma_scalar[1] = scalar_value(fma_b.index, fma_params, amax, fma_tiny, tiny);
+  assign fma_scalar[2] = scalar_value(fma_c.index, fma_params, amax, fma_tiny, tiny);
+  assign divsqrt_scalar[0] = scalar_value(divsqrt_a.index, divsqrt_params, amax, fma_tiny, tiny);
+  assign divsqrt_scalar[1] = scalar_value(divsqrt_b.index, divsqrt_params, amax, fma_tiny, tiny);
 
   fnp_vpu_amax #(
       .LANES(LANES)
@@ -406,28 +508,31 @@ module fnp_vpu
   fnp_vpu_store #(
       .LANES(LANES)
   ) u_store (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (i_abort),
-      .i_start     (start),
-      .i_quant     (i_cmd.op == VOP_QUANT),
-      .i_cols      (i_cmd.cols),
-      .i_operand   (i_cmd.operand[VEC_OPERANDS-1:VEC_INPUTS]),
-      .i_fire      (store_fire),
-      .i_output    (store_output),
-      .i_hold      (store_hold),
-      .i_group     (store_group),
-      .i_scale_push(store_scale_push),
-      .i_holds     (holds),
-      .o_count     (store_count),
-      .o_push      (store_push),
-      .o_busy      (store_busy),
-      .o_nan       (store_nan),
-      .o_head_valid(head_valid),
-      .o_head_addr (head_addr),
-      .o_head_en   (head_en),
-      .o_head_data (head_data),
-      .i_head_take (head_take)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_flush        (i_abort),
+      .i_start        (start),
+      .i_start_context(take_r),
+      .i_quant        (i_cmd.op == VOP_QUANT),
+      .i_cols         (i_cmd.cols),
+      .i_operand      (i_cmd.operand[VEC_OPERANDS-1:VEC_INPUTS]),
+      .i_fire         (store_fire),
+      .i_fire_context (store_context),
+      .i_output       (store_output),
+      .i_hold         (store_hold),
+      .i_group        (store_group),
+      .i_scale_push   (store_scale_push),
+      .i_holds        (holds),
+      .o_count        (store_count),
+      .o_push         (store_push),
+      .o_nan          (store_nan),
+      .o_nan_context  (store_nan_context),
+      .o_head_valid   (head_valid),
+      .o_head_context (head_context),
+      .o_head_addr    (head_addr),
+      .o_head_en      (head_en),
+      .o_head_data    (head_data),
+      .i_head_take    (head_take)
   );
 
 `ifndef SYNTHESIS
@@ -458,9 +563,15 @@ module fnp_vpu
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_vp_done |-> writes_out_r != '0)
   else $error("fnp_vpu: write done with no write outstanding");
 
-  a_done_when_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) finish |-> !start)
-  else $error("fnp_vpu: command accepted while finishing");
+  a_take_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> !held_r[take_r])
+  else $error("fnp_vpu: command taken into a context that holds one");
+
+  a_records_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write_accept && !i_abort |-> records_r[req_context] != '0)
+  else $error("fnp_vpu: write of a context with no record reserved");
+
 `endif
 
 endmodule

@@ -1,40 +1,41 @@
-// Vector unit action decode: the unit controls of every program step
+// Vector unit action decode of one operation's program
 //
-// Each action of the running program looks at the token pipeline one stage
-// ahead of its own stage (two ahead for its buffer reads, one ahead of its
-// capture), and the controls of the units it drives are registered, so the
-// lanes and buffers see flops. The modulo schedule guarantees at most one
-// action per unit in a cycle, which the checks below confirm.
+// Each action of the program looks at the token of its own operation one
+// stage ahead of its own stage (two ahead for its buffer reads, one ahead of
+// its capture), and drives the controls of its unit. A control is zero unless
+// its action fires, so the schedule ORs the decodes of every operation and
+// registers the result. The reservation table keeps beats of different
+// operations off one unit in one cycle.
 module fnp_vpu_decode
   import fnp_pkg::*;
+  import fnp_vpu_program_pkg::*;
 #(
+    parameter vec_op_e OP = VOP_COPY,
     parameter int STAGES = 64,
     parameter int SLOT_W = $clog2(VPU_SLOTS)
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic i_flush,
-
-    input vpu_program_t              i_program,
-    input vpu_token_t   [STAGES-1:0] i_tokens,
+    input vpu_token_t [STAGES-1:0] i_tokens,
 
     // Input buffer reads
-    output logic [VEC_INPUTS-1:0]             o_read_en,
-    output logic [VEC_INPUTS-1:0][SLOT_W-1:0] o_read_slot,
+    output logic         [VEC_INPUTS-1:0]             o_read_en,
+    output logic         [VEC_INPUTS-1:0][SLOT_W-1:0] o_read_slot,
+    output vpu_context_t [VEC_INPUTS-1:0]             o_read_context,
 
     // FMA
-    output logic     o_fma_fire,
-    output vpu_src_t o_fma_a,
-    output vpu_src_t o_fma_b,
-    output vpu_src_t o_fma_c,
-    output logic     o_fma_negate_c,
-    output logic     o_fma_tiny,
+    output logic         o_fma_fire,
+    output vpu_src_t     o_fma_a,
+    output vpu_src_t     o_fma_b,
+    output vpu_src_t     o_fma_c,
+    output logic         o_fma_negate_c,
+    output logic         o_fma_tiny,
+    output vpu_context_t o_fma_context,
 
     // Divide and square root
-    output logic     o_divsqrt_fire,
-    output vpu_src_t o_divsqrt_a,
-    output vpu_src_t o_divsqrt_b,
-    output logic     o_divsqrt_sqrt,
+    output logic         o_divsqrt_fire,
+    output vpu_src_t     o_divsqrt_a,
+    output vpu_src_t     o_divsqrt_b,
+    output logic         o_divsqrt_sqrt,
+    output vpu_context_t o_divsqrt_context,
 
     // Min and max
     output logic o_minmax_max,
@@ -44,131 +45,113 @@ module fnp_vpu_decode
     output logic [4:0] o_amax_cols_m1,
 
     // Result registers
-    output logic      [VPU_HOLDS-1:0] o_hold_we,
-    output vpu_unit_e [VPU_HOLDS-1:0] o_hold_unit,
+    output logic [VPU_HOLDS-1:0]      o_hold_we,
+    output logic [VPU_HOLDS-1:0][2:0] o_hold_unit,
 
     // Stores
-    output logic       o_store_fire,
-    output logic [2:0] o_store_output,
-    output logic [3:0] o_store_hold,
-    output logic [1:0] o_store_group,
-    output logic       o_store_scale_push
+    output logic               o_store_fire,
+    output logic         [2:0] o_store_output,
+    output logic         [3:0] o_store_hold,
+    output logic         [1:0] o_store_group,
+    output logic               o_store_scale_push,
+    output vpu_context_t       o_store_context
 );
 
-  // Token at a stage of a program, empty for an unused action
+  localparam vpu_program_t PROGRAM = build_program(OP);
+
+  // Token of this operation at a stage, empty elsewhere
   function automatic vpu_token_t token_at(input vpu_token_t [STAGES-1:0] tokens, input int stage);
     vpu_token_t result;
     result = '0;
-    for (int index = 0; index < STAGES; index++) begin
-      if (index == stage) result = tokens[index];
-    end
+    if (stage >= 0 && stage < STAGES && tokens[stage].op == OP) result = tokens[stage];
     return result;
   endfunction
 
-  // Unit controls, decoded one stage early
-  logic fma_fire_nxt;
-  vpu_src_t fma_a_nxt;
-  vpu_src_t fma_b_nxt;
-  vpu_src_t fma_c_nxt;
-  logic fma_negate_nxt;
-  logic fma_tiny_nxt;
-  logic divsqrt_fire_nxt;
-  vpu_src_t divsqrt_a_nxt;
-  vpu_src_t divsqrt_b_nxt;
-  logic divsqrt_sqrt_nxt;
-  logic minmax_max_nxt;
-  logic amax_fire_nxt;
-  logic [4:0] amax_cols_nxt;
-  logic store_fire_nxt;
-  logic [2:0] store_output_nxt;
-  logic [3:0] store_hold_nxt;
-  logic [1:0] store_group_nxt;
-  logic store_push_nxt;
-  logic [VPU_HOLDS-1:0] hold_we_nxt;
-  vpu_unit_e [VPU_HOLDS-1:0] hold_unit_nxt;
-  logic [VEC_INPUTS-1:0] read_en_nxt;
-  logic [VEC_INPUTS-1:0][SLOT_W-1:0] read_slot_nxt;
-
   always_comb begin
-    fma_fire_nxt = 1'b0;
-    fma_a_nxt = '0;
-    fma_b_nxt = '0;
-    fma_c_nxt = '0;
-    fma_negate_nxt = 1'b0;
-    fma_tiny_nxt = 1'b0;
-    divsqrt_fire_nxt = 1'b0;
-    divsqrt_a_nxt = '0;
-    divsqrt_b_nxt = '0;
-    divsqrt_sqrt_nxt = 1'b0;
-    minmax_max_nxt = 1'b0;
-    amax_fire_nxt = 1'b0;
-    amax_cols_nxt = '0;
-    store_fire_nxt = 1'b0;
-    store_output_nxt = '0;
-    store_hold_nxt = '0;
-    store_group_nxt = '0;
-    store_push_nxt = 1'b0;
-    hold_we_nxt = '0;
-    for (int hold = 0; hold < VPU_HOLDS; hold++) hold_unit_nxt[hold] = VUNIT_NONE;
-    read_en_nxt   = '0;
-    read_slot_nxt = '0;
+    o_fma_fire = 1'b0;
+    o_fma_a = '0;
+    o_fma_b = '0;
+    o_fma_c = '0;
+    o_fma_negate_c = 1'b0;
+    o_fma_tiny = 1'b0;
+    o_fma_context = '0;
+    o_divsqrt_fire = 1'b0;
+    o_divsqrt_a = '0;
+    o_divsqrt_b = '0;
+    o_divsqrt_sqrt = 1'b0;
+    o_divsqrt_context = '0;
+    o_minmax_max = 1'b0;
+    o_amax_fire = 1'b0;
+    o_amax_cols_m1 = '0;
+    o_store_fire = 1'b0;
+    o_store_output = '0;
+    o_store_hold = '0;
+    o_store_group = '0;
+    o_store_scale_push = 1'b0;
+    o_store_context = '0;
+    o_hold_we = '0;
+    o_hold_unit = '0;
+    o_read_en = '0;
+    o_read_slot = '0;
+    o_read_context = '0;
     for (int act = 0; act < VPU_ACTIONS; act++) begin
       vpu_action_t step;
-      int fire_at;
-      int read_at;
-      int capture_at;
-      logic fire_valid;
-      logic read_valid;
-      logic capture_valid;
-      step = i_program[act];
-      fire_at = int'(step.stage) - 1;
-      read_at = int'(step.stage) - 2;
-      capture_at = int'(step.capture) - 1;
-      fire_valid = step.unit != VUNIT_NONE && token_at(i_tokens, fire_at).valid;
-      read_valid = step.unit != VUNIT_NONE && token_at(i_tokens, read_at).valid;
-      capture_valid = step.unit != VUNIT_NONE && token_at(i_tokens, capture_at).valid;
+      // An action reads only some fields of the tokens it looks at
+      /* verilator lint_off UNUSEDSIGNAL */
+      vpu_token_t  fire_token;
+      vpu_token_t  read_token;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic        capture_valid;
+      step = PROGRAM[act];
+      fire_token = token_at(i_tokens, int'(step.stage) - 1);
+      read_token = token_at(i_tokens, int'(step.stage) - 2);
+      capture_valid = token_at(i_tokens, int'(step.capture) - 1).valid;
 
       // Firing units
-      if (fire_valid) begin
+      if (step.unit != VUNIT_NONE && fire_token.valid) begin
         case (step.unit)
           VUNIT_FMA: begin
-            fma_fire_nxt = 1'b1;
-            fma_a_nxt = step.a;
-            fma_b_nxt = step.b;
-            fma_c_nxt = step.c;
-            fma_negate_nxt = step.negate_c;
-            fma_tiny_nxt = token_at(i_tokens, fire_at).tiny;
+            o_fma_fire = 1'b1;
+            o_fma_a = step.a;
+            o_fma_b = step.b;
+            o_fma_c = step.c;
+            o_fma_negate_c = step.negate_c;
+            o_fma_tiny = fire_token.tiny;
+            o_fma_context = fire_token.command;
           end
           VUNIT_DIVSQRT: begin
-            divsqrt_fire_nxt = 1'b1;
-            divsqrt_a_nxt = step.a;
-            divsqrt_b_nxt = step.b;
-            divsqrt_sqrt_nxt = step.alternate;
+            o_divsqrt_fire = 1'b1;
+            o_divsqrt_a = step.a;
+            o_divsqrt_b = step.b;
+            o_divsqrt_sqrt = step.alternate;
+            o_divsqrt_context = fire_token.command;
           end
           VUNIT_MINMAX: begin
-            minmax_max_nxt = step.alternate;
+            o_minmax_max = step.alternate;
           end
           VUNIT_AMAX: begin
-            amax_fire_nxt = 1'b1;
-            amax_cols_nxt = token_at(i_tokens, fire_at).cols_m1;
+            o_amax_fire = 1'b1;
+            o_amax_cols_m1 = fire_token.cols_m1;
           end
           VUNIT_STORE: begin
-            store_fire_nxt   = 1'b1;
-            store_output_nxt = step.dest[2:0];
-            store_hold_nxt   = step.a.index;
-            store_group_nxt  = token_at(i_tokens, fire_at).group;
-            store_push_nxt   = token_at(i_tokens, fire_at).scale_push;
+            o_store_fire = 1'b1;
+            o_store_output = step.dest[2:0];
+            o_store_hold = step.a.index;
+            o_store_group = fire_token.group;
+            o_store_scale_push = fire_token.scale_push;
+            o_store_context = fire_token.command;
           end
           default: ;
         endcase
       end
 
       // Input buffer reads, one stage before the unit
-      if (read_valid && step.unit != VUNIT_STORE) begin
+      if (step.unit != VUNIT_NONE && step.unit != VUNIT_STORE && read_token.valid) begin
         for (int operand = 0; operand < VEC_INPUTS; operand++) begin
           if (vpu_reads_input(step.unit, step.a, step.b, step.c, operand)) begin
-            read_en_nxt[operand]   = 1'b1;
-            read_slot_nxt[operand] = token_at(i_tokens, read_at).slot;
+            o_read_en[operand] = 1'b1;
+            o_read_slot[operand] = read_token.slot;
+            o_read_context[operand] = read_token.command;
           end
         end
       end
@@ -176,82 +159,10 @@ module fnp_vpu_decode
       // Result capture
       if (capture_valid && (step.unit == VUNIT_FMA || step.unit == VUNIT_DIVSQRT
           || step.unit == VUNIT_MINMAX)) begin
-        hold_we_nxt[step.dest]   = 1'b1;
-        hold_unit_nxt[step.dest] = step.unit;
+        o_hold_we[step.dest]   = 1'b1;
+        o_hold_unit[step.dest] = step.unit;
       end
     end
   end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      o_fma_fire <= 1'b0;
-      o_divsqrt_fire <= 1'b0;
-      o_amax_fire <= 1'b0;
-      o_store_fire <= 1'b0;
-      o_hold_we <= '0;
-      o_read_en <= '0;
-    end else begin
-      o_fma_fire <= fma_fire_nxt;
-      o_divsqrt_fire <= divsqrt_fire_nxt;
-      o_amax_fire <= amax_fire_nxt;
-      o_store_fire <= store_fire_nxt;
-      o_hold_we <= hold_we_nxt;
-      o_read_en <= read_en_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    o_fma_a <= fma_a_nxt;
-    o_fma_b <= fma_b_nxt;
-    o_fma_c <= fma_c_nxt;
-    o_fma_negate_c <= fma_negate_nxt;
-    o_fma_tiny <= fma_tiny_nxt;
-    o_divsqrt_a <= divsqrt_a_nxt;
-    o_divsqrt_b <= divsqrt_b_nxt;
-    o_divsqrt_sqrt <= divsqrt_sqrt_nxt;
-    o_minmax_max <= minmax_max_nxt;
-    o_amax_cols_m1 <= amax_cols_nxt;
-    o_store_output <= store_output_nxt;
-    o_store_hold <= store_hold_nxt;
-    o_store_group <= store_group_nxt;
-    o_store_scale_push <= store_push_nxt;
-    o_hold_unit <= hold_unit_nxt;
-    o_read_slot <= read_slot_nxt;
-  end
-
-`ifndef SYNTHESIS
-  // Checks
-  int fma_fires;
-  int divsqrt_fires;
-  int store_fires;
-
-  always_comb begin
-    fma_fires = 0;
-    divsqrt_fires = 0;
-    store_fires = 0;
-    for (int act = 0; act < VPU_ACTIONS; act++) begin
-      if (i_program[act].unit != VUNIT_NONE && token_at(
-              i_tokens, int'(i_program[act].stage) - 1
-          ).valid) begin
-        if (i_program[act].unit == VUNIT_FMA) fma_fires++;
-        if (i_program[act].unit == VUNIT_DIVSQRT) divsqrt_fires++;
-        if (i_program[act].unit == VUNIT_STORE) store_fires++;
-      end
-    end
-  end
-
-  a_one_fma :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fma_fires <= 1)
-  else $error("fnp_vpu_sched: %0d FMA actions in one cycle", fma_fires);
-
-  a_one_divsqrt :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) divsqrt_fires <= 1)
-  else $error("fnp_vpu_sched: %0d divider actions in one cycle", divsqrt_fires);
-
-  a_one_store :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) store_fires <= 1)
-  else $error("fnp_vpu_sched: %0d store actions in one cycle", store_fires);
-
-`endif
 
 endmodule

@@ -2,10 +2,14 @@
 //
 // The walker steps through rows and beats with running row bases and emits
 // one read per input of a beat, the scale word first for DEQUANT. A beat's
-// first read takes an input slot, so loads run ahead only as far as slots are
-// free. Read data returns in request order and is matched against a tracking
-// FIFO, written raw into the input buffer of its operand, and a beat counts as
-// loaded when its last read is in.
+// first read takes the next input slot of the ring once that slot is free, so
+// loads run ahead only as far as slots are free. Slots are freed by number,
+// because beats of different operations finish reading at different stages.
+// Read data returns in request order and is matched against a tracking FIFO,
+// written raw into the input buffer of its operand, and a beat counts as
+// loaded when its last read is in. A FIFO entry carries what its landing needs
+// of the command, so the walker can start the next command while the returns
+// of the last one are still coming.
 module fnp_vpu_load
   import fnp_pkg::*;
 #(
@@ -41,14 +45,18 @@ module fnp_vpu_load
     output logic [VEC_INPUTS-1:0][BEAT_W-1:0] o_buffer_data,
 
     // Loaded beats, oldest first
-    output logic              o_loaded,
-    output logic [SLOT_W-1:0] o_enter_slot,
-    output logic [       4:0] o_enter_cols_m1,
-    output logic [       1:0] o_enter_group,
-    output logic              o_enter_row_last,
-    output logic              o_enter_last,
-    input  logic              i_enter,
-    input  logic              i_slot_free
+    output logic                    o_loaded,
+    output logic [      SLOT_W-1:0] o_enter_slot,
+    output logic [             4:0] o_enter_cols_m1,
+    output logic [             1:0] o_enter_group,
+    output logic                    o_enter_row_last,
+    output logic                    o_enter_last,
+    input  logic                    i_enter,
+    input  logic [BUFFER_SLOTS-1:0] i_free_mask,
+
+    // The walker can take the next command: no walk in progress, and at
+    // most the last command still has reads in flight
+    output logic o_start_ready
 );
 
   localparam int COUNT_W = SLOT_W + 1;
@@ -61,6 +69,9 @@ module fnp_vpu_load
     logic scale;
     logic [1:0] group;
     logic last;
+    logic final_read;
+    logic quant;
+    logic dequant;
   } track_t;
 
   typedef struct packed {
@@ -113,7 +124,7 @@ module fnp_vpu_load
   logic first_r;
   umem_addr_t [VEC_INPUTS-1:0] row_base_r;
   logic [SLOT_W-1:0] alloc_ptr_r;
-  logic [COUNT_W-1:0] free_r;
+  logic [BUFFER_SLOTS-1:0] busy_r;
 
   logic dequant;
   logic beat_last;
@@ -196,7 +207,7 @@ module fnp_vpu_load
   end
 
   assign o_read_addr = start_addr;
-  assign o_read_valid = walking_r && !i_flush && track_ready && (!first_r || free_r != '0);
+  assign o_read_valid = walking_r && !i_flush && track_ready && (!first_r || !busy_r[alloc_ptr_r]);
   assign take = o_read_valid && i_read_take;
 
   always_ff @(posedge i_clk) begin
@@ -238,10 +249,11 @@ module fnp_vpu_load
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       alloc_ptr_r <= '0;
-      free_r <= COUNT_W'(BUFFER_SLOTS);
+      busy_r <= '0;
     end else begin
       if (take && role_last) alloc_ptr_r <= alloc_ptr_r + SLOT_W'(1);
-      free_r <= free_r - COUNT_W'(take && first_r) + COUNT_W'(i_slot_free);
+      busy_r <= busy_r & ~i_free_mask;
+      if (take && first_r) busy_r[alloc_ptr_r] <= 1'b1;
     end
   end
 
@@ -271,7 +283,10 @@ module fnp_vpu_load
           role: role,
           scale: scale_access,
           group: beat_r[1:0],
-          last: role_last
+          last: role_last,
+          final_read: role_last && beat_last && row_last,
+          quant: op_r == VOP_QUANT,
+          dequant: dequant
       };
   assign track_pop = i_data_valid && track_valid;
 
@@ -330,15 +345,15 @@ module fnp_vpu_load
     if (track_pop && !track_head.scale) begin
       o_buffer_we[track_head.role] = 1'b1;
       // QUANT keeps a copy of X in the U buffer for its second read
-      if (op_r == VOP_QUANT && track_head.role == ROLE_W'(VOPND_X)) begin
+      if (track_head.quant && track_head.role == ROLE_W'(VOPND_X)) begin
         o_buffer_we[VOPND_U] = 1'b1;
       end
       // DEQUANT sees the beat's scale in every lane of Y
-      if (dequant && track_head.role == ROLE_W'(VOPND_X)) begin
+      if (track_head.dequant && track_head.role == ROLE_W'(VOPND_X)) begin
         o_buffer_we[VOPND_Y] = 1'b1;
       end
     end
-    if (dequant) begin
+    if (track_head.dequant) begin
       o_buffer_data[VOPND_Y] = {(BEAT_W / FP32_W) {group_scale}};
     end
   end
@@ -366,6 +381,19 @@ module fnp_vpu_load
   assign o_enter_row_last = enter_info.row_last;
   assign o_enter_last = enter_info.last;
 
+  // Commands with reads in flight, counted to their final return
+  logic [1:0] returning_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!track_rst_n) begin
+      returning_r <= '0;
+    end else begin
+      returning_r <= returning_r + 2'(i_start) - 2'(track_pop && track_head.final_read);
+    end
+  end
+
+  assign o_start_ready = !walking_r && returning_r <= 2'd1;
+
 `ifndef SYNTHESIS
   // Checks
   a_read_held :
@@ -379,9 +407,17 @@ module fnp_vpu_load
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_enter |-> o_loaded)
   else $error("fnp_vpu_load: beat entered before it was loaded");
 
-  a_free_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(free_r) <= BUFFER_SLOTS)
-  else $error("fnp_vpu_load: more free slots than slots");
+  a_free_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) (i_free_mask & ~busy_r) == '0)
+  else $error("fnp_vpu_load: free slot freed again");
+
+  a_start_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> o_start_ready && !i_flush)
+  else $error("fnp_vpu_load: command started with the walk busy or two commands returning");
+
+  a_returning_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) returning_r <= 2'd2)
+  else $error("fnp_vpu_load: more than two commands with reads in flight");
 
   a_track_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(track_count) <= TRACK_DEPTH)

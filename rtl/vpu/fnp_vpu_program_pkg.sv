@@ -465,6 +465,136 @@ package fnp_vpu_program_pkg;
     return result;
   endfunction
 
+  // Reservation masks
+  //
+  // A beat books every shared resource for the stages in which it uses it:
+  // a unit in the stage its controls reach it, an input buffer's read port in
+  // the stage of the read, and a result register or the group maximum from
+  // its write until the stage before its last read, so that no other beat
+  // writes it in between. A beat may enter only when its mask meets nothing
+  // booked, which keeps beats of different programs apart.
+  localparam int RES_FMA = 0;
+  localparam int RES_DIVSQRT = 1;
+  localparam int RES_MINMAX = 2;
+  localparam int RES_AMAX = 3;
+  localparam int RES_STORE = 4;
+  localparam int RES_READ = 5;
+  localparam int RES_HOLD = RES_READ + VEC_INPUTS;
+  localparam int RESOURCES = RES_HOLD + VPU_HOLDS;
+  localparam int RESERVE_STAGES = max_last_stage() + 1;
+
+  typedef logic [RESOURCES-1:0][RESERVE_STAGES-1:0] reserve_mask_t;
+  typedef reserve_mask_t [OPS-1:0] reserve_table_t;
+
+  function automatic reserve_mask_t book(input reserve_mask_t mask, input int resource,
+                                         input int first, input int last);
+    reserve_mask_t result;
+    result = mask;
+    for (int stage = 0; stage < RESERVE_STAGES; stage++) begin
+      if (stage >= first && stage <= last) result[resource][stage] = 1'b1;
+    end
+    return result;
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic reads_hold(input vpu_action_t step, input int hold);
+    return step.unit != VUNIT_NONE && ((step.a.kind == VSRC_HOLD && int'(step.a.index) == hold)
+        || (step.b.kind == VSRC_HOLD && int'(step.b.index) == hold)
+        || (step.c.kind == VSRC_HOLD && int'(step.c.index) == hold));
+  endfunction
+
+  function automatic reserve_mask_t build_mask(input vec_op_e op);
+    vpu_program_t steps;
+    reserve_mask_t mask;
+    int stage;
+    int last_use;
+    steps = build_program(op);
+    mask  = '0;
+    for (int act = 0; act < VPU_ACTIONS; act++) begin
+      stage = int'(steps[act].stage);
+      case (steps[act].unit)
+        VUNIT_FMA: mask = book(mask, RES_FMA, stage, stage);
+        VUNIT_DIVSQRT: mask = book(mask, RES_DIVSQRT, stage, stage);
+        VUNIT_MINMAX: mask = book(mask, RES_MINMAX, stage, stage);
+        VUNIT_STORE: mask = book(mask, RES_STORE, stage, stage);
+        VUNIT_AMAX: begin
+          last_use = FIRST_STAGE + AMAX_READY;
+          for (int other = 0; other < VPU_ACTIONS; other++) begin
+            if (steps[other].unit != VUNIT_NONE && (uses_scalar(
+                    steps[other].a, steps[other].b, steps[other].c, VSCALAR_AMAX
+                ) || uses_scalar(
+                    steps[other].a, steps[other].b, steps[other].c, VSCALAR_QUANT_NUM
+                )) && int'(steps[other].stage) > last_use) begin
+              last_use = int'(steps[other].stage);
+            end
+          end
+          mask = book(mask, RES_AMAX, stage, last_use - AMAX_READY);
+        end
+        default: ;
+      endcase
+      for (int operand = 0; operand < VEC_INPUTS; operand++) begin
+        if (vpu_reads_input(
+                steps[act].unit, steps[act].a, steps[act].b, steps[act].c, operand
+            )) begin
+          mask = book(mask, RES_READ + operand, stage - 1, stage - 1);
+        end
+      end
+      if (steps[act].unit == VUNIT_FMA || steps[act].unit == VUNIT_DIVSQRT
+          || steps[act].unit == VUNIT_MINMAX) begin
+        last_use = int'(steps[act].capture) + 1;
+        for (int other = 0; other < VPU_ACTIONS; other++) begin
+          if (reads_hold(
+                  steps[other], int'(steps[act].dest)
+              ) && int'(steps[other].stage) > last_use) begin
+            last_use = int'(steps[other].stage);
+          end
+        end
+        mask = book(mask, RES_HOLD + int'(steps[act].dest), int'(steps[act].capture), last_use - 1);
+      end
+    end
+    return mask;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic reserve_table_t build_masks();
+    reserve_table_t table_value;
+    for (int op = 0; op < OPS; op++) begin
+      table_value[op] = (op == int'(VOP_RSVD)) ? '0 : build_mask(vec_op_e'(op));
+    end
+    return table_value;
+  endfunction
+
+  // Beats of one program II cycles apart book nothing twice
+  function automatic logic masks_ok();
+    reserve_mask_t mask;
+    logic result;
+    int ii;
+    result = 1'b1;
+    for (int op = 0; op < OPS - 1; op++) begin
+      mask = build_mask(vec_op_e'(op));
+      ii   = op_ii(vec_op_e'(op));
+      for (int shift = ii; shift < RESERVE_STAGES; shift += ii) begin
+        for (int resource = 0; resource < RESOURCES; resource++) begin
+          if ((mask[resource] & (mask[resource] >> shift)) != '0) result = 1'b0;
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  // Constants of each operation, for a beat's own op
+  function automatic logic [OPS-1:0][2:0] build_iis();
+    logic [OPS-1:0][2:0] result;
+    for (int op = 0; op < OPS; op++) result[op] = 3'(op_ii(vec_op_e'(op)));
+    return result;
+  endfunction
+
+  function automatic logic [OPS-1:0][1:0] build_records();
+    logic [OPS-1:0][1:0] result;
+    for (int op = 0; op < OPS; op++) result[op] = 2'(op_records(vec_op_e'(op)));
+    return result;
+  endfunction
+
   // Sources of the operands of one unit over every program
   localparam int ROLE_A = 0;
   localparam int ROLE_B = 1;

@@ -1,13 +1,12 @@
 // Vector unit schedule: beat entry, token pipeline and unit controls
 //
-// A loaded beat enters the lanes on the operation's grid, one beat every II
-// cycles, once the store buffer has room for all its records. The beat then
-// travels down a token shift register, and every action of the operation's
-// program fires when the token reaches its stage. The programs are modulo
-// schedules built at elaboration from the FMA and divider latencies, so beats
-// II cycles apart never use one unit in the same cycle and nothing after the
-// entry point stalls. Unit controls are decoded one stage early and
-// registered, so the lanes see flops.
+// Loaded beats enter the lanes in command order, at most one every II cycles
+// of their command, once the store buffer has room for all their records and
+// their operation's reservation mask meets nothing that beats already in
+// flight have booked. A beat then travels down a token shift register that
+// carries its operation and command context, and every action of that
+// operation's program fires when the token reaches its stage. Unit controls
+// are decoded one stage early and registered, so the lanes see flops.
 module fnp_vpu_sched
   import fnp_pkg::*;
   import fnp_vpu_program_pkg::*;
@@ -21,41 +20,48 @@ module fnp_vpu_sched
     input logic i_rst_n,
     input logic i_flush,
 
-    // Command
-    input logic    i_start,
-    input vec_op_e i_op,
+    // Commands held, by context
+    input logic    [VPU_CONTEXTS-1:0] i_held,
+    input vec_op_e [VPU_CONTEXTS-1:0] i_ops,
 
-    // Loaded beats from the load side
-    input  logic              i_loaded,
-    input  logic [SLOT_W-1:0] i_enter_slot,
-    input  logic [       4:0] i_enter_cols_m1,
-    input  logic [       1:0] i_enter_group,
-    input  logic              i_enter_row_last,
-    input  logic              i_enter_last,
-    output logic              o_enter,
-    output logic              o_slot_free,
+    // Loaded beats from the load side, oldest first
+    input  logic                      i_loaded,
+    input  logic         [SLOT_W-1:0] i_enter_slot,
+    input  logic         [       4:0] i_enter_cols_m1,
+    input  logic         [       1:0] i_enter_group,
+    input  logic                      i_enter_row_last,
+    input  logic                      i_enter_last,
+    output logic                      o_enter,
+    output vpu_context_t              o_enter_context,
+    output logic         [       1:0] o_enter_records,
+
+    // Input slots whose last read is done
+    output logic [BUFFER_SLOTS-1:0] o_free_mask,
 
     // Store buffer occupancy
     input logic [STORE_COUNT_W-1:0] i_store_count,
     input logic                     i_store_push,
 
     // Input buffer reads
-    output logic [VEC_INPUTS-1:0]             o_read_en,
-    output logic [VEC_INPUTS-1:0][SLOT_W-1:0] o_read_slot,
+    output logic         [VEC_INPUTS-1:0]             o_read_en,
+    output logic         [VEC_INPUTS-1:0][SLOT_W-1:0] o_read_slot,
+    output vpu_context_t [VEC_INPUTS-1:0]             o_read_context,
 
     // FMA
-    output logic     o_fma_fire,
-    output vpu_src_t o_fma_a,
-    output vpu_src_t o_fma_b,
-    output vpu_src_t o_fma_c,
-    output logic     o_fma_negate_c,
-    output logic     o_fma_tiny,
+    output logic         o_fma_fire,
+    output vpu_src_t     o_fma_a,
+    output vpu_src_t     o_fma_b,
+    output vpu_src_t     o_fma_c,
+    output logic         o_fma_negate_c,
+    output logic         o_fma_tiny,
+    output vpu_context_t o_fma_context,
 
     // Divide and square root
-    output logic     o_divsqrt_fire,
-    output vpu_src_t o_divsqrt_a,
-    output vpu_src_t o_divsqrt_b,
-    output logic     o_divsqrt_sqrt,
+    output logic         o_divsqrt_fire,
+    output vpu_src_t     o_divsqrt_a,
+    output vpu_src_t     o_divsqrt_b,
+    output logic         o_divsqrt_sqrt,
+    output vpu_context_t o_divsqrt_context,
 
     // Min and max
     output logic o_minmax_max,
@@ -70,91 +76,112 @@ module fnp_vpu_sched
     output vpu_unit_e [VPU_HOLDS-1:0] o_hold_unit,
 
     // Stores
-    output logic       o_store_fire,
-    output logic [2:0] o_store_output,
-    output logic [3:0] o_store_hold,
-    output logic [1:0] o_store_group,
-    output logic       o_store_scale_push,
-
-    // Progress
-    output logic o_active,
-    output logic o_entered_last
+    output logic               o_store_fire,
+    output logic         [2:0] o_store_output,
+    output logic         [3:0] o_store_hold,
+    output logic         [1:0] o_store_group,
+    output logic               o_store_scale_push,
+    output vpu_context_t       o_store_context
 );
 
   // Programs and their checks
-  localparam program_table_t PROGRAMS = build_table();
+  localparam int STAGES = RESERVE_STAGES;
+  localparam int DECODES = OPS - 1;
+  localparam int TINY_STAGE = FIRST_STAGE + AMAX_READY;
   localparam logic [OPS-1:0][VPU_STAGE_W-1:0] LAST_READS = build_last_reads();
-  localparam int STAGES = max_last_stage() + 1;
+  localparam logic [OPS-1:0][2:0] IIS = build_iis();
+  localparam logic [OPS-1:0][1:0] RECORDS = build_records();
+  localparam reserve_table_t MASKS = build_masks();
   localparam bit PROGRAMS_OK = all_programs_ok();
+  localparam bit MASKS_OK = masks_ok();
 
-  if (!PROGRAMS_OK) begin : g_bad_program
-    $error("fnp_vpu_sched: a program breaks the modulo or lifetime rules at these latencies");
+  if (!PROGRAMS_OK || !MASKS_OK) begin : g_bad_program
+    $error("fnp_vpu_sched: a program breaks the modulo, lifetime or booking rules");
   end
 
-  // Token pipeline
+  // Stages in which some operation frees its input slot
+  function automatic logic [STAGES-1:0] free_stages();
+    logic [STAGES-1:0] result;
+    result = '0;
+    for (int op = 0; op < DECODES; op++) begin
+      for (int stage = 0; stage < STAGES; stage++) begin
+        if (int'(LAST_READS[op]) == stage) result[stage] = 1'b1;
+      end
+    end
+    return result;
+  endfunction
 
+  localparam logic [STAGES-1:0] FREE_STAGES = free_stages();
 
-  vpu_program_t program_r;
-  logic [2:0] ii_r;
+  // Entry
+  vpu_context_t enter_context_r;
+  vec_op_e enter_op;
+  logic first_r;
   logic [2:0] phase_r;
-  logic [1:0] records_r;
-  logic quant_r;
-  logic [VPU_STAGE_W-1:0] last_read_r;
-  logic [VPU_STAGE_W-1:0] tiny_stage_r;
-  logic busy_r;
-  logic entered_last_r;
   logic [STORE_COUNT_W-1:0] reserved_r;
   logic [STORE_COUNT_W-1:0] reserved_nxt;
   logic [STORE_COUNT_W-1:0] need;
+  logic scale_push;
+  logic room;
+  logic collide;
   logic enter;
-  vpu_token_t token_in;
-  vpu_token_t [STAGES-1:0] token_r;
-  logic [STAGES-1:0] token_valid;
+  reserve_mask_t reserve_r;
+  reserve_mask_t enter_mask;
 
-  // Command registers
+  assign enter_op = i_ops[enter_context_r];
+  assign enter_mask = MASKS[enter_op];
+  assign scale_push = i_enter_group == 2'd3 || i_enter_row_last;
+  assign need = STORE_COUNT_W'(RECORDS[enter_op]) + STORE_COUNT_W'(enter_op == VOP_QUANT
+      && scale_push);
+  assign room = int'(i_store_count) + int'(reserved_r) + int'(need) <= STORE_SLOTS;
+
+  always_comb begin
+    collide = 1'b0;
+    for (int resource = 0; resource < RESOURCES; resource++) begin
+      if ((enter_mask[resource] & reserve_r[resource]) != '0) collide = 1'b1;
+    end
+  end
+
+  assign enter = i_held[enter_context_r] && i_loaded && (first_r || phase_r == '0) && room
+      && !collide && !i_flush;
+  assign o_enter = enter;
+  assign o_enter_context = enter_context_r;
+  assign o_enter_records = 2'(need);
+
+  // The first beat of a command enters in any cycle that its mask allows, and
+  // the later ones only on its grid, a multiple of II cycles after it. Beats
+  // of one command off each other's grid could meet on a unit, and with
+  // ADAMW's FMA busy at every residue the table would then hold them back for
+  // the length of the program.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      busy_r <= 1'b0;
-    end else if (i_start) begin
-      busy_r <= 1'b1;
-    end else if (entered_last_r && !o_active) begin
-      busy_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      program_r <= '0;
-      ii_r <= 3'd2;
-      records_r <= 2'd1;
-      quant_r <= 1'b0;
-      last_read_r <= '0;
-      tiny_stage_r <= '0;
-    end else if (i_start) begin
-      program_r <= vpu_program_t'(PROGRAMS[i_op]);
-      ii_r <= 3'(op_ii(i_op));
-      records_r <= 2'(op_records(i_op));
-      quant_r <= i_op == VOP_QUANT;
-      last_read_r <= LAST_READS[i_op];
-      tiny_stage_r <= VPU_STAGE_W'(FIRST_STAGE + AMAX_READY);
-    end
-  end
-
-  // Entry on the grid, with the beat's records reserved
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush || i_start) begin
+      enter_context_r <= '0;
+      first_r <= 1'b1;
       phase_r <= '0;
-    end else if (busy_r) begin
-      phase_r <= (phase_r == ii_r - 3'd1) ? '0 : phase_r + 3'd1;
+    end else begin
+      if (enter && i_enter_last) enter_context_r <= enter_context_r + VPU_CONTEXT_W'(1);
+      if (enter) first_r <= i_enter_last;
+      if (enter || (!first_r && phase_r == '0)) begin
+        phase_r <= IIS[enter_op] - 3'd1;
+      end else if (phase_r != '0) begin
+        phase_r <= phase_r - 3'd1;
+      end
     end
   end
 
-  assign need = STORE_COUNT_W'(records_r) + STORE_COUNT_W'(quant_r
-      && (i_enter_group == 2'd3 || i_enter_row_last));
-  assign enter = busy_r && !i_flush && phase_r == '0 && i_loaded && !entered_last_r
-      && (int'(i_store_count) + int'(reserved_r) + int'(need) <= STORE_SLOTS);
-  assign o_enter = enter;
+  // Bookings shift one stage a cycle, so bit k is the cycle in which a beat
+  // entering now reaches stage k
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      reserve_r <= '0;
+    end else begin
+      for (int resource = 0; resource < RESOURCES; resource++) begin
+        reserve_r[resource] <= (reserve_r[resource] | (enter ? enter_mask[resource] : '0)) >> 1;
+      end
+    end
+  end
 
+  // Store records reserved at entry
   always_comb begin
     reserved_nxt = reserved_r;
     if (enter) reserved_nxt = reserved_nxt + need;
@@ -164,26 +191,24 @@ module fnp_vpu_sched
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       reserved_r <= '0;
-      entered_last_r <= 1'b0;
     end else begin
       reserved_r <= reserved_nxt;
-      if (i_start) begin
-        entered_last_r <= 1'b0;
-      end else if (enter && i_enter_last) begin
-        entered_last_r <= 1'b1;
-      end
     end
   end
 
-  assign o_entered_last = entered_last_r;
+  // Token pipeline
+  vpu_token_t token_in;
+  vpu_token_t [STAGES-1:0] token_r;
 
   always_comb begin
     token_in = '0;
     token_in.valid = enter;
+    token_in.op = enter_op;
+    token_in.command = enter_context_r;
     token_in.slot = i_enter_slot;
     token_in.cols_m1 = i_enter_cols_m1;
     token_in.group = i_enter_group;
-    token_in.scale_push = i_enter_group == 2'd3 || i_enter_row_last;
+    token_in.scale_push = scale_push;
   end
 
   // The small-group flag of QUANT joins the token once the maximum is known
@@ -194,64 +219,282 @@ module fnp_vpu_sched
       token_r[0] <= token_in;
       for (int stage = 1; stage < STAGES; stage++) begin
         token_r[stage] <= token_r[stage-1];
-        if (stage - 1 == int'(tiny_stage_r) && quant_r) begin
+        if (stage - 1 == TINY_STAGE && token_r[stage-1].op == VOP_QUANT) begin
           token_r[stage].tiny <= i_tiny;
         end
       end
     end
   end
 
-  for (genvar stage = 0; stage < STAGES; stage++) begin : g_valid
-    assign token_valid[stage] = token_r[stage].valid;
-  end
-
-  assign o_active = |token_valid;
+  // Slots of beats past their last read
   always_comb begin
-    o_slot_free = 1'b0;
+    o_free_mask = '0;
     for (int stage = 0; stage < STAGES; stage++) begin
-      if (stage == int'(last_read_r)) o_slot_free = token_r[stage].valid;
+      if (FREE_STAGES[stage] && token_r[stage].valid
+          && int'(LAST_READS[token_r[stage].op]) == stage) begin
+        o_free_mask[token_r[stage].slot] = 1'b1;
+      end
     end
   end
 
-  // Unit controls
-  fnp_vpu_decode #(
-      .STAGES(STAGES),
-      .SLOT_W(SLOT_W)
-  ) u_decode (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_flush           (i_flush),
-      .i_program         (program_r),
-      .i_tokens          (token_r),
-      .o_read_en         (o_read_en),
-      .o_read_slot       (o_read_slot),
-      .o_fma_fire        (o_fma_fire),
-      .o_fma_a           (o_fma_a),
-      .o_fma_b           (o_fma_b),
-      .o_fma_c           (o_fma_c),
-      .o_fma_negate_c    (o_fma_negate_c),
-      .o_fma_tiny        (o_fma_tiny),
-      .o_divsqrt_fire    (o_divsqrt_fire),
-      .o_divsqrt_a       (o_divsqrt_a),
-      .o_divsqrt_b       (o_divsqrt_b),
-      .o_divsqrt_sqrt    (o_divsqrt_sqrt),
-      .o_minmax_max      (o_minmax_max),
-      .o_amax_fire       (o_amax_fire),
-      .o_amax_cols_m1    (o_amax_cols_m1),
-      .o_hold_we         (o_hold_we),
-      .o_hold_unit       (o_hold_unit),
-      .o_store_fire      (o_store_fire),
-      .o_store_output    (o_store_output),
-      .o_store_hold      (o_store_hold),
-      .o_store_group     (o_store_group),
-      .o_store_scale_push(o_store_scale_push)
-  );
+  // Unit controls, one decode per operation, merged
+  logic [DECODES-1:0][VEC_INPUTS-1:0] dec_read_en;
+  logic [DECODES-1:0][VEC_INPUTS-1:0][SLOT_W-1:0] dec_read_slot;
+  vpu_context_t [DECODES-1:0][VEC_INPUTS-1:0] dec_read_context;
+  logic [DECODES-1:0] dec_fma_fire;
+  vpu_src_t [DECODES-1:0] dec_fma_a;
+  vpu_src_t [DECODES-1:0] dec_fma_b;
+  vpu_src_t [DECODES-1:0] dec_fma_c;
+  logic [DECODES-1:0] dec_fma_negate_c;
+  logic [DECODES-1:0] dec_fma_tiny;
+  vpu_context_t [DECODES-1:0] dec_fma_context;
+  logic [DECODES-1:0] dec_divsqrt_fire;
+  vpu_src_t [DECODES-1:0] dec_divsqrt_a;
+  vpu_src_t [DECODES-1:0] dec_divsqrt_b;
+  logic [DECODES-1:0] dec_divsqrt_sqrt;
+  vpu_context_t [DECODES-1:0] dec_divsqrt_context;
+  logic [DECODES-1:0] dec_minmax_max;
+  logic [DECODES-1:0] dec_amax_fire;
+  logic [DECODES-1:0][4:0] dec_amax_cols_m1;
+  logic [DECODES-1:0][VPU_HOLDS-1:0] dec_hold_we;
+  logic [DECODES-1:0][VPU_HOLDS-1:0][2:0] dec_hold_unit;
+  logic [DECODES-1:0] dec_store_fire;
+  logic [DECODES-1:0][2:0] dec_store_output;
+  logic [DECODES-1:0][3:0] dec_store_hold;
+  logic [DECODES-1:0][1:0] dec_store_group;
+  logic [DECODES-1:0] dec_store_scale_push;
+  vpu_context_t [DECODES-1:0] dec_store_context;
+
+  for (genvar op = 0; op < DECODES; op++) begin : g_decode
+    fnp_vpu_decode #(
+        .OP    (vec_op_e'(op)),
+        .STAGES(STAGES),
+        .SLOT_W(SLOT_W)
+    ) u_decode (
+        .i_tokens          (token_r),
+        .o_read_en         (dec_read_en[op]),
+        .o_read_slot       (dec_read_slot[op]),
+        .o_read_context    (dec_read_context[op]),
+        .o_fma_fire        (dec_fma_fire[op]),
+        .o_fma_a           (dec_fma_a[op]),
+        .o_fma_b           (dec_fma_b[op]),
+        .o_fma_c           (dec_fma_c[op]),
+        .o_fma_negate_c    (dec_fma_negate_c[op]),
+        .o_fma_tiny        (dec_fma_tiny[op]),
+        .o_fma_context     (dec_fma_context[op]),
+        .o_divsqrt_fire    (dec_divsqrt_fire[op]),
+        .o_divsqrt_a       (dec_divsqrt_a[op]),
+        .o_divsqrt_b       (dec_divsqrt_b[op]),
+        .o_divsqrt_sqrt    (dec_divsqrt_sqrt[op]),
+        .o_divsqrt_context (dec_divsqrt_context[op]),
+        .o_minmax_max      (dec_minmax_max[op]),
+        .o_amax_fire       (dec_amax_fire[op]),
+        .o_amax_cols_m1    (dec_amax_cols_m1[op]),
+        .o_hold_we         (dec_hold_we[op]),
+        .o_hold_unit       (dec_hold_unit[op]),
+        .o_store_fire      (dec_store_fire[op]),
+        .o_store_output    (dec_store_output[op]),
+        .o_store_hold      (dec_store_hold[op]),
+        .o_store_group     (dec_store_group[op]),
+        .o_store_scale_push(dec_store_scale_push[op]),
+        .o_store_context   (dec_store_context[op])
+    );
+  end
+
+  logic fma_fire_nxt;
+  vpu_src_t fma_a_nxt;
+  vpu_src_t fma_b_nxt;
+  vpu_src_t fma_c_nxt;
+  logic fma_negate_nxt;
+  logic fma_tiny_nxt;
+  vpu_context_t fma_context_nxt;
+  logic divsqrt_fire_nxt;
+  vpu_src_t divsqrt_a_nxt;
+  vpu_src_t divsqrt_b_nxt;
+  logic divsqrt_sqrt_nxt;
+  vpu_context_t divsqrt_context_nxt;
+  logic minmax_max_nxt;
+  logic amax_fire_nxt;
+  logic [4:0] amax_cols_nxt;
+  logic store_fire_nxt;
+  logic [2:0] store_output_nxt;
+  logic [3:0] store_hold_nxt;
+  logic [1:0] store_group_nxt;
+  logic store_push_nxt;
+  vpu_context_t store_context_nxt;
+  logic [VPU_HOLDS-1:0] hold_we_nxt;
+  logic [VPU_HOLDS-1:0][2:0] hold_unit_nxt;
+  logic [VEC_INPUTS-1:0] read_en_nxt;
+  logic [VEC_INPUTS-1:0][SLOT_W-1:0] read_slot_nxt;
+  vpu_context_t [VEC_INPUTS-1:0] read_context_nxt;
+
+  always_comb begin
+    fma_fire_nxt = 1'b0;
+    fma_a_nxt = '0;
+    fma_b_nxt = '0;
+    fma_c_nxt = '0;
+    fma_negate_nxt = 1'b0;
+    fma_tiny_nxt = 1'b0;
+    fma_context_nxt = '0;
+    divsqrt_fire_nxt = 1'b0;
+    divsqrt_a_nxt = '0;
+    divsqrt_b_nxt = '0;
+    divsqrt_sqrt_nxt = 1'b0;
+    divsqrt_context_nxt = '0;
+    minmax_max_nxt = 1'b0;
+    amax_fire_nxt = 1'b0;
+    amax_cols_nxt = '0;
+    store_fire_nxt = 1'b0;
+    store_output_nxt = '0;
+    store_hold_nxt = '0;
+    store_group_nxt = '0;
+    store_push_nxt = 1'b0;
+    store_context_nxt = '0;
+    hold_we_nxt = '0;
+    hold_unit_nxt = '0;
+    read_en_nxt = '0;
+    read_slot_nxt = '0;
+    read_context_nxt = '0;
+    for (int op = 0; op < DECODES; op++) begin
+      fma_fire_nxt = fma_fire_nxt | dec_fma_fire[op];
+      fma_a_nxt = fma_a_nxt | dec_fma_a[op];
+      fma_b_nxt = fma_b_nxt | dec_fma_b[op];
+      fma_c_nxt = fma_c_nxt | dec_fma_c[op];
+      fma_negate_nxt = fma_negate_nxt | dec_fma_negate_c[op];
+      fma_tiny_nxt = fma_tiny_nxt | dec_fma_tiny[op];
+      fma_context_nxt = fma_context_nxt | dec_fma_context[op];
+      divsqrt_fire_nxt = divsqrt_fire_nxt | dec_divsqrt_fire[op];
+      divsqrt_a_nxt = divsqrt_a_nxt | dec_divsqrt_a[op];
+      divsqrt_b_nxt = divsqrt_b_nxt | dec_divsqrt_b[op];
+      divsqrt_sqrt_nxt = divsqrt_sqrt_nxt | dec_divsqrt_sqrt[op];
+      divsqrt_context_nxt = divsqrt_context_nxt | dec_divsqrt_context[op];
+      minmax_max_nxt = minmax_max_nxt | dec_minmax_max[op];
+      amax_fire_nxt = amax_fire_nxt | dec_amax_fire[op];
+      amax_cols_nxt = amax_cols_nxt | dec_amax_cols_m1[op];
+      store_fire_nxt = store_fire_nxt | dec_store_fire[op];
+      store_output_nxt = store_output_nxt | dec_store_output[op];
+      store_hold_nxt = store_hold_nxt | dec_store_hold[op];
+      store_group_nxt = store_group_nxt | dec_store_group[op];
+      store_push_nxt = store_push_nxt | dec_store_scale_push[op];
+      store_context_nxt = store_context_nxt | dec_store_context[op];
+      hold_we_nxt = hold_we_nxt | dec_hold_we[op];
+      hold_unit_nxt = hold_unit_nxt | dec_hold_unit[op];
+      read_en_nxt = read_en_nxt | dec_read_en[op];
+      read_slot_nxt = read_slot_nxt | dec_read_slot[op];
+      read_context_nxt = read_context_nxt | dec_read_context[op];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      o_fma_fire <= 1'b0;
+      o_divsqrt_fire <= 1'b0;
+      o_amax_fire <= 1'b0;
+      o_store_fire <= 1'b0;
+      o_hold_we <= '0;
+      o_read_en <= '0;
+    end else begin
+      o_fma_fire <= fma_fire_nxt;
+      o_divsqrt_fire <= divsqrt_fire_nxt;
+      o_amax_fire <= amax_fire_nxt;
+      o_store_fire <= store_fire_nxt;
+      o_hold_we <= hold_we_nxt;
+      o_read_en <= read_en_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_fma_a <= fma_a_nxt;
+    o_fma_b <= fma_b_nxt;
+    o_fma_c <= fma_c_nxt;
+    o_fma_negate_c <= fma_negate_nxt;
+    o_fma_tiny <= fma_tiny_nxt;
+    o_fma_context <= fma_context_nxt;
+    o_divsqrt_a <= divsqrt_a_nxt;
+    o_divsqrt_b <= divsqrt_b_nxt;
+    o_divsqrt_sqrt <= divsqrt_sqrt_nxt;
+    o_divsqrt_context <= divsqrt_context_nxt;
+    o_minmax_max <= minmax_max_nxt;
+    o_amax_cols_m1 <= amax_cols_nxt;
+    o_store_output <= store_output_nxt;
+    o_store_hold <= store_hold_nxt;
+    o_store_group <= store_group_nxt;
+    o_store_scale_push <= store_push_nxt;
+    o_store_context <= store_context_nxt;
+    o_read_slot <= read_slot_nxt;
+    o_read_context <= read_context_nxt;
+    for (int hold = 0; hold < VPU_HOLDS; hold++) begin
+      o_hold_unit[hold] <= vpu_unit_e'(hold_unit_nxt[hold]);
+    end
+  end
 
 `ifndef SYNTHESIS
   // Checks
-  a_entry_on_grid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) enter |-> phase_r == '0 && i_loaded)
-  else $error("fnp_vpu_sched: beat entered off the grid");
+  int fma_fires;
+  int divsqrt_fires;
+  int amax_fires;
+  int store_fires;
+  int reads[VEC_INPUTS];
+  int captures[VPU_HOLDS];
+
+  always_comb begin
+    fma_fires = 0;
+    divsqrt_fires = 0;
+    amax_fires = 0;
+    store_fires = 0;
+    for (int operand = 0; operand < VEC_INPUTS; operand++) reads[operand] = 0;
+    for (int hold = 0; hold < VPU_HOLDS; hold++) captures[hold] = 0;
+    for (int op = 0; op < DECODES; op++) begin
+      fma_fires += int'(dec_fma_fire[op]);
+      divsqrt_fires += int'(dec_divsqrt_fire[op]);
+      amax_fires += int'(dec_amax_fire[op]);
+      store_fires += int'(dec_store_fire[op]);
+      for (int operand = 0; operand < VEC_INPUTS; operand++) begin
+        reads[operand] += int'(dec_read_en[op][operand]);
+      end
+      for (int hold = 0; hold < VPU_HOLDS; hold++) captures[hold] += int'(dec_hold_we[op][hold]);
+    end
+  end
+
+  a_one_fma :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fma_fires <= 1)
+  else $error("fnp_vpu_sched: %0d FMA actions in one cycle", fma_fires);
+
+  a_one_divsqrt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) divsqrt_fires <= 1)
+  else $error("fnp_vpu_sched: %0d divider actions in one cycle", divsqrt_fires);
+
+  a_one_amax :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) amax_fires <= 1)
+  else $error("fnp_vpu_sched: %0d group maximum actions in one cycle", amax_fires);
+
+  a_one_store :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) store_fires <= 1)
+  else $error("fnp_vpu_sched: %0d store actions in one cycle", store_fires);
+
+  for (genvar operand = 0; operand < VEC_INPUTS; operand++) begin : g_read_checks
+    a_one_read :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) reads[operand] <= 1)
+    else
+      $error("fnp_vpu_sched: %0d reads of input buffer %0d in one cycle", reads[operand], operand);
+  end
+
+  for (genvar hold = 0; hold < VPU_HOLDS; hold++) begin : g_hold_checks
+    a_one_capture :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) captures[hold] <= 1)
+    else
+      $error(
+          "fnp_vpu_sched: %0d captures into result register %0d in one cycle", captures[hold], hold
+      );
+  end
+
+  a_enter_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) enter |-> !collide && i_loaded)
+  else $error("fnp_vpu_sched: beat entered onto a booked resource");
+
+  a_enter_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) enter |-> i_held[enter_context_r])
+  else $error("fnp_vpu_sched: beat of a context that holds no command");
 
   a_reserve_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -262,10 +505,6 @@ module fnp_vpu_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       i_store_push |-> reserved_r != '0)
   else $error("fnp_vpu_sched: store record without a reservation");
-
-  a_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !busy_r && !o_active)
-  else $error("fnp_vpu_sched: command started while busy");
 `endif
 
 endmodule

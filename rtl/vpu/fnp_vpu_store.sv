@@ -2,10 +2,11 @@
 //
 // A store action takes one result register of every lane, converts it to the
 // output's format, zeroes the lanes past the beat's last column and packs the
-// beat into a write record at the address of the output's walker. QUANT
-// scales are collected four to a word and written when the word is full or
-// the row ends. Records wait in a RAM, whose read data is the record
-// offered to the port.
+// beat into a write record at the address of the output's walker. Every
+// command context has its own walkers, so the records of several commands can
+// interleave. QUANT scales are collected four to a word and written when the
+// word is full or the row ends. Records wait in a RAM, whose read data is the
+// record offered to the port, with the context it belongs to.
 module fnp_vpu_store
   import fnp_pkg::*;
   import fnp_vpu_program_pkg::*;
@@ -21,38 +22,42 @@ module fnp_vpu_store
 
     // Command
     input logic                                     i_start,
+    input vpu_context_t                             i_start_context,
     input logic                                     i_quant,
     input logic         [            VEC_DIM_W-1:0] i_cols,
     input vec_operand_t [VEC_OPERANDS-1:VEC_INPUTS] i_operand,
 
     // Store actions
-    input logic                                        i_fire,
-    input logic [      2:0]                            i_output,
-    input logic [      3:0]                            i_hold,
-    input logic [      1:0]                            i_group,
-    input logic                                        i_scale_push,
-    input logic [LANES-1:0][VPU_HOLDS-1:0][FP32_W-1:0] i_holds,
+    input logic                                                i_fire,
+    input vpu_context_t                                        i_fire_context,
+    input logic         [      2:0]                            i_output,
+    input logic         [      3:0]                            i_hold,
+    input logic         [      1:0]                            i_group,
+    input logic                                                i_scale_push,
+    input logic         [LANES-1:0][VPU_HOLDS-1:0][FP32_W-1:0] i_holds,
 
     // Occupancy
-    output logic [STORE_COUNT_W-1:0] o_count,
-    output logic                     o_push,
-    output logic                     o_busy,
-    output logic                     o_nan,
+    output logic         [STORE_COUNT_W-1:0] o_count,
+    output logic                             o_push,
+    output logic                             o_nan,
+    output vpu_context_t                     o_nan_context,
 
     // Head record to the port
-    output logic                                             o_head_valid,
-    output umem_addr_t                                       o_head_addr,
-    output logic       [VPU_PORT_WORDS-1:0]                  o_head_en,
-    output logic       [VPU_PORT_WORDS-1:0][UMEM_WORD_W-1:0] o_head_data,
-    input  logic                                             i_head_take
+    output logic                                               o_head_valid,
+    output vpu_context_t                                       o_head_context,
+    output umem_addr_t                                         o_head_addr,
+    output logic         [VPU_PORT_WORDS-1:0]                  o_head_en,
+    output logic         [VPU_PORT_WORDS-1:0][UMEM_WORD_W-1:0] o_head_data,
+    input  logic                                               i_head_take
 );
 
   localparam int OUTPUTS = VEC_OPERANDS - VEC_INPUTS;
   localparam int PTR_W = $clog2(STORE_SLOTS);
-  localparam int RECORD_W = UMEM_ADDR_W + VPU_PORT_WORDS + BEAT_W;
+  localparam int RECORD_W = VPU_CONTEXT_W + UMEM_ADDR_W + VPU_PORT_WORDS + BEAT_W;
   localparam int SCALES = UMEM_WORD_W / FP32_W;
 
   typedef struct packed {
+    vpu_context_t command;
     umem_addr_t addr;
     logic [VPU_PORT_WORDS-1:0] en;
     logic [BEAT_W-1:0] data;
@@ -105,45 +110,55 @@ module fnp_vpu_store
   endfunction
 
   // QUANT writes codes saturated at -127 and collects its scales
-  logic quant_r;
+  logic [VPU_CONTEXTS-1:0] quant_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      quant_r <= 1'b0;
-    end else if (i_start) begin
-      quant_r <= i_quant;
+    for (int entry = 0; entry < VPU_CONTEXTS; entry++) begin
+      if (!i_rst_n) begin
+        quant_r[entry] <= 1'b0;
+      end else if (i_start && int'(i_start_context) == entry) begin
+        quant_r[entry] <= i_quant;
+      end
     end
   end
 
-  // Walkers
-  umem_addr_t [OUTPUTS-1:0] walk_addr;
-  logic [OUTPUTS-1:0][2:0] walk_words_m1;
-  logic [OUTPUTS-1:0][4:0] walk_cols_m1;
-  prec_e [OUTPUTS-1:0] walk_fmt;
-  logic [OUTPUTS-1:0] walk_advance;
+  // Walkers, one set per context
+  umem_addr_t [VPU_CONTEXTS-1:0][OUTPUTS-1:0] walk_addr;
+  logic [VPU_CONTEXTS-1:0][OUTPUTS-1:0][2:0] walk_words_m1;
+  logic [VPU_CONTEXTS-1:0][OUTPUTS-1:0][4:0] walk_cols_m1;
+  prec_e [VPU_CONTEXTS-1:0][OUTPUTS-1:0] walk_fmt;
+  logic [VPU_CONTEXTS-1:0][OUTPUTS-1:0] walk_advance;
+  logic [VPU_CONTEXTS-1:0] walk_start;
 
-  for (genvar out = 0; out < OUTPUTS; out++) begin : g_walk
-    assign walk_advance[out] = i_fire && int'(i_output) == VEC_INPUTS + out;
+  for (genvar entry = 0; entry < VPU_CONTEXTS; entry++) begin : g_context
+    assign walk_start[entry] = i_start && int'(i_start_context) == entry;
 
-    fnp_vpu_store_walk u_walk (
-        .i_clk     (i_clk),
-        .i_rst_n   (i_rst_n),
-        .i_start   (i_start),
-        .i_cols    (i_cols),
-        .i_scale   (i_quant && out == VOPND_Z2 - VEC_INPUTS),
-        .i_operand (i_operand[VEC_INPUTS+out]),
-        .i_advance (walk_advance[out]),
-        .o_addr    (walk_addr[out]),
-        .o_words_m1(walk_words_m1[out]),
-        .o_cols_m1 (walk_cols_m1[out]),
-        .o_fmt     (walk_fmt[out])
-    );
+    for (genvar out = 0; out < OUTPUTS; out++) begin : g_walk
+      assign walk_advance[entry][out] = i_fire && int'(i_fire_context) == entry
+          && int'(i_output) == VEC_INPUTS + out;
+
+      fnp_vpu_store_walk u_walk (
+          .i_clk     (i_clk),
+          .i_rst_n   (i_rst_n),
+          .i_start   (walk_start[entry]),
+          .i_cols    (i_cols),
+          .i_scale   (i_quant && out == VOPND_Z2 - VEC_INPUTS),
+          .i_operand (i_operand[VEC_INPUTS+out]),
+          .i_advance (walk_advance[entry][out]),
+          .o_addr    (walk_addr[entry][out]),
+          .o_words_m1(walk_words_m1[entry][out]),
+          .o_cols_m1 (walk_cols_m1[entry][out]),
+          .o_fmt     (walk_fmt[entry][out])
+      );
+    end
   end
 
   // Stage 1: the beat's values and its place
   logic [1:0] out_index;
   logic scale_store;
   logic pack_valid_r;
+  vpu_context_t pack_context_r;
+  logic pack_quant_r;
   logic pack_scale_r;
   logic pack_push_r;
   logic [1:0] pack_group_r;
@@ -154,7 +169,7 @@ module fnp_vpu_store
   logic [LANES-1:0][FP32_W-1:0] pack_lanes_r;
 
   assign out_index   = 2'(int'(i_output) - VEC_INPUTS);
-  assign scale_store = quant_r && int'(i_output) == VOPND_Z2;
+  assign scale_store = quant_r[i_fire_context] && int'(i_output) == VOPND_Z2;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -175,16 +190,16 @@ module fnp_vpu_store
   logic [LANES-1:0][FP32_W-1:0] fire_lanes;
 
   always_comb begin
-    fire_addr = walk_addr[0];
-    fire_words_m1 = walk_words_m1[0];
-    fire_cols_m1 = walk_cols_m1[0];
-    fire_fmt = walk_fmt[0];
+    fire_addr = walk_addr[i_fire_context][0];
+    fire_words_m1 = walk_words_m1[i_fire_context][0];
+    fire_cols_m1 = walk_cols_m1[i_fire_context][0];
+    fire_fmt = walk_fmt[i_fire_context][0];
     for (int out = 1; out < OUTPUTS; out++) begin
       if (int'(out_index) == out) begin
-        fire_addr = walk_addr[out];
-        fire_words_m1 = walk_words_m1[out];
-        fire_cols_m1 = walk_cols_m1[out];
-        fire_fmt = walk_fmt[out];
+        fire_addr = walk_addr[i_fire_context][out];
+        fire_words_m1 = walk_words_m1[i_fire_context][out];
+        fire_cols_m1 = walk_cols_m1[i_fire_context][out];
+        fire_fmt = walk_fmt[i_fire_context][out];
       end
     end
     for (int lane = 0; lane < LANES; lane++) begin
@@ -197,6 +212,8 @@ module fnp_vpu_store
 
   always_ff @(posedge i_clk) begin
     if (i_fire) begin
+      pack_context_r <= i_fire_context;
+      pack_quant_r <= quant_r[i_fire_context];
       pack_scale_r <= scale_store;
       pack_push_r <= !scale_store || i_scale_push;
       pack_group_r <= i_group;
@@ -208,8 +225,9 @@ module fnp_vpu_store
     end
   end
 
-  // Stage 2: conversion and packing
-  logic [SCALES-1:0][FP32_W-1:0] scales_r;
+  // Stage 2: conversion and packing. The scales wait by context, because the
+  // scale rows of two QUANT commands can be collected at the same time.
+  logic [VPU_CONTEXTS-1:0][SCALES-1:0][FP32_W-1:0] scales_r;
   logic [SCALES-1:0][FP32_W-1:0] scale_word;
   logic [FP32_W-1:0] scale_value;
   record_t record;
@@ -221,7 +239,7 @@ module fnp_vpu_store
   always_comb begin
     for (int group = 0; group < SCALES; group++) begin
       if (group < int'(pack_group_r)) begin
-        scale_word[group] = scales_r[group];
+        scale_word[group] = scales_r[pack_context_r][group];
       end else if (group == int'(pack_group_r)) begin
         scale_word[group] = scale_value;
       end else begin
@@ -232,14 +250,15 @@ module fnp_vpu_store
 
   always_ff @(posedge i_clk) begin
     if (pack_valid_r && pack_scale_r) begin
-      scales_r[pack_group_r] <= scale_value;
+      scales_r[pack_context_r][pack_group_r] <= scale_value;
     end
   end
 
   always_comb begin
+    record.command = pack_context_r;
     record.addr = pack_addr_r;
     record.data = '0;
-    record_nan  = 1'b0;
+    record_nan = 1'b0;
     for (int word = 0; word < VPU_PORT_WORDS; word++) begin
       record.en[word] = word <= int'(pack_words_m1_r);
     end
@@ -250,7 +269,7 @@ module fnp_vpu_store
       for (int lane = 0; lane < LANES; lane++) begin
         if (lane <= int'(pack_cols_m1_r)) begin
           case (pack_fmt_r)
-            PREC_INT8: record.data[8*lane+:8] = to_int8(pack_lanes_r[lane], quant_r);
+            PREC_INT8: record.data[8*lane+:8] = to_int8(pack_lanes_r[lane], pack_quant_r);
             PREC_BF16: record.data[BF16_W*lane+:BF16_W] = to_bf16(pack_lanes_r[lane]);
             default: begin
               record.data[FP32_W*lane+:FP32_W] = is_nan(pack_lanes_r[lane][FP32_W-2:0]) ?
@@ -259,15 +278,16 @@ module fnp_vpu_store
           endcase
           // A NaN that an INT8 output stores as 0 still counts, except in QUANT
           // codes, whose group scale carries the NaN
-          if (!quant_r && is_nan(pack_lanes_r[lane][FP32_W-2:0])) record_nan = 1'b1;
+          if (!pack_quant_r && is_nan(pack_lanes_r[lane][FP32_W-2:0])) record_nan = 1'b1;
         end
       end
     end
   end
 
-  assign push   = pack_valid_r && pack_push_r;
+  assign push = pack_valid_r && pack_push_r;
   assign o_push = push;
-  assign o_nan  = pack_valid_r && record_nan;
+  assign o_nan = pack_valid_r && record_nan;
+  assign o_nan_context = pack_context_r;
 
   // Store buffer
   //
@@ -320,11 +340,11 @@ module fnp_vpu_store
 
   assign head = record_t'(read_data);
   assign o_head_valid = head_valid_r;
+  assign o_head_context = head.command;
   assign o_head_addr = head.addr;
   assign o_head_en = head.en;
   assign o_head_data = head.data;
   assign o_count = STORE_COUNT_W'(waiting) + STORE_COUNT_W'(head_valid_r);
-  assign o_busy = pack_valid_r || o_count != '0;
 
 `ifndef SYNTHESIS
   // Checks

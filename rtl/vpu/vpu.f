@@ -11,4 +11,5 @@ fnp_vpu_lane.sv
 fnp_vpu_amax.sv
 fnp_vpu_store_walk.sv
 fnp_vpu_store.sv
+fnp_vpu_port.sv
 fnp_vpu.sv

@@ -1,11 +1,13 @@
 // Port and command checker of fnp_vpu, bound into every instance by fnp_vpu_bind.sv
 //
 // We count the accesses the unified memory owes from the port handshakes and
-// follow the command from its acceptance to its done pulse. A request holds
-// until taken, none is new during an abort, the unit takes a command only
-// with nothing owed and at once when it is quiet, and it reports each command
-// once, with its tag, after every write has landed. DATA also holds the write
-// data of a waiting request, which the proof leaves out.
+// follow the commands in the unit from their acceptance to their done pulses.
+// A request holds until taken and none is new during an abort. The unit takes
+// a command while it has a free context, with nothing owed when it holds
+// none, and at once when it may. It reports each command once, oldest first,
+// with its tag, and a command that is alone in the unit only after every
+// write has landed. DATA also holds the write data of a waiting request,
+// which the proof leaves out.
 module fnp_vpu_check
   import fnp_pkg::*;
 #(
@@ -95,23 +97,41 @@ module fnp_vpu_check
     data_held_r  <= o_vp_data;
   end
 
-  // Command in the unit, from acceptance to done or abort
+  // Commands in the unit, from acceptance to done or abort, oldest first
+  localparam int HELD_W = $clog2(VPU_CONTEXTS + 1);
+
+  logic [HELD_W-1:0] commands_r;
+  logic [HELD_W-1:0] commands_nxt;
+  sb_tag_t [VPU_CONTEXTS-1:0] tag_r;
   logic running_r;
-  sb_tag_t tag_r;
+  logic full;
+  logic alone;
+
+  assign running_r = commands_r != '0;
+  assign full = int'(commands_r) == VPU_CONTEXTS;
+  assign alone = commands_r == HELD_W'(1);
+
+  always_comb begin
+    commands_nxt = commands_r;
+    if (o_done && commands_nxt != '0) commands_nxt = commands_nxt - HELD_W'(1);
+    if (accept) commands_nxt = commands_nxt + HELD_W'(1);
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
-      running_r <= 1'b0;
-    end else if (accept) begin
-      running_r <= 1'b1;
-    end else if (o_done) begin
-      running_r <= 1'b0;
+      commands_r <= '0;
+    end else begin
+      commands_r <= commands_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (accept) begin
-      tag_r <= i_cmd.tag;
+    for (int index = 0; index < VPU_CONTEXTS; index++) begin
+      if (accept && index == int'(commands_r) - int'(o_done)) begin
+        tag_r[index] <= i_cmd.tag;
+      end else if (o_done && index < VPU_CONTEXTS - 1) begin
+        tag_r[index] <= tag_r[index+1];
+      end
     end
   end
 
@@ -152,19 +172,23 @@ module fnp_vpu_check
   else $error("fnp_vpu_check: %0d reads owed", reads_owed_r);
 
   // Command handshake and completion
-  a_accept_quiet :
+  a_accept_room :
   assert property (@(posedge i_clk) !i_rst_n || !accept ||
-      (quiet && !i_abort && (!running_r || o_done)))
-  else $error("fnp_vpu_check: command taken with accesses owed or a command in the unit");
+      (!i_abort && (running_r ? (!full || o_done) : quiet)))
+  else $error("fnp_vpu_check: command taken into a full unit, or into an unquiet empty one");
 
-  a_ready_when_quiet :
-  assert property (@(posedge i_clk) !i_rst_n || running_r || !quiet || i_abort || o_cmd_ready)
-  else $error("fnp_vpu_check: quiet unit not ready for a command");
+  a_ready_when_room :
+  assert property (@(posedge i_clk) !i_rst_n || i_abort || o_cmd_ready || full ||
+      (!running_r && !quiet))
+  else $error("fnp_vpu_check: unit with room for a command not ready");
 
   a_done_once :
   assert property (@(posedge i_clk) !i_rst_n || !o_done ||
-      (running_r && o_done_tag == tag_r && quiet))
-  else $error("fnp_vpu_check: done with tag %0d for no command, or with accesses owed", o_done_tag);
+      (running_r && o_done_tag == tag_r[0] && (!alone || quiet)))
+  else
+    $error(
+        "fnp_vpu_check: done with tag %0d out of order, or alone with accesses owed", o_done_tag
+    );
 
   a_nan_with_done :
   assert property (@(posedge i_clk) !i_rst_n || !o_nan || (o_done && o_nan_tag == o_done_tag))

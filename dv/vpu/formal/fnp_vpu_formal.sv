@@ -6,8 +6,10 @@
 // at any time. It adds the link through the port's request register: every
 // read the load side hands over and every record taken from the store head
 // goes out on the port once, in order, with its address and enables. Under a
-// port that takes a request within PORT_WAIT cycles, the store head waits at
-// most PORT_WAIT + 1 cycles.
+// port that takes a request within PORT_WAIT cycles, the store head waits
+// less than two request slots of PORT_WAIT + 1 cycles (behind one request and
+// one read whose turn has come), and a read of the load side less than
+// READ_TURN + 1 of them (behind the writes that go before it).
 module fnp_vpu_formal
   import fnp_pkg::*;
 #(
@@ -29,7 +31,10 @@ module fnp_vpu_formal
     input logic i_abort
 );
 
-  localparam int WAIT_W = 4;
+  localparam int WAIT_W = 5;
+  localparam int READ_TURN = 4;
+  localparam int HEAD_WAIT_MAX = 2 * (PORT_WAIT + 1) - 1;
+  localparam int READ_WAIT_MAX = (READ_TURN + 1) * (PORT_WAIT + 1) - 1;
 
   // Design under proof
   logic cmd_ready;
@@ -154,6 +159,7 @@ module fnp_vpu_formal
   umem_addr_t write_addr_r;
   logic [VPU_PORT_WORDS-1:0] write_en_r;
   logic [WAIT_W-1:0] head_wait_r;
+  logic [WAIT_W-1:0] read_wait_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -185,6 +191,17 @@ module fnp_vpu_formal
     end
   end
 
+  // A read waits while it is offered and not taken. Cycles in which the port
+  // holds back a write because it owes WRITES_MAX writes do not count.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort || !u_vpu.u_load.o_read_valid || read_take ||
+        int'(u_vpu.u_vpu_check.writes_owed_r) >= WRITES_MAX) begin
+      read_wait_r <= '0;
+    end else begin
+      read_wait_r <= read_wait_r + 1'b1;
+    end
+  end
+
   // Properties
   always_ff @(posedge i_clk) begin
     if (started_r && i_rst_n) begin
@@ -198,8 +215,9 @@ module fnp_vpu_formal
         assert (vp_addr[0] == write_addr_r && vp_en == write_en_r);
       end
 
-      // Writes are never kept waiting behind reads
-      assert (int'(head_wait_r) <= PORT_WAIT + 1);
+      // Writes wait behind at most one read, and reads behind READ_TURN writes
+      assert (int'(head_wait_r) <= HEAD_WAIT_MAX);
+      assert (int'(read_wait_r) <= READ_WAIT_MAX);
     end
   end
 

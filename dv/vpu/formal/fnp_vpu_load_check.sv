@@ -1,12 +1,14 @@
 // Read-return checker of fnp_vpu_load, bound into every instance by fnp_vpu_bind.sv
 //
-// We follow the returns of a command beat by beat from its op, rows and
-// columns alone: every beat of every row gets one return per input it reads,
+// We follow the returns of each command beat by beat from its op, rows and
+// columns alone, the next command's after the last one's: every beat of every row gets one return per input it reads,
 // plus the scale word on every fourth beat of a DEQUANT row, and beats take
 // input slots in ring order. Each return must write the slot of its own beat,
 // no input of a slot is written twice before the slot is freed, a beat enters
 // only with every input written, and no slot is written while its beat is in
-// the lanes. Returns of reads that an abort left behind must write nothing.
+// the lanes. Slots are freed by slot number, several a cycle, and only after
+// their beat entered. Returns of reads that an abort left behind must write
+// nothing.
 module fnp_vpu_load_check
   import fnp_pkg::*;
 #(
@@ -30,10 +32,10 @@ module fnp_vpu_load_check
     input logic [VEC_INPUTS-1:0] o_buffer_we,
     input logic [    SLOT_W-1:0] o_buffer_slot,
 
-    input logic              o_loaded,
-    input logic [SLOT_W-1:0] o_enter_slot,
-    input logic              i_enter,
-    input logic              i_slot_free
+    input logic                    o_loaded,
+    input logic [      SLOT_W-1:0] o_enter_slot,
+    input logic                    i_enter,
+    input logic [BUFFER_SLOTS-1:0] i_free_mask
 );
 
   localparam int BEAT_INDEX_W = VEC_DIM_W - 5;
@@ -79,22 +81,16 @@ module fnp_vpu_load_check
   logic returned;
   assign take = o_read_valid && i_read_take;
 
-  // Command
+  // Command whose returns come now, and the one started after it
   vec_op_e op_r;
   logic [VEC_DIM_W-1:0] rows_m1_r;
   logic [BEAT_INDEX_W-1:0] beats_m1_r;
   inputs_t filled_r;
   logic [2:0] writes_r;
-
-  always_ff @(posedge i_clk) begin
-    if (i_start) begin
-      op_r <= i_op;
-      rows_m1_r <= i_rows - VEC_DIM_W'(1);
-      beats_m1_r <= BEAT_INDEX_W'((i_cols - VEC_DIM_W'(1)) >> 5);
-      filled_r <= filled_of(i_op);
-      writes_r <= writes_of(i_op);
-    end
-  end
+  logic next_valid_r;
+  vec_op_e next_op_r;
+  logic [VEC_DIM_W-1:0] next_rows_r;
+  logic [VEC_DIM_W-1:0] next_cols_r;
 
   // Reads in flight, and returns an abort left behind
   count_t owed_r;
@@ -133,59 +129,99 @@ module fnp_vpu_load_check
       (write ? writes_left_r == 3'd1 && !scale_left_r : writes_left_r == '0);
   assign next_beat = (beat_r == beats_m1_r) ? '0 : beat_r + BEAT_INDEX_W'(1);
 
+  logic finishing;
+
+  assign finishing = beat_done && beat_r == beats_m1_r && row_r == rows_m1_r;
+
+  // The return walker takes a command when it starts with no returns of
+  // another to come, or when the one before has its last return
+  task automatic follow(input vec_op_e op, input logic [VEC_DIM_W-1:0] rows,
+                        input logic [VEC_DIM_W-1:0] cols);
+    op_r <= op;
+    rows_m1_r <= rows - VEC_DIM_W'(1);
+    beats_m1_r <= BEAT_INDEX_W'((cols - VEC_DIM_W'(1)) >> 5);
+    filled_r <= filled_of(op);
+    writes_r <= writes_of(op);
+    row_r <= '0;
+    beat_r <= '0;
+    writes_left_r <= writes_of(op);
+    scale_left_r <= op == VOP_DEQUANT;
+  endtask
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       walking_r <= 1'b0;
+      next_valid_r <= 1'b0;
       slot_r <= '0;
-    end else if (i_start) begin
-      walking_r <= 1'b1;
-      row_r <= '0;
-      beat_r <= '0;
-      writes_left_r <= writes_of(i_op);
-      scale_left_r <= i_op == VOP_DEQUANT;
-    end else if (returned) begin
-      if (write) begin
-        writes_left_r <= writes_left_r - 3'd1;
-      end else begin
-        scale_left_r <= 1'b0;
-      end
-      if (beat_done) begin
-        slot_r <= slot_r + SLOT_W'(1);
-        beat_r <= next_beat;
-        writes_left_r <= writes_r;
-        scale_left_r <= op_r == VOP_DEQUANT && next_beat[1:0] == 2'd0;
-        if (beat_r == beats_m1_r) begin
-          row_r <= row_r + VEC_DIM_W'(1);
-          if (row_r == rows_m1_r) walking_r <= 1'b0;
+    end else begin
+      if (returned) begin
+        if (write) begin
+          writes_left_r <= writes_left_r - 3'd1;
+        end else begin
+          scale_left_r <= 1'b0;
         end
+        if (beat_done) begin
+          slot_r <= slot_r + SLOT_W'(1);
+          beat_r <= next_beat;
+          writes_left_r <= writes_r;
+          scale_left_r <= op_r == VOP_DEQUANT && next_beat[1:0] == 2'd0;
+          if (beat_r == beats_m1_r) row_r <= row_r + VEC_DIM_W'(1);
+        end
+      end
+      if (finishing) begin
+        if (next_valid_r) begin
+          follow(next_op_r, next_rows_r, next_cols_r);
+          next_valid_r <= i_start;
+        end else if (i_start) begin
+          follow(i_op, i_rows, i_cols);
+        end else begin
+          walking_r <= 1'b0;
+        end
+      end else if (i_start) begin
+        if (walking_r) begin
+          next_valid_r <= 1'b1;
+        end else begin
+          follow(i_op, i_rows, i_cols);
+          walking_r <= 1'b1;
+        end
+      end
+      if (i_start) begin
+        next_op_r   <= i_op;
+        next_rows_r <= i_rows;
+        next_cols_r <= i_cols;
       end
     end
   end
 
-  // Input slots: written inputs, and beats in the lanes
+  // Input slots: written inputs, whole beats, and beats in the lanes
   inputs_t [BUFFER_SLOTS-1:0] written_r;
+  logic [BUFFER_SLOTS-1:0] whole_r;
   logic [BUFFER_SLOTS-1:0] entered_r;
   logic [SLOT_W-1:0] enter_ptr_r;
-  logic [SLOT_W-1:0] free_ptr_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       entered_r   <= '0;
       enter_ptr_r <= '0;
-      free_ptr_r  <= '0;
       written_r   <= '0;
+      whole_r     <= '0;
     end else begin
       if (returned && write) begin
         written_r[o_buffer_slot] <= written_r[o_buffer_slot] | o_buffer_we;
+      end
+      if (beat_done) begin
+        whole_r[slot_r] <= 1'b1;
       end
       if (i_enter) begin
         entered_r[o_enter_slot] <= 1'b1;
         enter_ptr_r <= enter_ptr_r + SLOT_W'(1);
       end
-      if (i_slot_free) begin
-        entered_r[free_ptr_r] <= 1'b0;
-        written_r[free_ptr_r] <= '0;
-        free_ptr_r <= free_ptr_r + SLOT_W'(1);
+      for (int slot = 0; slot < BUFFER_SLOTS; slot++) begin
+        if (i_free_mask[slot]) begin
+          entered_r[slot] <= 1'b0;
+          written_r[slot] <= '0;
+          whole_r[slot]   <= 1'b0;
+        end
       end
     end
   end
@@ -220,22 +256,29 @@ module fnp_vpu_load_check
   assert property (@(posedge i_clk) !i_rst_n || int'(owed_r) <= TRACK_DEPTH)
   else $error("fnp_vpu_load_check: %0d reads in flight", owed_r);
 
-  // Beats enter in slot order, whole, and leave in the same order
+  // A beat is whole with every input of its command written, enters in slot
+  // order, and is freed only after it entered
+  a_beat_whole :
+  assert property (@(posedge i_clk) !i_rst_n || i_flush || !beat_done ||
+      ((written_r[slot_r] | (write ? o_buffer_we : '0)) == filled_r))
+  else $error("fnp_vpu_load_check: beat of slot %0d complete with inputs missing", slot_r);
+
   a_enter_whole :
   assert property (@(posedge i_clk) !i_rst_n || i_flush || !i_enter ||
-      (o_loaded && o_enter_slot == enter_ptr_r && written_r[o_enter_slot] == filled_r &&
+      (o_loaded && o_enter_slot == enter_ptr_r && whole_r[o_enter_slot] &&
        !entered_r[o_enter_slot]))
   else
     $error("fnp_vpu_load_check: beat of slot %0d entered before its inputs were in", o_enter_slot);
 
   a_free_entered :
-  assert property (@(posedge i_clk) !i_rst_n || i_flush || !i_slot_free || (entered_r[free_ptr_r]))
-  else $error("fnp_vpu_load_check: slot %0d freed before its beat entered", free_ptr_r);
+  assert property (@(posedge i_clk) !i_rst_n || i_flush || (i_free_mask & ~entered_r) == '0)
+  else $error("fnp_vpu_load_check: slot freed before its beat entered");
 
-  // A command starts only when the one before has every read back
-  a_start_clean :
+  // A command starts only with at most one earlier command still returning,
+  // and with no return left behind by an abort
+  a_start_room :
   assert property (@(posedge i_clk) !i_rst_n || i_flush || !i_start ||
-      (!walking_r && owed_r == '0 && stale_r == '0))
-  else $error("fnp_vpu_load_check: command started with reads of the last one missing");
+      ((!next_valid_r || finishing) && stale_r == '0))
+  else $error("fnp_vpu_load_check: command started with two earlier ones returning");
 
 endmodule

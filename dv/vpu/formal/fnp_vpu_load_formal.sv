@@ -1,9 +1,11 @@
 // Proof harness of fnp_vpu_load with its read-return checker
 //
 // The top and the schedule are replaced by what they promise: a command
-// starts only when the one before has every read back and every loaded beat
-// entered, read data comes only for reads owed, a beat enters only when one
-// is loaded, and a slot is freed only after its beat entered. Reads are taken
+// starts only when the walker is ready for it and no return is left behind
+// by an abort, read data comes only
+// for reads owed, a beat enters only when one is loaded, and a slot is freed
+// only after its beat entered, several in a cycle. Loaded beats of
+// the last command may still wait when the next one starts. Reads are taken
 // at will and abort comes at any time.
 module fnp_vpu_load_formal
   import fnp_pkg::*;
@@ -27,8 +29,8 @@ module fnp_vpu_load_formal
     input logic                                       i_data_valid,
     input logic [VPU_PORT_WORDS-1:0][UMEM_WORD_W-1:0] i_data,
 
-    input logic i_enter,
-    input logic i_slot_free
+    input logic                    i_enter,
+    input logic [BUFFER_SLOTS-1:0] i_free_mask
 );
 
   // Design under proof
@@ -44,6 +46,7 @@ module fnp_vpu_load_formal
   logic [1:0] enter_group;
   logic enter_row_last;
   logic enter_last;
+  logic load_ready;
 
   fnp_vpu_load #(
       .BUFFER_SLOTS(BUFFER_SLOTS),
@@ -73,7 +76,8 @@ module fnp_vpu_load_formal
       .o_enter_row_last(enter_row_last),
       .o_enter_last    (enter_last),
       .i_enter         (i_enter),
-      .i_slot_free     (i_slot_free)
+      .i_free_mask     (i_free_mask),
+      .o_start_ready   (load_ready)
   );
 
   fnp_vpu_load_check #(
@@ -95,7 +99,7 @@ module fnp_vpu_load_formal
       .o_loaded     (loaded),
       .o_enter_slot (enter_slot),
       .i_enter      (i_enter),
-      .i_slot_free  (i_slot_free)
+      .i_free_mask  (i_free_mask)
   );
 
   // Start in reset
@@ -113,8 +117,7 @@ module fnp_vpu_load_formal
       assume (i_rst_n);
     end
     if (i_start) begin
-      assume (!i_abort && !u_check.walking_r && u_check.owed_r == '0 && u_check.stale_r == '0);
-      assume (!loaded);
+      assume (!i_abort && load_ready && u_check.stale_r == '0);
       assume (i_op != VOP_RSVD && i_rows != '0 && i_cols != '0);
     end
     if (i_data_valid) begin
@@ -123,8 +126,8 @@ module fnp_vpu_load_formal
     if (i_enter) begin
       assume (loaded && !i_abort);
     end
-    if (i_slot_free) begin
-      assume (u_check.entered_r[u_check.free_ptr_r] && !i_abort);
+    if (i_free_mask != '0) begin
+      assume ((i_free_mask & ~u_check.entered_r) == '0 && !i_abort);
     end
   end
 
