@@ -859,7 +859,7 @@ is completed with its strobes low.
 Vector unit
 -----------
 
-``fnp_vpu`` holds up to two ``VECTOR`` commands on 32 FP32 lanes. A command is cut
+``fnp_vpu`` holds up to eight ``VECTOR`` commands on 32 FP32 lanes. A command is cut
 into beats, each up to 32 consecutive columns of one row, and a beat is the
 unit that moves through the three parts of the vector unit: the load side
 reads the input beats through the vector port of the unified memory, the
@@ -879,8 +879,8 @@ Port                Dir   Description
 ``i_cmd_valid``     in    A ``vpu_cmd_t`` from the vector queue.
 ``i_cmd``           in    The command. ``param[k]`` holds ``P[p + k]``.
 ``o_cmd_ready``     out   High while a command context is free and no abort is
-                          asserted, and after an abort only once the port owes
-                          nothing.
+                          asserted, and with no command held only once the
+                          port owes nothing.
 ``o_done``          out   Pulse when the last write of a command has landed.
 ``o_done_tag``      out   Scoreboard tag of the finished command.
 ``o_nan``           out   Pulse, in the cycle of ``o_done``, when the command stored
@@ -939,12 +939,15 @@ The command walker (``fnp_vpu_load``) steps through rows and beats with
 running sums (row base plus pitch for every operand, beat offset shifted by
 the format), so it needs no multiplier. For each beat it emits one read per
 used input, the scale word first for ``DEQUANT`` (only on beats with
-``b mod 4 = 0``). The first read of a beat takes an input slot, and loads of
-later beats run ahead as long as slots are free.
+``b mod 4 = 0``). The first read of a beat takes the next input slot of the
+ring once that slot is free, and loads of later beats run ahead as long as
+slots are free. The walker takes the next command once the last one's walk
+is done and at most that command still has reads in flight.
 
 Read data returns in order, so a tracking FIFO of 16 entries holds the slot,
-the operand and the group of every read in flight, and the walker stops when
-it is full. Each input operand has its own buffer (``fnp_vpu_inbuf``) of 32
+the operand and the group of every read in flight, together with the two
+flags of its command that the landing needs (``QUANT`` and ``DEQUANT``), and
+the walker stops when it is full. Each input operand has its own buffer (``fnp_vpu_inbuf``) of 32
 slots of 1,024 bits in ``fnp_ram_1r1w``, one write and one read a cycle,
 holding the raw words of a beat. The words are converted to FP32 when they
 are read out, not when they land. Two operations fill their buffers
@@ -957,8 +960,11 @@ differently:
   (once for the group maximum and once for the codes) at stages that can
   fall on the same buffer read cycle.
 
-A beat is loaded when its last read has returned. Slots are freed in order,
-in the cycle of the operation's last buffer read of the beat.
+A beat is loaded when its last read has returned. A slot is freed in the
+cycle of its operation's last buffer read of the beat. Operations finish
+reading at different stages, so the beats of two commands can free their
+slots out of order and several in one cycle. Each slot therefore has a busy
+bit, and a free mask from the schedule clears them.
 
 Compute schedule
 ~~~~~~~~~~~~~~~~
@@ -974,17 +980,22 @@ then the remainder sign with the normalization and, last, the round and
 pack. Each is fully pipelined. A stage of two digits met the clock by only
 6 ps when the unit was synthesized alone and missed it by 129 ps in the
 full-size run, so each digit stage now holds one digit and a whole digit
-step of margin, at the cost of 13 more stages of recurrence registers. The group maximum of ``QUANT``
-is a shared two-stage tree over the 32 lanes (``fnp_vpu_amax``). A loaded
-beat enters the lanes only on a cycle of the operation's grid, every ``II``
-cycles, and only when the store side has room for all its records, so
-nothing after the entry point ever stalls.
+step of margin, at the cost of 13 more stages of recurrence registers
+(38,628 more cells with the unit alone). The group maximum of ``QUANT`` is a
+shared two-stage tree over the 32 lanes (``fnp_vpu_amax``). A loaded beat
+enters the lanes at least ``II`` cycles after the previous beat of its
+command, only when the store side has room for all its records and only
+when the reservation table below has its resources free, so nothing after
+the entry point ever stalls.
 
 The entered beat is a token that moves down a shift register in
-``fnp_vpu_sched`` one stage a cycle, carrying its slot, its column count, its
-group position and, for ``QUANT``, the small-group flag. Each operation has a
-program, a constant table of actions, and an action fires when a token
-reaches its stage. An action names its unit (FMA, divider, min/max, max tree
+``fnp_vpu_sched`` one stage a cycle, carrying its operation, its command
+context, its slot, its column count, its group position and, for ``QUANT``,
+the small-group flag. Each operation has a program, a constant table of
+actions, and an action fires when a token of that operation reaches its
+stage. The schedule has one decode for each operation, with the program
+built in, and ORs their controls, because at most one of them drives a unit
+in any cycle. An action names its unit (FMA, divider, min/max, max tree
 or store), its operands (an input buffer, a scalar ``P[k]``, a constant or a
 result register) and the result register it writes. Buffer reads are issued
 one stage before the action that uses them, FMA and divider operands are
@@ -1066,76 +1077,85 @@ rate with the latencies above (fifteen beats of three records), so 64 entries
 leave room for a port that stalls.
 
 The port request register takes a write when the store buffer has one and a
-read from the walker otherwise, so written beats free the buffer first. With
-the lanes never stalling and the walker able to run 32 slots ahead, the port
-is offered a request in every cycle of the command except the first fill and
-the last drain, which is what makes a command take its port-bound count plus
-a fixed latency. The unit testbench (``make test-vpu_sim``) measures it with
+read from the walker otherwise, so written beats free the buffer first. A
+read that has waited behind four writes in a row goes next, which bounds the
+wait of a read at 5 request slots and that of a write at 2. With the lanes
+never stalling and the walker able to run 32 slots ahead, the port is offered
+a request in every cycle of the command except the first fill and the last
+drain, which is what makes a command take its port-bound count plus a fixed
+latency. The unit testbench (``make test-vpu_sim``) measures it with
 a port that is always ready at 6 cycles of latency:
 
 ============================ ============ ============= ========
 Command                      Port-bound   Cycles        Overhead
 ============================ ============ ============= ========
-``ADAMW`` 4 x 256, FP32      224          325           101
-``ADAMW`` 16 x 256, FP32     896          997           101
-``QUANT`` 4 x 512, BF16      144          219           75
-``QUANT`` 16 x 512, BF16     576          643           67
+``ADAMW`` 4 x 256, FP32      224          351           127
+``ADAMW`` 16 x 256, FP32     896          1,023         127
+``QUANT`` 4 x 512, BF16      144          194           50
+``QUANT`` 16 x 512, BF16     576          626           50
 ============================ ============ ============= ========
 
-Two commands in the unit
-~~~~~~~~~~~~~~~~~~~~~~~~
+Commands in the unit
+~~~~~~~~~~~~~~~~~~~~
 
 A single command pays a fill of a few cycles and a drain as long as its
-program, 67 to 101 cycles, so a stream of short commands would leave the
-port idle most of the time if each waited for the previous one to finish. The
-unit therefore has two command contexts, used in turn. A context holds what
-the command's beats need after they have left the load walker: the
-operation, formats, scalars, tag, the output walkers, the ``QUANT`` scale
-packing and the NaN flag. A command is taken into the free context, and the
-older of the two commands is always the next one to report done.
+program, up to 127 cycles for ``ADAMW``, so a stream of short commands would
+leave the port idle most of the time if each waited for the previous one to
+finish. The unit therefore has eight command contexts, as many as the
+scoreboard has entries, so every ``VECTOR`` that the scoreboard can issue
+finds a free one. Contexts are taken, loaded and reported in ring order. A
+context holds what the command needs after its beats have left the load
+walker: the operation, formats, scalars, tag, the output walkers, the
+``QUANT`` scale packing, the NaN flag and the count of records the port has
+not yet taken. The oldest command is always the next one to report done.
+With only two contexts, a chain of short ``ADAMW`` commands would wait for
+the drain of every second command, and eight short commands could take twice
+the time of their port-bound counts plus one drain.
 
 The load walker runs the commands one after the other. It moves on to the
-newer command in the cycle after the last read of the older one is taken, so
-the newer command's loads fill the port cycles that the older one's drain
-leaves free. Every entry of the tracking FIFO carries its context, so
-returning words are written and later converted with the formats of their
-own command. Input slots are still taken in ring order, but each slot has a
-busy bit and is freed by its own token, because the programs of two
-commands free their slots at different stages. The walker waits while the
-next slot of the ring is busy.
+next command as soon as the last one's walk is done, while the returns of
+that command are still coming, but not while an earlier one's are, so at
+most two commands have reads in flight. Waiting for every return instead
+would cost the port's read latency at each change of command. Input
+slots are still taken in ring order, but each slot has a busy bit and is
+freed by its own token, because the programs of two commands free their
+slots at different stages. The walker waits while the next slot of the ring
+is busy.
 
-Every token carries its context, and each context has its own program
-register in the decode. The controls of the two programs are merged, which
-is safe only if no unit is used by both in one cycle. A reservation table
-makes sure of that. For every shared resource (the FMA, the divider, the
-min/max comparator, the max tree, the store action, each input buffer's read
-port and each of the nine result registers) it keeps a shift register of one
-bit per future cycle, where bit ``k`` means that the resource is booked
-``k`` cycles from now. Each operation has a constant mask of the same shape,
-built at elaboration from its program: a unit is booked in the cycle its
-controls are decoded, a read port in the cycle of its read, and a result
-register from its capture through the last read of its value. A beat enters
-when it is loaded, its records fit into the store buffer, it is at least
-``II`` cycles behind the previous beat of its own command, and its mask meets
-no booked bit. Its mask is then ORed into the table, and the table shifts by
-one bit every cycle. Beats of one command never meet in the table, because
-the modulo schedule already keeps beats ``II`` apart clear of each other, and
-a check at elaboration confirms it for every operation. The table therefore
-only delays the first beats of a newer command while the last beats of the
-older one are in flight. For example, behind ``ADAMW``, whose FMA is busy at
-every residue modulo 7, a ``COPY`` beat enters once its FMA, result register
-and store cycles fall on cycles that the last ``ADAMW`` beats leave free,
-which takes a few cycles rather than the 105 stages of the ``ADAMW``
-program. Beats still enter in command order.
+Every token carries its operation and its context. The controls of the
+programs in flight are merged, which is safe only if no unit is used by two
+beats in one cycle. A reservation table makes sure of that. For every shared
+resource (the FMA, the divider, the min/max comparator, the max tree, the
+store action, each input buffer's read port and each of the nine result
+registers) it keeps a shift register of one bit per future cycle, where bit
+``k`` means that the resource is booked in the cycle in which a beat entering
+now reaches stage ``k``. Each operation has a constant mask of the same
+shape, built at elaboration from its program: a unit is booked in the stage
+its controls reach it, a read port in the stage of its read, and a result
+register or the group maximum from its write through the stage before the
+last read of its value. A beat enters when it is loaded, its records fit
+into the store buffer, it is at least ``II`` cycles behind the previous beat
+of its own command, and its mask meets no booked bit. Its mask is then ORed
+into the table, and the table shifts by one bit every cycle. Beats of one
+command never meet in the table when they enter ``II`` apart, because the
+modulo schedule already keeps them clear of each other, and a check at
+elaboration confirms it for every operation. The table therefore mostly
+delays the first beats of a newer command while the last beats of an older
+one are in flight. For example, behind ``ADAMW``, whose FMA is busy at every
+residue modulo 7, a ``COPY`` beat enters once its FMA, result register and
+store cycles fall on cycles that the last ``ADAMW`` beats leave free, which
+takes a few cycles rather than the 105 stages of the ``ADAMW`` program.
+Beats still enter in command order.
 
 The FMA and divider operand controls carry the context of the token that
 fires them, and the scalar multiplexers in front of the lanes pick the
-parameters of that context. Store actions carry their context to the store
-side, which converts and addresses the beat with that context's formats and
-walkers. The records of the two commands can interleave in the store buffer,
-since every record carries its own address.
+parameters of that context. Input buffer reads carry it too, so each beat is
+converted with its own command's formats. Store actions carry their context
+to the store side, which converts and addresses the beat with that context's
+formats and walkers. The records of different commands can interleave in the
+store buffer, since every record carries its own address and context.
 
-The unit keeps no order between the accesses of its two commands, because
+The unit keeps no order between the accesses of different commands, because
 the scoreboard never lets two commands that share a word into it together.
 A ``VECTOR`` that reads a word an earlier ``VECTOR`` writes, or writes a word
 it reads or writes, waits at the head of the scoreboard until the earlier one
@@ -1143,34 +1163,44 @@ has retired, which happens with its ``o_done`` after its last write has
 landed. By the time the newer command is taken, the older command's stores
 have reached the banks.
 
+The unit testbench (``make test-vpu_sim``) runs batches of independent
+commands on a port that is always ready at 6 cycles of latency. Two batches
+of eight mixed commands, five of them 1 to 4 beats tall and up to 32 columns
+wide and three large ones (``ADAMW`` 4 x 256, ``QUANT`` 4 x 512 and ``ADD``
+8 x 128), took 664 cycles for 506 port accesses and 635 cycles for 515,
+against bounds of 732 and 741. The first ends with the ``ADAMW``, so it pays
+that program's drain of 127 cycles, and the ``ADAMW`` beats enter only once
+the ``QUANT`` before them has left the FMA. Six batches of four short
+commands behind the longest programs took 79 to 168 cycles for 21 to 54
+accesses.
+
 NaN, completion and abort
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A NaN found by the store conversion in a present lane of a BF16 or FP32
 output, or in a scale, sets the NaN flag of the store action's context. Each
-context counts its records that the port has not yet taken. When a context
-has stored every beat and has no record left, it notes how many writes the
-port then owes, which includes its own last one, and counts the write
-acknowledgements from there. Acknowledgements come in write order, so the
-command is done when that count reaches zero. Then ``o_done`` pulses with
-the tag, together with ``o_nan`` if the flag is set, and the context is free
-again in the following cycle. Commands report done in the order they were
-taken. A newer command that finishes first waits until the older one has
-reported, and at most one command reports in a cycle, so a NaN report always
-names the command that stored the NaN and two NaN reports arrive in command
-order.
+context counts the records of its entered beats that the port has not yet
+taken. When a context's last beat has entered and that count is zero, it
+notes how many writes the port then owes, which includes its own last one,
+and counts the write acknowledgements from there. Acknowledgements come in
+write order, so the command is done when that count reaches zero. Then
+``o_done`` pulses with the tag, together with ``o_nan`` if the flag is set,
+and the context can take a new command in that cycle. Commands report done in the
+order they were taken. A newer command that finishes first waits until the
+older ones have reported, and at most one command reports in a cycle, so a
+NaN report always names the command that stored the NaN and NaN reports
+arrive in command order.
 
 Abort empties the unit in the cycle it arrives: the walker, the token
-pipeline, the reservation table, the store buffer and both contexts are
+pipeline, the reservation table, the store buffer and every context are
 dropped, and no new request is presented. A request already presented stays unchanged until the port
 takes it, as the handshake requires, and the bank drops its write because
 abort is high. The unit keeps counting the read data and write
 acknowledgements that the port owes and raises ``o_idle`` when none is
-left, 15 cycles after the abort in ``make test-vpu_sim`` and 26 in
-``make test-vpu_slow_sim``. An aborted command reports neither done nor NaN,
-whether it was the older or the newer of the two, and a command whose done
-would have pulsed in the cycle the abort arrives does not report either. No
-command is taken until ``o_idle`` rises.
+left, 9 to 16 cycles after the abort in ``make test-vpu_sim`` and 27 to 42
+in ``make test-vpu_slow_sim``, with one to three commands in the unit. No command in the unit reports done or NaN after
+the abort, and a command whose done would have pulsed in the cycle the abort
+arrives does not report either. No command is taken until ``o_idle`` rises.
 
 Errors and abort
 ----------------

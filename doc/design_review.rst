@@ -12,7 +12,8 @@ reviewed after their RTL was written (rows 38 to 44). The re-pipelining of
 the vector unit, the accumulation memory and the unified memory for the
 clock, the sequencer's idle-start floor and the abort of the distribution
 networks and fetch ports were reviewed before their RTL was taken in
-(rows 45 to 51). Each row below is a fault that was shown with a concrete
+(rows 45 to 51), and so were the back-to-back vector commands and the
+one-digit divider stages (row 52). Each row below is a fault that was shown with a concrete
 case, the fix now in the specification (for rows 27 to 37, in the plan of
 the architecture document's section "Engine tiling"), and
 the test or run that covers it. Tests of parts of the engine tiling that are
@@ -284,3 +285,8 @@ listed in the known issues of the README.
      - medium
      - The unified memory raises ``o_fetch_idle`` once neither fetch port holds a request, a tag or an outgoing block, and the sequencer's abort waits for it beside the accumulation memory's quiet flag.
      - Assertion ``a_no_block_after_fetch_idle`` in the unified memory (a copy without the outstanding-tag term fails ``umem4_sim`` with it), ``umem_sim``, ``umem4_sim``, ``top_abort_traffic``, ``top_vector_abort``, ``top_abort_rerun``. A top-level case that clears ABORT at once while a fetch block is held back by bank conflicts is planned.
+   * - 52
+     - Eight independent short commands (four ``ADAMW`` of 1 x 32 and 4 x 32, ``COPY``, ``ADD``, ``QUANT`` 4 x 32 and ``SQRT`` 1 x 16, 71 port accesses, bound 275 cycles) with only two command contexts: command ``i + 2`` waits for the done of command ``i``, so every second command pays a whole ``ADAMW`` drain and the sequence takes at least 456 cycles.
+     - high
+     - Eight command contexts, as many as the scoreboard has entries, so every ``VECTOR`` it can issue is taken at once. Tokens carry their operation and a context index into a table of scalars, formats, output walkers, scale packing, NaN flag and tag. The schedule has one decode per operation with its program built in, and the load walker stays single. Done and NaN still report in order.
+     - ``vpu_sim``, ``vpu_slow_sim``, ``vpu_vlt`` (batches of eight mixed commands against 1.05 times their port-bound count plus 200, short commands behind ``ADAMW``, ``QUANT``, ``SQRT``, ``SGD``, ``COPY`` and ``MIN``, NaN in several commands, abort and reset with three commands in the unit), ``top_perf_vector_b2b``

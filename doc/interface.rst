@@ -725,8 +725,8 @@ Two errors                                    The first in time is recorded, lat
 A ``VECTOR`` output in place of its input     Each element is read before it is written.
 Two rows of one ``VECTOR`` output on one word Illegal (pitch below the row words).
 NaN from drain and vector unit in one cycle   ``NAN_INDEX`` takes the lower command index.
-Two ``VECTOR`` commands in the vector unit    Regions never conflict, order free, retire in order.
-Abort with two ``VECTOR`` in the vector unit  Both dropped, neither reports done or NaN.
+``VECTOR`` commands together in the unit      Regions never conflict, order free, retire in order.
+Abort with ``VECTOR`` commands in the unit    All dropped, none reports done or NaN.
 ============================================= =========================================================
 
 Errors and abort
@@ -791,8 +791,8 @@ Vector unit
 -----------
 
 The vector unit executes the commands of the vector queue in order and
-holds up to two of them, so the next command starts while the previous one
-drains. It works on tensors of ``rows`` x ``columns`` elements. Each
+holds up to eight of them, as many as the scoreboard can issue, so the next
+command starts while the previous ones drain. It works on tensors of ``rows`` x ``columns`` elements. Each
 operand has its own base and row pitch, so a ``VECTOR`` can work in place on
 the drained output of a ``CONTRACT`` or on a gradient tile inside a larger
 tensor.
@@ -927,13 +927,13 @@ to retire, and a ``VECTOR`` that reads a drained gradient waits for the
 free, because an output never overlaps an input except element for element,
 and each element is read before it is written.
 
-Two ``VECTOR`` commands run at the same time only when their regions do not
+``VECTOR`` commands run at the same time only when their regions do not
 conflict. A ``VECTOR`` that reads or writes a word that an earlier
 ``VECTOR`` writes, or writes a word that the earlier one reads, issues only
 after the earlier one has retired, so every store of the older command has
-landed before the newer one makes its first read. Between two commands that
-do run together the order of accesses is free. Vector commands retire in
-vector queue order.
+landed before the newer one makes its first read. Between commands that do
+run together the order of accesses is free. Vector commands retire in vector
+queue order.
 
 A ``VECTOR`` with a NaN result in any element it stores (a NaN scale
 included, and a NaN that an INT8 output stores as 0, but not the codes of
@@ -941,13 +941,13 @@ included, and a NaN that an INT8 output stores as 0, but not the codes of
 ``STATUS.NAN_SEEN`` and ``IRQ_STATUS.NAN`` and, if it is the first such
 command, writes its index to ``NAN_INDEX``. The report is made when the
 command retires, so a command stopped by an abort reports nothing. Issue
-does not stop. With two commands in the vector unit each report names the
+does not stop. With several commands in the vector unit each report names the
 command that stored the NaN, and because vector commands retire in order,
-the older command's report comes first when both store a NaN.
+the older command's report comes first when several store a NaN.
 
 On abort the vector unit issues no further unified-memory access, no vector
 write lands after the abort, and the unit is idle well within the 2,000
-cycles of the abort rule. Both commands in the unit are dropped and neither
+cycles of the abort rule. Every command in the unit is dropped and none
 reports done or NaN, also a command whose last write landed in the cycle of
 the abort. Every word that a dropped command may write holds either its old
 value or the value the command computes for it.
@@ -1027,9 +1027,9 @@ Port                Dir   Type                         Description
 =================== ===== ============================ ===========================================
 ``i_cmd_valid``     in    1                            Vector queue valid.
 ``i_cmd``           in    ``vpu_cmd_t``                Decoded command, held until accepted.
-``o_cmd_ready``     out   1                            Vector queue ready: fewer than two
-                                                       commands held, no abort, and after an
-                                                       abort not before ``o_idle``.
+``o_cmd_ready``     out   1                            Vector queue ready: fewer than eight
+                                                       commands held, no abort, and with no
+                                                       command held not before ``o_idle``.
 ``o_done``          out   1                            Pulse, the command's last write has
                                                        landed. Commands report in the order
                                                        they were taken, one a cycle.
