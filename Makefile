@@ -273,6 +273,9 @@ SYNTH_MEMORY_MAX_BITS := 4096
 SYNTH_MEMORY_CAP_GB := 20
 SYNTH_TOP_KEEP := fnp_csr fnp_cmd fnp_dma fnp_umem fnp_dnet fnp_ce fnp_rnet fnp_acc fnp_vpu
 SYNTH_UNITS := u_csr u_cmd u_dma u_umem u_dnet_a u_dnet_b g_engine* u_rnet u_acc u_vpu
+# Instance patterns whose worst slack a run of a unit alone lists, for example
+# SYNTH_PATTERNS='g_lane*.u_lane.u_divsqrt' with SYNTH_TOPS=fnp_vpu
+SYNTH_PATTERNS :=
 SYNTH_LIST ?= $(ROOT)/$(TOP_F)
 SYNTH_ENV = SYNTH_THREADS=$(FLOW_JOBS) SYNTH_MEMORY_MAX_BITS=$(SYNTH_MEMORY_MAX_BITS) \
   SYNTH_MEMORY_CAP_GB=$(SYNTH_MEMORY_CAP_GB)
@@ -280,7 +283,7 @@ synth: check-filelists
 	@$(call require_tools,$(SYNTH))
 	@[ -n "$(TOP_SOURCE)$(TOP_LIST)" ] || { echo "synth: rtl/top/fnp_top.sv does not exist yet"; exit 1; }
 	@status=0; for top in $(SYNTH_TOPS); do \
-	  keep=; units=; [ $$top != fnp_top ] || { keep="$(SYNTH_TOP_KEEP)"; units="$(SYNTH_UNITS)"; }; \
+	  keep=; units="$(SYNTH_PATTERNS)"; [ $$top != fnp_top ] || { keep="$(SYNTH_TOP_KEEP)"; units="$(SYNTH_UNITS)"; }; \
 	  SYNTH_KEEP="$$keep" SYNTH_KEEP_APART=1 SYNTH_UNITS="$$units" $(SYNTH_ENV) bash $(SYNTH_SCRIPT) $(ROOT) $(BUILD)/synth/$$top $$top \
 	    $(SYNTH_LIST) || status=1; \
 	done; exit $$status
