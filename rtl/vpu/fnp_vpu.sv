@@ -232,6 +232,27 @@ module fnp_vpu
   // they are in. Contexts report in the order they were taken.
   assign writes_out_nxt = writes_out_r + OUTSTANDING_W'(write_accept) - OUTSTANDING_W'(i_vp_done);
 
+  // An entered beat is counted a cycle later, to keep the entry decision off
+  // the count's adders. Its records reach the port many stages later.
+  logic entered_r;
+  logic entered_final_r;
+  vpu_context_t entered_context_r;
+  logic [1:0] entered_records_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      entered_r <= 1'b0;
+    end else begin
+      entered_r <= enter;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    entered_final_r   <= enter_last;
+    entered_context_r <= enter_context;
+    entered_records_r <= enter_records;
+  end
+
   always_ff @(posedge i_clk) begin
     for (int entry = 0; entry < VPU_CONTEXTS; entry++) begin
       if (!i_rst_n || i_abort) begin
@@ -244,11 +265,11 @@ module fnp_vpu
         records_r[entry] <= '0;
         acking_r[entry] <= 1'b0;
       end else begin
-        if (enter && enter_last && int'(enter_context) == entry) begin
+        if (entered_r && entered_final_r && int'(entered_context_r) == entry) begin
           entered_last_r[entry] <= 1'b1;
         end
         records_r[entry] <= records_r[entry]
-            + RECORDS_W'((enter && int'(enter_context) == entry) ? enter_records : 2'd0)
+            + RECORDS_W'((entered_r && int'(entered_context_r) == entry) ? entered_records_r : 2'd0)
             - RECORDS_W'(write_accept && int'(req_context) == entry);
         if (acking_r[entry]) begin
           acks_left_r[entry] <= acks_left_r[entry]

@@ -121,8 +121,9 @@ module fnp_vpu_sched
   logic [STORE_COUNT_W-1:0] reserved_r;
   logic [STORE_COUNT_W-1:0] reserved_nxt;
   logic [STORE_COUNT_W-1:0] need;
+  logic [STORE_COUNT_W-1:0] need_r;
   logic scale_push;
-  logic room;
+  logic room_r;
   logic collide;
   logic enter;
   reserve_mask_t reserve_r;
@@ -133,7 +134,21 @@ module fnp_vpu_sched
   assign scale_push = i_enter_group == 2'd3 || i_enter_row_last;
   assign need = STORE_COUNT_W'(RECORDS[enter_op]) + STORE_COUNT_W'(enter_op == VOP_QUANT
       && scale_push);
-  assign room = int'(i_store_count) + int'(reserved_r) + int'(need) <= STORE_SLOTS;
+
+  // The room check is registered, so the store count stays off the entry
+  // path. It leaves space for two beats of the most records, the one it
+  // judges and one that may enter in the cycle it is computed, and it counts
+  // the records of a beat that entered but whose reservation is added a cycle
+  // later.
+  localparam int NEED_MAX = 3;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      room_r <= 1'b0;
+    end else begin
+      room_r <= int'(i_store_count) + int'(reserved_r) + int'(need_r) + 2 * NEED_MAX <= STORE_SLOTS;
+    end
+  end
 
   always_comb begin
     collide = 1'b0;
@@ -142,7 +157,7 @@ module fnp_vpu_sched
     end
   end
 
-  assign enter = i_held[enter_context_r] && i_loaded && (first_r || phase_r == '0) && room
+  assign enter = i_held[enter_context_r] && i_loaded && (first_r || phase_r == '0) && room_r
       && !collide && !i_flush;
   assign o_enter = enter;
   assign o_enter_context = enter_context_r;
@@ -181,18 +196,20 @@ module fnp_vpu_sched
     end
   end
 
-  // Store records reserved at entry
+  // Store records reserved at entry, added a cycle later. A beat pushes its
+  // first record many stages after it entered, so the delay is never seen.
   always_comb begin
-    reserved_nxt = reserved_r;
-    if (enter) reserved_nxt = reserved_nxt + need;
+    reserved_nxt = reserved_r + need_r;
     if (i_store_push) reserved_nxt = reserved_nxt - STORE_COUNT_W'(1);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       reserved_r <= '0;
+      need_r <= '0;
     end else begin
       reserved_r <= reserved_nxt;
+      need_r <= enter ? need : '0;
     end
   end
 
@@ -498,8 +515,12 @@ module fnp_vpu_sched
 
   a_reserve_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(i_store_count) + int'(reserved_r) <= STORE_SLOTS)
+      int'(i_store_count) + int'(reserved_r) + int'(need_r) <= STORE_SLOTS)
   else $error("fnp_vpu_sched: store buffer overbooked");
+
+  a_need_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(need) <= NEED_MAX)
+  else $error("fnp_vpu_sched: beat needs %0d records, more than the room check allows", need);
 
   a_push_reserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
