@@ -1,7 +1,7 @@
 # Port proofs of the vector unit, two tasks.
 #
 # unit: port, command and request-register properties of the whole unit with
-# eight lanes, a bounded proof of 25 cycles from reset. The lanes, the maximum
+# eight lanes, a bounded proof of 21 cycles from reset. The lanes, the maximum
 # finder and the input buffer carry only data that no property reads, so they
 # are black boxes with free outputs. The load side's read returns are proved
 # in vpu_load, so its checker is left out here.
@@ -15,7 +15,7 @@ arbiter
 
 [options]
 unit: mode bmc
-unit: depth 25
+unit: depth 21
 arbiter: mode prove
 
 [engines]

@@ -131,17 +131,18 @@ figures.
 | Cycles of a transposed (K-last) against a plain (M-last) fetch, 64 x 128 x 128 | 2,401 against 2,400 | the same | `make test-top_perf_transpose` |
 | Bank-conflict cycles over all cycles, every step fetching new A and B blocks, 12 strides plain and transposed | misses at plain 31 (3.9%) and 33 (7.5%) and transposed 2, 17, 31 and 33 (3.9% to 4.2%); the other 18 cases under 3% | under 3% at every stride | `make test-top_perf_stride` |
 | The same over all 64 strides | 30 of 64 plain and 13 of 64 transposed strides under 3%, worst 10.6% plain (stride 42) and 8.9% transposed (stride 44), measured before the last fetch-path and unified-memory changes | under 3% at every stride | `make perf-sweep` |
-| AdamW, 5,376 port accesses, issue to retirement | 5,477 cycles, 1.019 of the port-bound count | 1.05 times the count plus 200 | `make test-top_perf_vector_adamw` |
-| INT8 quantization, 4,608 port accesses, issue to retirement | 4,683 cycles, 1.016 of the port-bound count | 1.05 times the count plus 200 | `make test-top_perf_vector_quant` |
+| AdamW, 5,376 port accesses, issue to retirement | 5,503 cycles, 1.024 of the port-bound count | 1.05 times the count plus 200 | `make test-top_perf_vector_adamw` |
+| INT8 quantization, 4,608 port accesses, issue to retirement | 4,660 cycles, 1.011 of the port-bound count | 1.05 times the count plus 200 | `make test-top_perf_vector_quant` |
+| Vector commands back to back in the unit testbench (port always ready, 6 cycles of latency): two batches of eight mixed commands, five of them 1 to 4 beats tall and up to 32 columns wide and three large ones | 664 cycles for 506 port accesses and 635 for 515 | 1.05 times the count plus 200 (732 and 741) | `make test-vpu_sim` |
 | DMA read and write bandwidth at 250-cycle latency, concurrent | 29.6 and 31.9 B a cycle | 30.8 and 32 B a cycle (plan budget) | `make test-dma_bandwidth_sim` |
 | DMA-caused compute stalls, 1.125 MiB streamed through ping-pong halves, 250-cycle latency with random backpressure | 4.18% | at most 5% | `make test-top_perf_stream` |
 | Abort with 16 reads and 8 writes outstanding until quiet | 371 cycles | within 2,000 | `make test-dma_abort_sim` |
-| Full-size synthesis in one run at 2.78 ns, slow corner, units kept apart | 4,618,911 cells, 1,244 s, 15.8 GB; worst setup -129 ps in the vector unit (a divider digit stage), unified memory -112 ps (from the vector port's dispatch register through its write permission and the bank arbitration into the writeback buffer count); accumulation memory +67 ps, engine +88 ps, sequencer +216 ps, reduction network +288 ps, DMA +306 ps, networks +717 ps, register block +981 ps; the layout estimate misses by 22 ps. With the unified memory's submodules also kept apart the unified memory misses by 790 ps across a submodule boundary | no negative slack | `make synth` |
+| Full-size synthesis in one run at 2.78 ns, slow corner, units kept apart | 4,618,911 cells, 1,244 s, 15.8 GB; worst setup -129 ps in the vector unit (a divider digit stage of two digits, since split, not run again), unified memory -112 ps (from the vector port's dispatch register through its write permission and the bank arbitration into the writeback buffer count); accumulation memory +67 ps, engine +88 ps, sequencer +216 ps, reduction network +288 ps, DMA +306 ps, networks +717 ps, register block +981 ps; the layout estimate misses by 22 ps. With the unified memory's submodules also kept apart the unified memory misses by 790 ps across a submodule boundary | no negative slack | `make synth` |
 | Unified memory alone | 645,756 cells; meets the clock by 5 ps on the layout estimate, -24 ps on the path report (from the vector port's dispatch register through its write permission and the bank arbitration into a fetch queue head) | well under 500,000 cells (plan aim), no negative slack | `make synth SYNTH_TOPS=fnp_umem` |
 | Other units, each alone, after the re-pipelining | accumulation memory 366,360 cells, +110 ps (layout estimate +7 ps); DMA 56,424 cells, +359 ps (+171 ps); sequencer 102,274 cells, +92 ps (+56 ps); engine 71,025 cells, +207 ps (+213 ps); reduction network 536,039 cells, +239 ps (+124 ps); one distribution network 63,514 cells, +949 ps (+816 ps) | no negative slack | `make synth SYNTH_TOPS=fnp_acc`, `fnp_dma`, `fnp_cmd`, `fnp_ce`, `fnp_rnet`, `fnp_dnet` |
-| Vector unit alone | 524,042 cells; +5.6 ps on the path report (FMA alignment), +188 ps on the layout estimate; with its submodules kept apart -389 ps (group-maximum tree and schedule decode) | no negative slack | `make synth SYNTH_TOPS=fnp_vpu` |
+| Vector unit alone, eight command contexts and one divider digit a stage | 588,048 cells; -262.6 ps on the path report, from the store buffer's read pointer through the room check and the beat entry into the contexts' record counts (-196.7 ps into the reserved-record count), a path that the RTL after this run takes off the entry and that has not been synthesized again; divider +577.1 ps at its worst endpoint (round and pack), FMA +20.7 ps; +194.4 ps on the layout estimate; the divider alone before the command contexts, 562,670 cells, FMA -87.1 ps and no divider endpoint among the 1,000 worst | no negative slack | `make synth SYNTH_TOPS=fnp_vpu SYNTH_PATTERNS='g_lane*.u_lane.u_divsqrt g_lane*.u_lane.u_fma u_sched u_load u_store u_port'` |
 | Layout of the four-engine build with eight vector lanes (`NUM_ENGINES=4`, `VPU_LANES=8`), units kept as modules | not measured on this tree: the 788,741-cell run reached global placement (4.6 GB peak) and was stopped there, an estimated 4 to 6 hours short of the end; the last complete layout, of the RTL before the unified-memory and vector-unit work (563,780 cells), routed every net with 0 router DRC violations, WC setup +298 ps and hold +41 ps, BC setup +1,111 ps and hold -54.9 ps at about ten output ports | every net routed, no DRC, no negative slack | `make pnr` |
-| Equivalence of the four-engine synthesized netlist with its RTL, unit by unit (synthesized with the unified memory's submodules kept apart, as `make synth` did then) | top level with the units as black boxes and eight units equivalent (sequencer the longest, 1,043 s); the vector unit gave no answer (its eight-lane netlist drops 48 register files that nothing reads, which the reference keeps); the routed netlist is not proved | every job equivalent | `make eqcheck EQ_NETLIST=synth` |
+| Equivalence of the four-engine synthesized netlist with its RTL, unit by unit (synthesized with the unified memory's submodules kept apart, as `make synth` did then) | top level with the units as black boxes and eight units equivalent (sequencer the longest, 1,043 s); the vector unit gave no answer (its eight-lane netlist dropped 48 register files that nothing read, which the reference kept; the input buffer is now sized by the lane count, and the run has not been repeated); the routed netlist is not proved | every job equivalent | `make eqcheck EQ_NETLIST=synth` |
 | Gate-level tests of the four-engine netlist with eight vector lanes | DMA smoke case bit-exact (1,668 DRAM bytes in 900 cycles); from X, 8 control outputs known from reset for 212 cycles | pass | `make gate` |
 | Line and branch coverage over the 57 Verilator tests (unit builds and the four-engine top), and the test plan's cover points, in CI | 99.2% of lines (3,986 of 4,017), 99.7% of branches (2,752 of 2,761), 98 of 98 cover points, no exclusions | 90% each, every cover point | `make coverage` (with `make test` in one run) |
 | Aborts with bursts and accumulations in flight, every word a cut command may write checked as old or new, the registers defined after an abort, and a run afterwards, also the same contraction again without a reset | pass (744 of 6,880 checked granules were written before the abort) | pass | `make test-top_abort_bursts`, `test-top_abort_accumulate`, `test-top_abort_rerun`, `test-top_vlt_abort_bursts`, `test-top_vlt_abort_accumulate`, `test-top_vlt_abort_rerun` |
@@ -189,8 +190,12 @@ Other open points:
 
 - Timing: the full-size run still has negative setup slack at the slow
   corner on the path report, in two units. In the vector unit (-129 ps) a
-  divider digit stage misses, where the unit alone meets the clock by
-  5.6 ps. In the unified memory (-112 ps) the path runs from the vector
+  divider digit stage missed, where the unit alone met the clock by 5.6 ps.
+  The divider now takes one digit a stage (latency 28) and its worst
+  endpoint has +577 ps with the unit alone, but the command contexts added a
+  path from the store count through the beat entry that missed by 263 ps in
+  the same run; it is now registered, and neither the unit nor the full-size
+  top has been synthesized again. In the unified memory (-112 ps) the path runs from the vector
   port's dispatch register through its write permission and the bank
   arbitration into the writeback buffer's count, the same path that misses
   by 24 ps when the unit is synthesized alone; registering the write
@@ -211,16 +216,18 @@ Other open points:
   vector-unit work. The units now stay modules through layout, so that the
   routed netlist can be proved unit by unit. The synthesized netlist of the
   same build is proved equal to its RTL for the top level and eight units;
-  the vector unit gives no answer, because its eight-lane netlist drops 48
-  register files of the input buffer that nothing reads while the reference
-  keeps them. Sizing that buffer by the lane count would close it.
+  the vector unit gave no answer, because its eight-lane netlist dropped 48
+  register files of the input buffer that nothing read while the reference
+  kept them. The buffer now keeps only the words its lanes read (256 bits a
+  slot with eight lanes), and the equivalence run has not been repeated.
 - Coverage covers the unit builds and the four-engine top. The full-size top
   does not compile in Verilator within the time limit.
 - Proofs: `dma_read_return` is proved on a build with 4 IDs and 8 landing
   slots, and the full size is checked only by the simulation assertions. The
-  vector-unit proofs are bounded at 25 and 11 cycles, which reach a one-beat
-  command's first writes but not long commands, and the read wait bound of
-  the vector port is proved for writes only. `umem_requests` at 23 cycles
+  vector-unit proofs of the whole unit and of its load side are bounded at 25
+  and 11 cycles, which reach a one-beat command's first writes but not long
+  commands; the vector port's write and read wait bounds are proved without
+  a bound on its request register alone (`vpu_port`, task `arbiter`). `umem_requests` at 23 cycles
   covers the fetch bound (16 cycles) but not the writeback, DMA (22) or
   vector (58) bounds, which only the simulation assertions check.
 - Abort: abort done now waits for the unified memory's fetch ports, which an
@@ -239,8 +246,11 @@ Other open points:
   DMA command are not fixed by the specification and are only bounded.
 - Known weaknesses: store bandwidth drops to 16 B a cycle for rows of 512 B
   because write bursts never span rows. Scoreboard entries are freed in
-  order. One vector command runs at a time, so each pays 67 to 101 cycles of
-  fill and drain (`make test-vpu_sim`). Fetch-block reuse in the unified
+  order. Up to eight vector commands are in the vector unit at once, so a
+  stream pays the fill and drain about once, but a command whose program
+  keeps the FMA busy every cycle (`ADAMW`, `QUANT`) enters the lanes
+  only when the tail of the one before has left the FMA, and a command alone
+  still pays 50 to 127 cycles of fill and drain (`make test-vpu_sim`). Fetch-block reuse in the unified
   memory stops after any write. Operand extents decide `VECTOR` overlap, so
   interleaved disjoint operands are refused. A vector read that is not the
   port's oldest can be passed by as many writes as the port's eight tags
