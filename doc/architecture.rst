@@ -1074,7 +1074,11 @@ record offered to the port. The next record is read in the cycle the port
 takes one, so records still leave one a cycle. A beat reserves its records
 when it enters the lanes. ``ADAMW`` holds about 45 records reserved at full
 rate with the latencies above (fifteen beats of three records), so 64 entries
-leave room for a port that stalls.
+leave room for a port that stalls. The room check is registered, to keep the
+store count off the entry decision, so it keeps space for two beats of three
+records, the one it judges and one that may enter in the cycle it is
+computed. The contexts' record counts likewise take an entered beat a cycle
+later.
 
 The port request register takes a write when the store buffer has one and a
 read from the walker otherwise, so written beats free the buffer first. A

@@ -84,8 +84,8 @@ deliberate one-line faults of `dv/mutants/mutants.tsv` to a copy of the tree
 and runs the test that must catch it. A row is found by its text when other
 edits have moved its line, and `make mutants-check` lists the rows that
 moved. The three survivors are listed with their reasons in
-`dv/mutants/equivalent.tsv`: one is proved equivalent by eqy, one by a
-sequential proof from reset, and one is waived. `make formal` runs the
+`dv/mutants/equivalent.tsv`: one is proved equivalent by eqy and two are
+waived. `make formal` runs the
 SymbiYosys proofs beside the tests. A proof that is not decided within its
 time limit fails.
 
@@ -161,8 +161,8 @@ tests and the longest took 1,609 s:
 | `rnet_lanes` | bounded, 20 cycles, every legal group position and PAIR | 140 s |
 | `acc_requests` | bounded, 19 cycles | 198 s |
 | `umem_requests` | bounded, 23 cycles, two banks | 1,609 s |
-| `vpu_port` | bounded, 25 cycles, 8 lanes | 577 s |
-| `vpu_load` | bounded, 11 cycles, 4 slots | 14 s |
+| `vpu_port` | bounded, 21 cycles, 8 lanes, and the request register's wait bounds unbounded (measured on this branch with other jobs running, not in CI) | 470 s |
+| `vpu_load` | bounded, 11 cycles, 4 slots (measured on this branch, not in CI) | 167 s |
 
 ## Known issues
 
