@@ -927,14 +927,16 @@ is completed with its strobes low.
 Vector unit
 -----------
 
-``fnp_vpu`` runs one ``VECTOR`` at a time on 32 FP32 lanes. A command is cut
+``fnp_vpu`` holds up to eight ``VECTOR`` commands on 32 FP32 lanes. A command is cut
 into beats, each up to 32 consecutive columns of one row, and a beat is the
 unit that moves through the three parts of the vector unit: the load side
 reads the input beats through the vector port of the unified memory, the
 lanes compute, and the store side converts, packs and writes the output beats
 through the same port. The three parts are pipelined and run at the same
 time, so while the lanes work on beat ``n``, the port reads the inputs of
-later beats and writes the outputs of earlier ones.
+later beats and writes the outputs of earlier ones. The next command starts
+its loads and enters the lanes while the previous one's program and stores
+drain, so the port stays busy from one command to the next.
 
 Ports
 ~~~~~
@@ -944,7 +946,8 @@ Port                Dir   Description
 =================== ===== ============================================================
 ``i_cmd_valid``     in    A ``vpu_cmd_t`` from the vector queue.
 ``i_cmd``           in    The command. ``param[k]`` holds ``P[p + k]``.
-``o_cmd_ready``     out   High while no command runs, no abort is asserted and the
+``o_cmd_ready``     out   High while a command context is free and no abort is
+                          asserted, and with no command held only once the
                           port owes nothing.
 ``o_done``          out   Pulse when the last write of a command has landed.
 ``o_done_tag``      out   Scoreboard tag of the finished command.
@@ -1004,12 +1007,15 @@ The command walker (``fnp_vpu_load``) steps through rows and beats with
 running sums (row base plus pitch for every operand, beat offset shifted by
 the format), so it needs no multiplier. For each beat it emits one read per
 used input, the scale word first for ``DEQUANT`` (only on beats with
-``b mod 4 = 0``). The first read of a beat takes an input slot, and loads of
-later beats run ahead as long as slots are free.
+``b mod 4 = 0``). The first read of a beat takes the next input slot of the
+ring once that slot is free, and loads of later beats run ahead as long as
+slots are free. The walker takes the next command once the last one's walk
+is done and at most that command still has reads in flight.
 
 Read data returns in order, so a tracking FIFO of 16 entries holds the slot,
-the operand and the group of every read in flight, and the walker stops when
-it is full. Each input operand has its own buffer (``fnp_vpu_inbuf``) of 32
+the operand and the group of every read in flight, together with the two
+flags of its command that the landing needs (``QUANT`` and ``DEQUANT``), and
+the walker stops when it is full. Each input operand has its own buffer (``fnp_vpu_inbuf``) of 32
 slots of 1,024 bits in ``fnp_ram_1r1w``, one write and one read a cycle,
 holding the raw words of a beat. The words are converted to FP32 when they
 are read out, not when they land. Two operations fill their buffers
@@ -1022,8 +1028,11 @@ differently:
   (once for the group maximum and once for the codes) at stages that can
   fall on the same buffer read cycle.
 
-A beat is loaded when its last read has returned. Slots are freed in order,
-in the cycle of the operation's last buffer read of the beat.
+A beat is loaded when its last read has returned. A slot is freed in the
+cycle of its operation's last buffer read of the beat. Operations finish
+reading at different stages, so the beats of two commands can free their
+slots out of order and several in one cycle. Each slot therefore has a busy
+bit, and a free mask from the schedule clears them.
 
 Compute schedule
 ~~~~~~~~~~~~~~~~
@@ -1033,20 +1042,28 @@ The lanes (``fnp_vpu_lane``) run in lockstep. Each lane has one FMA
 min/max comparator and nine result registers. The FMA takes five stages
 (multiply and align, the low half of the add, the high half with the sign
 select, the leading-zero count, then normalize, round and pack). The divider
-is a radix-2 SRT recurrence with a carry-save remainder in fifteen stages:
-the first digit with the operand set-up, twelve stages of two digits, then
-the remainder sign with the normalization and, last, the round and pack.
-Each is fully pipelined. The group maximum of ``QUANT``
-is a shared two-stage tree over the 32 lanes (``fnp_vpu_amax``). A loaded
-beat enters the lanes only on a cycle of the operation's grid, every ``II``
-cycles, and only when the store side has room for all its records, so
-nothing after the entry point ever stalls.
+is a radix-2 SRT recurrence with a carry-save remainder in 28 stages
+(``VPU_DIVSQRT_LATENCY``): the operand set-up, 25 stages of one digit each,
+then the remainder sign with the normalization and, last, the round and
+pack. Each is fully pipelined. A stage of two digits met the clock by only
+6 ps when the unit was synthesized alone and missed it by 129 ps in the
+full-size run, so each digit stage now holds one digit and a whole digit
+step of margin, at the cost of 13 more stages of recurrence registers
+(38,628 more cells with the unit alone). The group maximum of ``QUANT`` is a
+shared two-stage tree over the 32 lanes (``fnp_vpu_amax``). A loaded beat
+enters the lanes at least ``II`` cycles after the previous beat of its
+command, only when the store side has room for all its records and only
+when the reservation table below has its resources free, so nothing after
+the entry point ever stalls.
 
 The entered beat is a token that moves down a shift register in
-``fnp_vpu_sched`` one stage a cycle, carrying its slot, its column count, its
-group position and, for ``QUANT``, the small-group flag. Each operation has a
-program, a constant table of actions, and an action fires when a token
-reaches its stage. An action names its unit (FMA, divider, min/max, max tree
+``fnp_vpu_sched`` one stage a cycle, carrying its operation, its command
+context, its slot, its column count, its group position and, for ``QUANT``,
+the small-group flag. Each operation has a program, a constant table of
+actions, and an action fires when a token of that operation reaches its
+stage. The schedule has one decode for each operation, with the program
+built in, and ORs their controls, because at most one of them drives a unit
+in any cycle. An action names its unit (FMA, divider, min/max, max tree
 or store), its operands (an input buffer, a scalar ``P[k]``, a constant or a
 result register) and the result register it writes. Buffer reads are issued
 one stage before the action that uses them, FMA and divider operands are
@@ -1084,9 +1101,9 @@ F1          ``t1 = (1 - b1) * g``    backward from F2 (g is read again)
 F6          ``w' = delta * w - q``   forward from D1, stored to Z
 =========== ======================== ======================================
 
-With an FMA latency of 5 and a divider latency of 15 the stages are F0 2,
-F3 10, F4 18, D0 25, F1 33, F2 41, F5 42, D1 49 and F6 71, and the stores of
-Z3, Z2 and Z fall at 25, 48 and 78, so about eleven beats are in flight.
+With an FMA latency of 5 and a divider latency of 28 the stages are F0 2,
+F3 10, F4 18, D0 25, F1 43, F2 54, F5 55, D1 62 and F6 98, and the stores of
+Z3, Z2 and Z fall at 25, 61 and 105, so about fifteen beats are in flight.
 
 ``SGD`` runs ``g1 = lambda * w + g``, ``m' = mu * m + g1`` and
 ``w' = -eta * m' + w`` on three of the five FMA residues. The two-input
@@ -1123,45 +1140,139 @@ word is full or a row ends.
 The store buffer is a 64-entry ``fnp_ram_1r1w`` whose read data is the
 record offered to the port. The next record is read in the cycle the port
 takes one, so records still leave one a cycle. A beat reserves its records
-when it enters the lanes. ``ADAMW`` holds about 33 records reserved at full
-rate with the latencies above (eleven beats of three records), so 64 entries
-leave room for a port that stalls.
+when it enters the lanes. ``ADAMW`` holds about 45 records reserved at full
+rate with the latencies above (fifteen beats of three records), so 64 entries
+leave room for a port that stalls. The room check is registered, to keep the
+store count off the entry decision, so it keeps space for two beats of three
+records, the one it judges and one that may enter in the cycle it is
+computed. The contexts' record counts likewise take an entered beat a cycle
+later.
 
 The port request register takes a write when the store buffer has one and a
-read from the walker otherwise, so written beats free the buffer first. With
-the lanes never stalling and the walker able to run 32 slots ahead, the port
-is offered a request in every cycle of the command except the first fill and
-the last drain, which is what makes a command take its port-bound count plus
-a fixed latency. The unit testbench (``make test-vpu_sim``) measures it with
+read from the walker otherwise, so written beats free the buffer first. A
+read that has waited behind four writes in a row goes next, which bounds the
+wait of a read at 5 request slots and that of a write at 2. With the lanes
+never stalling and the walker able to run 32 slots ahead, the port is offered
+a request in every cycle of the command except the first fill and the last
+drain, which is what makes a command take its port-bound count plus a fixed
+latency. The unit testbench (``make test-vpu_sim``) measures it with
 a port that is always ready at 6 cycles of latency:
 
 ============================ ============ ============= ========
 Command                      Port-bound   Cycles        Overhead
 ============================ ============ ============= ========
-``ADAMW`` 4 x 256, FP32      224          325           101
-``ADAMW`` 16 x 256, FP32     896          997           101
-``QUANT`` 4 x 512, BF16      144          219           75
-``QUANT`` 16 x 512, BF16     576          643           67
+``ADAMW`` 4 x 256, FP32      224          351           127
+``ADAMW`` 16 x 256, FP32     896          1,023         127
+``QUANT`` 4 x 512, BF16      144          194           50
+``QUANT`` 16 x 512, BF16     576          626           50
 ============================ ============ ============= ========
+
+Commands in the unit
+~~~~~~~~~~~~~~~~~~~~
+
+A single command pays a fill of a few cycles and a drain as long as its
+program, up to 127 cycles for ``ADAMW``, so a stream of short commands would
+leave the port idle most of the time if each waited for the previous one to
+finish. The unit therefore has eight command contexts, as many as the
+scoreboard has entries, so every ``VECTOR`` that the scoreboard can issue
+finds a free one. Contexts are taken, loaded and reported in ring order. A
+context holds what the command needs after its beats have left the load
+walker: the operation, formats, scalars, tag, the output walkers, the
+``QUANT`` scale packing, the NaN flag and the count of records the port has
+not yet taken. The oldest command is always the next one to report done.
+With only two contexts, a chain of short ``ADAMW`` commands would wait for
+the drain of every second command, and eight short commands could take twice
+the time of their port-bound counts plus one drain.
+
+The load walker runs the commands one after the other. It moves on to the
+next command as soon as the last one's walk is done, while the returns of
+that command are still coming, but not while an earlier one's are, so at
+most two commands have reads in flight. Waiting for every return instead
+would cost the port's read latency at each change of command. Input
+slots are still taken in ring order, but each slot has a busy bit and is
+freed by its own token, because the programs of two commands free their
+slots at different stages. The walker waits while the next slot of the ring
+is busy.
+
+Every token carries its operation and its context. The controls of the
+programs in flight are merged, which is safe only if no unit is used by two
+beats in one cycle. A reservation table makes sure of that. For every shared
+resource (the FMA, the divider, the min/max comparator, the max tree, the
+store action, each input buffer's read port and each of the nine result
+registers) it keeps a shift register of one bit per future cycle, where bit
+``k`` means that the resource is booked in the cycle in which a beat entering
+now reaches stage ``k``. Each operation has a constant mask of the same
+shape, built at elaboration from its program: a unit is booked in the stage
+its controls reach it, a read port in the stage of its read, and a result
+register or the group maximum from its write through the stage before the
+last read of its value. A beat enters when it is loaded, its records fit
+into the store buffer, it is at least ``II`` cycles behind the previous beat
+of its own command, and its mask meets no booked bit. Its mask is then ORed
+into the table, and the table shifts by one bit every cycle. Beats of one
+command never meet in the table when they enter ``II`` apart, because the
+modulo schedule already keeps them clear of each other, and a check at
+elaboration confirms it for every operation. The table therefore mostly
+delays the first beats of a newer command while the last beats of an older
+one are in flight. For example, behind ``ADAMW``, whose FMA is busy at every
+residue modulo 7, a ``COPY`` beat enters once its FMA, result register and
+store cycles fall on cycles that the last ``ADAMW`` beats leave free, which
+takes a few cycles rather than the 105 stages of the ``ADAMW`` program.
+Beats still enter in command order.
+
+The FMA and divider operand controls carry the context of the token that
+fires them, and the scalar multiplexers in front of the lanes pick the
+parameters of that context. Input buffer reads carry it too, so each beat is
+converted with its own command's formats. Store actions carry their context
+to the store side, which converts and addresses the beat with that context's
+formats and walkers. The records of different commands can interleave in the
+store buffer, since every record carries its own address and context.
+
+The unit keeps no order between the accesses of different commands, because
+the scoreboard never lets two commands that share a word into it together.
+A ``VECTOR`` that reads a word an earlier ``VECTOR`` writes, or writes a word
+it reads or writes, waits at the head of the scoreboard until the earlier one
+has retired, which happens with its ``o_done`` after its last write has
+landed. By the time the newer command is taken, the older command's stores
+have reached the banks.
+
+The unit testbench (``make test-vpu_sim``) runs batches of independent
+commands on a port that is always ready at 6 cycles of latency. Two batches
+of eight mixed commands, five of them 1 to 4 beats tall and up to 32 columns
+wide and three large ones (``ADAMW`` 4 x 256, ``QUANT`` 4 x 512 and ``ADD``
+8 x 128), took 664 cycles for 506 port accesses and 635 cycles for 515,
+against bounds of 732 and 741. The first ends with the ``ADAMW``, so it pays
+that program's drain of 127 cycles, and the ``ADAMW`` beats enter only once
+the ``QUANT`` before them has left the FMA. Six batches of four short
+commands behind the longest programs took 79 to 168 cycles for 21 to 54
+accesses.
 
 NaN, completion and abort
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A NaN found by the store conversion in a present lane of a BF16 or FP32
-output, or in a scale, sets a flag of the command. The command is done when
-every beat has been stored, the store buffer and the request register are
-empty and every write has been acknowledged. Then ``o_done`` pulses with the
-tag, together with ``o_nan`` if the flag is set, and the unit can take the
-next command in the following cycle.
+output, or in a scale, sets the NaN flag of the store action's context. Each
+context counts the records of its entered beats that the port has not yet
+taken. When a context's last beat has entered and that count is zero, it
+notes how many writes the port then owes, which includes its own last one,
+and counts the write acknowledgements from there. Acknowledgements come in
+write order, so the command is done when that count reaches zero. Then
+``o_done`` pulses with the tag, together with ``o_nan`` if the flag is set,
+and the context can take a new command in that cycle. Commands report done in the
+order they were taken. A newer command that finishes first waits until the
+older ones have reported, and at most one command reports in a cycle, so a
+NaN report always names the command that stored the NaN and NaN reports
+arrive in command order.
 
 Abort empties the unit in the cycle it arrives: the walker, the token
-pipeline, the store buffer and the command are dropped, and no new request
-is presented. A request already presented stays unchanged until the port
+pipeline, the reservation table, the store buffer and every context are
+dropped, and no new request is presented. A request already presented stays unchanged until the port
 takes it, as the handshake requires, and the bank drops its write because
 abort is high. The unit keeps counting the read data and write
 acknowledgements that the port owes and raises ``o_idle`` when none is
-left, 15 cycles after the abort in ``make test-vpu_sim`` and 26 in
-``make test-vpu_slow_sim``. An aborted command reports neither done nor NaN.
+left, 9 to 16 cycles after the abort in ``make test-vpu_sim`` and 27 to 42
+in ``make test-vpu_slow_sim``, with one to three commands in the unit. No command in the unit reports done or NaN after
+the abort, and a command whose done would have pulsed in the cycle the abort
+arrives does not report either. No command is taken until ``o_idle`` rises.
 
 Errors and abort
 ----------------
