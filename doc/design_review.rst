@@ -300,6 +300,7 @@ listed in the known issues of the README.
      - low
      - CONFLICT and the operand part of DMA_STALL count a cycle in which a compute step is ready except for a conflicted operand of its own or for an earlier preload whose next step waits for one.
      - ``cmd_stall_sim`` and ``top_counters_exact`` unchanged; the preload term has no directed test
+   * - 55
      - Eight independent short commands (four ``ADAMW`` of 1 x 32 and 4 x 32, ``COPY``, ``ADD``, ``QUANT`` 4 x 32 and ``SQRT`` 1 x 16, 71 port accesses, bound 275 cycles) with only two command contexts: command ``i + 2`` waits for the done of command ``i``, so every second command pays a whole ``ADAMW`` drain and the sequence takes at least 456 cycles.
      - high
      - Eight command contexts, as many as the scoreboard has entries, so every ``VECTOR`` it can issue is taken at once. Tokens carry their operation and a context index into a table of scalars, formats, output walkers, scale packing, NaN flag and tag. The schedule has one decode per operation with its program built in, and the load walker stays single. Done and NaN still report in order.
