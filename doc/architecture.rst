@@ -218,33 +218,44 @@ Writes
 
 Writeback, DMA write and vector requests enter a two-entry buffer. Ready is
 the buffer not being full, so a requester hands over one request a cycle
-while the buffer drains and sees nothing of the banks. For each bank the
-buffered request offers its lowest-numbered enabled word that has not been
-granted yet, and the bank takes the data from the buffer in the cycle it
-grants the word. The buffer moves to its next request in the cycle the last
-enabled word is granted. The done pulse follows two cycles after that grant,
-three cycles after the requester's handshake when nothing else asks for the
-banks. Words granted before the last one are already in their RAMs, so
-another port can see part of a write before its done pulse. While abort is
-high, a write in the access register is dropped at the RAM.
+while the buffer drains and sees nothing of the banks. The bank of every
+word is computed from its address on the way into the buffer and stored
+beside it, so the buffered request reaches the bank requests through a 5-bit
+compare instead of the hash. For each bank the buffered request offers its
+lowest-numbered enabled word that has not been granted yet, and the bank
+takes the data from the buffer in the cycle it grants the word. The buffer
+moves to its next request in the cycle the last enabled word is granted. The
+done pulse follows two cycles after that grant, three cycles after the
+requester's handshake when nothing else asks for the banks. Words granted
+before the last one are already in their RAMs, so another port can see part
+of a write before its done pulse. While abort is high, a write in the access
+register is dropped at the RAM.
 
 A vector request, read or write, passes the same buffer, so vector reads
 take one cycle more than the other read ports. A buffered vector write is
-presented to the banks once the vector port has a free tag and its dispatch
-register is empty or finishing. Each of its words waits only while a vector
-read of the same bank row is still in the dispatch register or in the
-vector port's queue at that bank, so an in-place update reads every word
-before it writes it. The vector port has one place in each bank's
-arbitration, for a read head or a write word. The write word goes first
-unless the read head belongs to the oldest outstanding request of the port.
-Every queued read is older than the buffered write, and nothing behind the
-write is accepted before its last word is granted, so the loads that run
-ahead of an in-place operation no longer hold its writes back, and the
-oldest read keeps its bound. Vector reads and writes share one ring of eight
-tags, so read data and done pulses leave in acceptance order, and a write
-holds its tag until it is the oldest. Alternating 8-word reads and writes at
-distinct addresses are accepted one a cycle when they meet no conflict (the
-unit testbench asks for at least 0.95 accesses a cycle).
+presented to the banks as soon as the vector port has a free tag, so the
+write permission is the port's free-tag register and nothing of the
+dispatch register's progress reaches the bank arbitration in the same
+cycle. A read that is still in the dispatch register when the write is
+presented is older than the write, and its words are covered by the row
+check, so the write need not wait for the dispatch register to empty.
+Each word of the write waits only while a vector read of the same bank row
+is still in the dispatch register or in the vector port's queue at that
+bank, so an in-place update reads every word before it writes it. The row
+check starts from registers only: the buffer head with its stored banks,
+the dispatch register and the queue entries.
+
+The vector port has one place in each bank's arbitration, for a read head
+or a write word. The write word goes first unless the read head belongs to
+the oldest outstanding request of the port. Every read in the dispatch
+register or a queue is older than the buffered write, and nothing behind
+the write is accepted before its last word is granted, so the loads that
+run ahead of an in-place operation no longer hold its writes back, and the
+oldest read keeps its bound. Vector reads and writes share one ring of
+eight tags, so read data and done pulses leave in acceptance order, and a
+write holds its tag until it is the oldest. Alternating 8-word reads and
+writes at distinct addresses are accepted one a cycle when they meet no
+conflict (the unit testbench asks for at least 0.95 accesses a cycle).
 
 Depths and bounds
 ~~~~~~~~~~~~~~~~~
@@ -305,10 +316,16 @@ instead of four 1,504, and one lane a column 1,936. The fetch assemblies
 add 128 register-file macros of 64 x 64 bits, two for each lane, and the DMA
 read and vector assemblies 20 more.
 
-On the layout estimate of the same run the unit meets the clock with 5 ps to
-spare. With an ideal clock and wires by fan-out the worst path misses by
-24 ps, from the vector port's dispatch register through its write permission
-and the bank arbitration into a fetch queue's head register.
+Before the write permission became a register, the worst path of the unit
+ran from the vector port's dispatch register through the place counts of
+its pending words, the dispatch-done flag and the write permission into the
+bank arbitration, and on from the grants into a fetch queue's head register
+or the writeback buffer's count. It missed the clock by 24 ps with the unit
+alone and by 112 ps in the full-size run. Now every bank request of a
+writing port starts at a buffer register or at the vector port's tag flag,
+row check registers and queue heads, and the path from a grant into a
+buffer's count or a queue head is the same as before. The figures of this
+pipeline are in the README (``make synth SYNTH_TOPS=fnp_umem``).
 
 Distribution networks
 ---------------------
