@@ -4,7 +4,8 @@ module tb_fnp_fifo #(
     parameter int WIDTH = 16,
     parameter int CYCLES = 20000,
     parameter int RESET_AT = 7000,
-    parameter int EDGE_RESET_AT = 13000
+    parameter int EDGE_RESET_AT = 13000,
+    parameter int BLOCKING_RESET_AT = 16000
 );
 
   localparam int COUNT_WIDTH = $clog2(DEPTH + 1);
@@ -96,6 +97,7 @@ module tb_fnp_fifo #(
   int   push_percent;
   int   pop_percent;
   logic edge_reset_seen;
+  logic blocking_reset_seen;
 
   initial begin
     errors = 0;
@@ -103,6 +105,7 @@ module tb_fnp_fifo #(
     pops = 0;
     full_cycles = 0;
     edge_reset_seen = 1'b0;
+    blocking_reset_seen = 1'b0;
     rst_n = 1'b0;
     in_valid = 1'b0;
     in_data = '0;
@@ -119,6 +122,14 @@ module tb_fnp_fifo #(
         rst_n <= 1'b0;
       end else if (step == EDGE_RESET_AT + 1) begin
         rst_n <= 1'b1;
+      end
+
+      // The same with blocking assignments at the edge, which Verilator's
+      // assertions and the flops see at different edges
+      if (step == BLOCKING_RESET_AT) begin
+        rst_n = 1'b0;
+      end else if (step == BLOCKING_RESET_AT + 1) begin
+        rst_n = 1'b1;
       end
 
       #0.5;
@@ -142,6 +153,17 @@ module tb_fnp_fifo #(
         end
         edge_reset_seen = 1'b1;
       end
+      if (step >= BLOCKING_RESET_AT - 2 * DEPTH - 2 && step <= BLOCKING_RESET_AT + 1) begin
+        in_valid  = 1'b1;
+        out_ready = 1'b0;
+      end
+      if (step == BLOCKING_RESET_AT - 1) begin
+        if (count == '0) begin
+          $error("no entry queued at the blocking one-cycle reset");
+          errors++;
+        end
+        blocking_reset_seen = 1'b1;
+      end
 
       // Reset in mid-traffic
       if (step == RESET_AT) begin
@@ -155,8 +177,8 @@ module tb_fnp_fifo #(
     end
 
     @(posedge clk);
-    if (!edge_reset_seen) begin
-      $error("the one-cycle reset did not take place");
+    if (!edge_reset_seen || !blocking_reset_seen) begin
+      $error("a one-cycle reset did not take place");
       errors++;
     end
     if (pushes < CYCLES / 10 || pops < CYCLES / 10 || full_cycles == 0) begin

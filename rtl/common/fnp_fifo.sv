@@ -118,14 +118,20 @@ module fnp_fifo #(
       count_r == FULL_COUNT ? pointer_distance == 0 : int'(count_r) == pointer_distance)
   else $error("fnp_fifo: count disagrees with pointers");
 
-  // The antecedent takes the reset as sampled at the edge. A reset of one
-  // cycle that ends at this edge empties the FIFO at the same edge, while the
-  // disable condition already sees the reset released.
+  // The head may only vanish at an edge that took the reset. That edge is
+  // marked by a flop beside the storage, which sees the reset exactly as the
+  // pointers do, whichever way the simulator samples the reset input.
+  logic reset_taken_r;
+
+  always_ff @(posedge i_clk) begin
+    reset_taken_r <= !i_rst_n;
+  end
+
   a_output_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && o_valid && !i_ready |=> o_valid && $stable(
+      o_valid && !i_ready |=> reset_taken_r || (o_valid && $stable(
       o_data
-  ))
+  )))
   else $error("fnp_fifo: head entry dropped or changed before it was taken");
 `endif
 
