@@ -225,19 +225,25 @@ module fnp_umem_read_port #(
     end
   end
 
-  // Place of each pending word among the pending words of its bank. Only
-  // places below WAYS can enter, so each count is a thermometer that
-  // saturates at WAYS, merged as a tree: bit k-1 is set when at least k
-  // pending words of the same bank are ahead.
-  function automatic logic [WAYS-1:0] ways_at_least(input logic [WORDS-1:0] bits);
-    logic [WORDS-1:0][WAYS-1:0] node;
-    for (int index = 0; index < WORDS; index++) begin
-      node[index] = WAYS'(bits[index]);
+  // Set bits among the first LEAVES of a vector, as a thermometer that
+  // saturates at LEVELS and is merged as a tree. Bit k-1 is set when at least
+  // k of the bits are set. The place of a pending word and the lane of a
+  // queue head both use it.
+  localparam int COUNT_LEAVES = (WORDS > NUM_BANKS) ? WORDS : NUM_BANKS;
+  localparam int COUNT_LEVELS = (WAYS > LANES) ? WAYS : LANES;
+
+  function automatic logic [COUNT_LEVELS-1:0] count_at_least(input logic [COUNT_LEAVES-1:0] bits,
+                                                             input int leaves, input int levels);
+    logic [COUNT_LEAVES-1:0][COUNT_LEVELS-1:0] node;
+    node = '0;
+    for (int index = 0; index < leaves; index++) begin
+      node[index] = COUNT_LEVELS'(bits[index]);
     end
-    for (int span = 1; span < WORDS; span = span * 2) begin
-      for (int index = 0; index + span < WORDS; index = index + 2 * span) begin
-        logic [WAYS-1:0] merged;
-        for (int level = 0; level < WAYS; level++) begin
+    for (int span = 1; span < leaves; span = span * 2) begin
+      for (int index = 0; index + span < leaves; index = index + 2 * span) begin
+        logic [COUNT_LEVELS-1:0] merged;
+        merged = '0;
+        for (int level = 0; level < levels; level++) begin
           merged[level] = node[index][level] || node[index+span][level];
           for (int left = 0; left < level; left++) begin
             merged[level] = merged[level] || (node[index][left] && node[index+span][level-1-left]);
@@ -249,6 +255,8 @@ module fnp_umem_read_port #(
     return node[0];
   endfunction
 
+  // Place of each pending word among the pending words of its bank. Only
+  // places below WAYS can enter, so the count saturates at WAYS.
   always_comb begin
     for (int word = 0; word < WORDS; word++) begin
       logic [WORDS-1:0] ahead;
@@ -257,7 +265,7 @@ module fnp_umem_read_port #(
         ahead[older] = older < word && pending_r[older]
             && dispatch_bank_r[older] == dispatch_bank_r[word];
       end
-      ahead_at_least[word] = ways_at_least(ahead);
+      ahead_at_least[word] = WAYS'(count_at_least(COUNT_LEAVES'(ahead), WORDS, WAYS));
       place_at_least = {ahead_at_least[word], 1'b1};
       for (int way = 0; way < WAYS; way++) begin
         rank_is[word][way] = place_at_least[way] && !place_at_least[way+1];
@@ -402,33 +410,13 @@ module fnp_umem_read_port #(
     end
   end
 
-  // Older heads of each column as a thermometer that saturates at LANES,
-  // merged as a tree. Bit k-1 of a node is set when at least k of its banks
-  // hold an older head.
+  // Older heads of each column, a count that saturates at LANES
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_lane
-    logic [NUM_BANKS-1:0][LANES-1:0] at_least;
+    logic [LANES-1:0] at_least;
 
-    always_comb begin
-      for (int other = 0; other < NUM_BANKS; other++) begin
-        at_least[other] = LANES'(older_head[bank][other]);
-      end
-      for (int span = 1; span < NUM_BANKS; span = span * 2) begin
-        for (int other = 0; other + span < NUM_BANKS; other = other + 2 * span) begin
-          logic [LANES-1:0] merged;
-          for (int level = 0; level < LANES; level++) begin
-            merged[level] = at_least[other][level] || at_least[other+span][level];
-            for (int left = 0; left < level; left++) begin
-              merged[level] = merged[level]
-                  || (at_least[other][left] && at_least[other+span][level-1-left]);
-            end
-          end
-          at_least[other] = merged;
-        end
-      end
-    end
-
-    assign holds_lane[bank] = !at_least[0][LANES-1];
-    assign head_lane[bank]  = LANE_W'($countones(at_least[0]));
+    assign at_least = LANES'(count_at_least(COUNT_LEAVES'(older_head[bank]), NUM_BANKS, LANES));
+    assign holds_lane[bank] = !at_least[LANES-1];
+    assign head_lane[bank] = LANE_W'($countones(at_least));
   end
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_side
