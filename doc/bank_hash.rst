@@ -212,6 +212,22 @@ The model puts the two misses down to the fetch queues. With 32 entries a
 bank, or three lanes a column, it finds no stall above 4 cycles in this
 sweep. The four-bank build has no stall above 3%.
 
+The offset sweep models a requester pattern that is harsher than any
+contraction the host plans give. Only the two fetch ports run, and each is
+offered a new block in every cycle, so each keeps up to its 32 tags of
+blocks in flight with nothing pacing it. Both walk along the row first,
+and operand B starts three words past a 32-word boundary. A planned
+contraction has the same block shapes and walks (a K-last operand as
+16-row blocks one word apart, an M-last operand as one-row blocks one pitch
+apart), but it differs in two ways. First, the planning model places every
+operand on a 16-word boundary (from word 0x0400, in 16-word steps), and its
+parts of a larger matrix start 16 words or a multiple of 128 rows further
+on, so no planned operand starts three words past a boundary. Second, the
+sequencer fetches a block only when a hold entry changes, at most one A and
+one B block a step, and no more than its fetch-ahead allows. The offset
+sweep therefore stays a test of the memory's worst case, and
+``umem_offset_sim`` stays listed as a known failure while it misses.
+
 At the top level every step of an output-stationary contraction fetches a
 new A and a new B block, A at word 0 and B at word 0x2000, and ``CONFLICT``
 is counted over the whole command (``make test-top_perf_stride``, 2,048
