@@ -233,12 +233,19 @@ register is dropped at the RAM.
 
 A vector request, read or write, passes the same buffer, so vector reads
 take one cycle more than the other read ports. A buffered vector write is
-presented to the banks as soon as the vector port has a free tag, so the
-write permission is the port's free-tag register and nothing of the
-dispatch register's progress reaches the bank arbitration in the same
-cycle. A read that is still in the dispatch register when the write is
-presented is older than the write, and its words are covered by the row
-check, so the write need not wait for the dispatch register to empty.
+presented to the banks once the vector port has a free tag and no older read
+is left in its dispatch register after that cycle. This write permission is
+a register, so nothing of the dispatch register's progress reaches the bank
+arbitration in the cycle it is made. The register is set for the next cycle
+when a tag will be free and the dispatch register will then be empty or
+finishing. For a read accepted in this cycle we cannot know yet whether it
+finishes in the next one, because that depends on the next cycle's grants,
+so it counts as finishing when each of its banks has room for its words
+after this cycle's pushes, with pops not counted. The write can therefore
+start a cycle later than the dispatch register would allow, never earlier.
+Alternating reads and writes therefore keep one access a cycle while the
+queues have room for each read's words.
+
 Each word of the write waits only while a vector read of the same bank row
 is still in the dispatch register or in the vector port's queue at that
 bank, so an in-place update reads every word before it writes it. The row
@@ -322,9 +329,9 @@ its pending words, the dispatch-done flag and the write permission into the
 bank arbitration, and on from the grants into a fetch queue's head register
 or the writeback buffer's count. It missed the clock by 24 ps with the unit
 alone and by 112 ps in the full-size run. Now every bank request of a
-writing port starts at a buffer register or at the vector port's tag flag,
-row check registers and queue heads, and the path from a grant into a
-buffer's count or a queue head is the same as before. The figures of this
+writing port starts at a buffer register, the vector port's write permission
+register or the registers of the row check, and the path from a grant into
+a buffer's count or a queue head is the same as before. The figures of this
 pipeline are in the README (``make synth SYNTH_TOPS=fnp_umem``).
 
 Distribution networks
