@@ -138,32 +138,54 @@ module fnp_umem #(
   logic [NUM_FETCH-1:0] gen_ready;
   logic [NUM_FETCH-1:0][BLOCK_WORDS_P-1:0][UMEM_ADDR_W-1:0] gen_addr;
 
-  // Write buffers
-  localparam int WB_BUFFER_W = WB_WORDS_P * (UMEM_ADDR_W + 1 + UMEM_WORD_W);
-  localparam int DW_BUFFER_W = DMA_PORT_WORDS * (UMEM_ADDR_W + 1 + UMEM_WORD_W);
-  localparam int VP_BUFFER_W = 1 + VPU_PORT_WORDS * (UMEM_ADDR_W + 1 + UMEM_WORD_W);
+  // Write buffers, each word with its bank
+  typedef logic [BANK_W-1:0] bank_t;
 
+  localparam int WB_BUFFER_W = WB_WORDS_P * (UMEM_ADDR_W + BANK_W + 1 + UMEM_WORD_W);
+  localparam int DW_BUFFER_W = DMA_PORT_WORDS * (UMEM_ADDR_W + BANK_W + 1 + UMEM_WORD_W);
+  localparam int VP_BUFFER_W = 1 + VPU_PORT_WORDS * (UMEM_ADDR_W + BANK_W + 1 + UMEM_WORD_W);
+
+  bank_t [WB_WORDS_P-1:0] wb_bank;
   logic wb_out_valid;
   logic wb_buffer_ready;
   logic [WB_BUFFER_W-1:0] wb_out;
   logic [WB_WORDS_P-1:0][UMEM_ADDR_W-1:0] wb_buffer_addr;
+  bank_t [WB_WORDS_P-1:0] wb_buffer_bank;
   logic [WB_WORDS_P-1:0] wb_buffer_en;
   logic [WB_WORDS_P-1:0][UMEM_WORD_W-1:0] wb_buffer_data;
 
+  bank_t [DMA_PORT_WORDS-1:0] dw_bank;
   logic dw_buffer_valid;
   logic dw_buffer_ready;
   logic [DW_BUFFER_W-1:0] dw_buffer;
   logic [DMA_PORT_WORDS-1:0][UMEM_ADDR_W-1:0] dw_buffer_addr;
+  bank_t [DMA_PORT_WORDS-1:0] dw_buffer_bank;
   logic [DMA_PORT_WORDS-1:0] dw_buffer_en;
   logic [DMA_PORT_WORDS-1:0][UMEM_WORD_W-1:0] dw_buffer_data;
 
+  bank_t [VPU_PORT_WORDS-1:0] vp_bank;
   logic vp_buffer_valid;
   logic vp_buffer_ready;
   logic [VP_BUFFER_W-1:0] vp_buffer;
   logic vp_buffer_write;
   logic [VPU_PORT_WORDS-1:0][UMEM_ADDR_W-1:0] vp_buffer_addr;
+  bank_t [VPU_PORT_WORDS-1:0] vp_buffer_bank;
   logic [VPU_PORT_WORDS-1:0] vp_buffer_en;
   logic [VPU_PORT_WORDS-1:0][UMEM_WORD_W-1:0] vp_buffer_data;
+
+  // Bank map of the written words, ahead of the buffers so that a buffered
+  // request reaches the bank arbitration without the hash
+  always_comb begin
+    for (int word = 0; word < WB_WORDS_P; word++) begin
+      wb_bank[word] = bank_t'(fnp_umem_pkg::bank_of(i_wb_addr[word], BANK_W, ROW_W));
+    end
+    for (int word = 0; word < DMA_PORT_WORDS; word++) begin
+      dw_bank[word] = bank_t'(fnp_umem_pkg::bank_of(i_dw_addr[word], BANK_W, ROW_W));
+    end
+    for (int word = 0; word < VPU_PORT_WORDS; word++) begin
+      vp_bank[word] = bank_t'(fnp_umem_pkg::bank_of(i_vp_addr[word], BANK_W, ROW_W));
+    end
+  end
 
   // Reuse of the previous block, off after any write
   localparam int BLOCK_IDX_W = (BLOCK_WORDS_P > 1) ? $clog2(BLOCK_WORDS_P) : 1;
@@ -251,6 +273,7 @@ module fnp_umem #(
         .o_write_allowed(fetch_write_allowed_unused[fetch]),
         .i_write_accept (1'b0),
         .i_write_addr   ('0),
+        .i_write_bank   ('0),
         .o_write_hold   (fetch_write_hold_unused[fetch]),
         .o_data_valid   (fetch_block_valid[fetch]),
         .o_data         (fetch_block[fetch]),
@@ -284,14 +307,14 @@ module fnp_umem #(
       .i_rst_n(i_rst_n),
       .i_valid(i_wb_valid),
       .o_ready(o_wb_ready),
-      .i_data ({i_wb_addr, i_wb_en, i_wb_data}),
+      .i_data ({i_wb_addr, wb_bank, i_wb_en, i_wb_data}),
       .o_valid(wb_out_valid),
       .i_ready(wb_buffer_ready),
       .o_data (wb_out),
       .o_count(wb_buffer_count)
   );
 
-  assign {wb_buffer_addr, wb_buffer_en, wb_buffer_data} = wb_out;
+  assign {wb_buffer_addr, wb_buffer_bank, wb_buffer_en, wb_buffer_data} = wb_out;
 
   fnp_umem_write_port #(
       .NUM_BANKS (NUM_BANKS),
@@ -303,6 +326,7 @@ module fnp_umem #(
       .i_valid     (wb_out_valid),
       .o_ready     (wb_buffer_ready),
       .i_addr      (wb_buffer_addr),
+      .i_bank      (wb_buffer_bank),
       .i_en        (wb_buffer_en),
       .i_data      (wb_buffer_data),
       .o_done      (o_wb_done),
@@ -338,6 +362,7 @@ module fnp_umem #(
       .o_write_allowed(dr_write_allowed_unused),
       .i_write_accept (1'b0),
       .i_write_addr   ('0),
+      .i_write_bank   ('0),
       .o_write_hold   (dr_write_hold_unused),
       .o_data_valid   (o_dr_data_valid),
       .o_data         (o_dr_data),
@@ -369,14 +394,14 @@ module fnp_umem #(
       .i_rst_n(i_rst_n),
       .i_valid(i_dw_valid),
       .o_ready(o_dw_ready),
-      .i_data ({i_dw_addr, i_dw_en, i_dw_data}),
+      .i_data ({i_dw_addr, dw_bank, i_dw_en, i_dw_data}),
       .o_valid(dw_buffer_valid),
       .i_ready(dw_buffer_ready),
       .o_data (dw_buffer),
       .o_count(dw_buffer_count)
   );
 
-  assign {dw_buffer_addr, dw_buffer_en, dw_buffer_data} = dw_buffer;
+  assign {dw_buffer_addr, dw_buffer_bank, dw_buffer_en, dw_buffer_data} = dw_buffer;
 
   fnp_umem_write_port #(
       .NUM_BANKS (NUM_BANKS),
@@ -388,6 +413,7 @@ module fnp_umem #(
       .i_valid     (dw_buffer_valid),
       .o_ready     (dw_buffer_ready),
       .i_addr      (dw_buffer_addr),
+      .i_bank      (dw_buffer_bank),
       .i_en        (dw_buffer_en),
       .i_data      (dw_buffer_data),
       .o_done      (o_dw_done),
@@ -416,14 +442,14 @@ module fnp_umem #(
       .i_rst_n(i_rst_n),
       .i_valid(i_vp_valid),
       .o_ready(o_vp_ready),
-      .i_data ({i_vp_write, i_vp_addr, i_vp_en, i_vp_data}),
+      .i_data ({i_vp_write, i_vp_addr, vp_bank, i_vp_en, i_vp_data}),
       .o_valid(vp_buffer_valid),
       .i_ready(vp_buffer_ready),
       .o_data (vp_buffer),
       .o_count(vp_buffer_count)
   );
 
-  assign {vp_buffer_write, vp_buffer_addr, vp_buffer_en, vp_buffer_data} = vp_buffer;
+  assign {vp_buffer_write, vp_buffer_addr, vp_buffer_bank, vp_buffer_en, vp_buffer_data} = vp_buffer;
 
   assign vp_read_valid = vp_buffer_valid && !vp_buffer_write;
   assign vp_write_valid = vp_buffer_valid && vp_buffer_write && vp_write_allowed;
@@ -450,6 +476,7 @@ module fnp_umem #(
       .o_write_allowed(vp_write_allowed),
       .i_write_accept (vp_write_ready),
       .i_write_addr   (vp_buffer_addr),
+      .i_write_bank   (vp_buffer_bank),
       .o_write_hold   (vp_write_hold),
       .o_data_valid   (o_vp_data_valid),
       .o_data         (o_vp_data),
@@ -474,6 +501,7 @@ module fnp_umem #(
       .i_valid     (vp_write_valid),
       .o_ready     (vp_write_ready),
       .i_addr      (vp_buffer_addr),
+      .i_bank      (vp_buffer_bank),
       .i_en        (vp_buffer_en),
       .i_data      (vp_buffer_data),
       .o_done      (vp_write_done_unused),

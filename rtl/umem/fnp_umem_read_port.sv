@@ -19,6 +19,7 @@ module fnp_umem_read_port #(
     parameter bit HAS_WRITE = 1'b0,
     parameter bit HAS_REUSE = 1'b0,
     parameter bit INPUT_SKID = 1'b0,
+    parameter int BANK_W = $clog2(NUM_BANKS),
     parameter int TAG_W = $clog2(TAGS),
     parameter int ROW_W = $clog2(BANK_WORDS),
     parameter int WORD_IDX_W = (WORDS > 1) ? $clog2(WORDS) : 1
@@ -39,6 +40,7 @@ module fnp_umem_read_port #(
     output logic                                       o_write_allowed,
     input  logic                                       i_write_accept,
     input  logic [WORDS-1:0][fnp_pkg::UMEM_ADDR_W-1:0] i_write_addr,
+    input  logic [WORDS-1:0][              BANK_W-1:0] i_write_bank,
     output logic [WORDS-1:0]                           o_write_hold,
 
     // Completions in acceptance order
@@ -59,7 +61,6 @@ module fnp_umem_read_port #(
 
   import fnp_pkg::*;
 
-  localparam int BANK_W = $clog2(NUM_BANKS);
   localparam int LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
   localparam int ENTRY_W = ROW_W + TAG_W + WORD_IDX_W;
   localparam int COUNT_W = $clog2(QUEUE_DEPTH) + 1;
@@ -98,6 +99,7 @@ module fnp_umem_read_port #(
   logic reuse;
   logic [WORDS-1:0] reused;
   logic [WORDS-1:0] fetched;
+  bank_t [WORDS-1:0] source_bank;
   logic skid_held;
 
   // Dispatch register
@@ -174,7 +176,6 @@ module fnp_umem_read_port #(
   // The dispatch register takes the skid register first, then the input
   assign take = tag_free_r && (!dispatch_valid_r || dispatch_done);
   assign accept = source_valid && take;
-  assign o_write_allowed = HAS_WRITE && take;
 
   if (INPUT_SKID) begin : g_skid
     logic skid_valid_r;
@@ -230,7 +231,7 @@ module fnp_umem_read_port #(
   // k of the bits are set. The place of a pending word and the lane of a
   // queue head both use it.
   localparam int COUNT_LEAVES = (WORDS > NUM_BANKS) ? WORDS : NUM_BANKS;
-  localparam int COUNT_LEVELS = (WAYS > LANES) ? WAYS : LANES;
+  localparam int COUNT_LEVELS = (WAYS + 1 > LANES) ? WAYS + 1 : LANES;
 
   function automatic logic [COUNT_LEVELS-1:0] count_at_least(input logic [COUNT_LEAVES-1:0] bits,
                                                              input int leaves, input int levels);
@@ -315,11 +316,15 @@ module fnp_umem_read_port #(
     end
   end
 
+  for (genvar word = 0; word < WORDS; word++) begin : g_source_bank
+    assign source_bank[word] = bank_t'(fnp_umem_pkg::bank_of(source_addr[word], BANK_W, ROW_W));
+  end
+
   always_ff @(posedge i_clk) begin
     if (accept) begin
       dispatch_tag_r <= alloc_ptr_r[TAG_W-1:0];
       for (int word = 0; word < WORDS; word++) begin
-        dispatch_bank_r[word] <= bank_t'(fnp_umem_pkg::bank_of(source_addr[word], BANK_W, ROW_W));
+        dispatch_bank_r[word] <= source_bank[word];
         dispatch_row_r[word]  <= row_t'(source_addr[word] >> BANK_W);
       end
     end
@@ -427,11 +432,57 @@ module fnp_umem_read_port #(
 
   assign o_bank_queued = head_valid;
 
+  // Write permission. A write is presented once a tag is free and no older
+  // read is left in the dispatch register after that cycle. The permission
+  // is a register, so the dispatch register's progress never reaches the
+  // bank arbitration in the cycle it is made. A read accepted in this cycle
+  // counts as finishing in the next one when each of its banks has room for
+  // its words after this cycle's pushes, pops not counted, so the permission
+  // can come a cycle later than the dispatch register allows, never earlier.
+  if (HAS_WRITE) begin : g_write_allowed
+    logic [NUM_BANKS-1:0] source_fits;
+    logic dispatch_clear_nxt;
+    logic write_allowed_r;
+
+    always_comb begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        logic [WORDS-1:0] here;
+        logic [COUNT_LEVELS-1:0] at_least;
+        int room;
+        for (int word = 0; word < WORDS; word++) begin
+          here[word] = fetched[word] && source_bank[word] == bank_t'(bank);
+        end
+        at_least = count_at_least(COUNT_LEAVES'(here), WORDS, WAYS + 1);
+        room = int'(queue_free[bank]) - $countones(push_ways[bank]);
+        source_fits[bank] = 1'b1;
+        for (int words = 1; words <= WAYS + 1; words++) begin
+          if (at_least[words-1] && (words > WAYS || words > room)) begin
+            source_fits[bank] = 1'b0;
+          end
+        end
+      end
+    end
+
+    assign dispatch_clear_nxt = accept ? source_fits == '1 : !dispatch_valid_r || dispatch_done;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        write_allowed_r <= 1'b1;
+      end else begin
+        write_allowed_r <= outstanding_nxt != (TAG_W + 1)'(TAGS) && dispatch_clear_nxt;
+      end
+    end
+
+    assign o_write_allowed = write_allowed_r;
+  end else begin : g_no_write_allowed
+    assign o_write_allowed = 1'b0;
+  end
+
   // Row check of the writes. A write word waits for a read of the same bank
   // row that is still in the dispatch register or in a queue, so an
   // in-place update reads every word before it writes it. Words pushed in
-  // this cycle are still pending here, which lets a write start while the
-  // dispatch register finishes. Reads of other rows do not hold a write.
+  // this cycle are still pending here. Reads of other rows do not hold a
+  // write.
   if (HAS_WRITE) begin : g_write_hold
     for (genvar word = 0; word < WORDS; word++) begin : g_word
       bank_t write_bank;
@@ -439,7 +490,7 @@ module fnp_umem_read_port #(
       logic [NUM_BANKS-1:0] queued_hit;
       logic [WORDS-1:0] pending_hit;
 
-      assign write_bank = bank_t'(fnp_umem_pkg::bank_of(i_write_addr[word], BANK_W, ROW_W));
+      assign write_bank = i_write_bank[word];
       assign write_row  = row_t'(i_write_addr[word] >> BANK_W);
 
       always_comb begin
@@ -461,7 +512,7 @@ module fnp_umem_read_port #(
     end
   end else begin : g_no_write_hold
     logic unused_write_hold;
-    assign unused_write_hold = ^{i_write_addr, entry_valid, entry};
+    assign unused_write_hold = ^{i_write_addr, i_write_bank, entry_valid, entry};
     assign o_write_hold = '0;
   end
 
@@ -536,6 +587,11 @@ module fnp_umem_read_port #(
   a_one_kind_a_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(accept && i_write_accept))
   else $error("fnp_umem_read_port: read and write accepted together");
+
+  a_write_allowed_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_write_allowed |-> tag_free_r && (!dispatch_valid_r || dispatch_done))
+  else $error("fnp_umem_read_port: write allowed while the dispatch register still holds words");
 
   a_write_when_allowed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write_accept |-> o_write_allowed)

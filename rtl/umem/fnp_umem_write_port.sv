@@ -1,8 +1,9 @@
 // Write requester of the unified memory, without a queue
 //
-// The words of the presented request go straight to their banks, the
-// lowest-numbered word not yet granted first in each bank, and each bank
-// takes the data from the request inputs in the cycle it grants the word.
+// The words of the presented request go straight to the banks that the
+// request brings along, the lowest-numbered word not yet granted first in
+// each bank, and each bank takes the data from the request inputs in the
+// cycle it grants the word.
 // The request is accepted in the cycle in which its last enabled word is
 // granted, and done follows two cycles later, when every word is in its RAM.
 module fnp_umem_write_port #(
@@ -19,6 +20,7 @@ module fnp_umem_write_port #(
     input  logic                                       i_valid,
     output logic                                       o_ready,
     input  logic [WORDS-1:0][fnp_pkg::UMEM_ADDR_W-1:0] i_addr,
+    input  logic [WORDS-1:0][              BANK_W-1:0] i_bank,
     input  logic [WORDS-1:0]                           i_en,
     input  logic [WORDS-1:0][fnp_pkg::UMEM_WORD_W-1:0] i_data,
     output logic                                       o_done,
@@ -50,9 +52,9 @@ module fnp_umem_write_port #(
   logic accept;
   logic [DONE_DELAY-1:0] done_r;
 
-  // Bank map
+  // Banks come with the request, computed where it entered its buffer
   for (genvar word = 0; word < WORDS; word++) begin : g_map
-    assign bank[word] = bank_t'(fnp_umem_pkg::bank_of(i_addr[word], BANK_W, ROW_W));
+    assign bank[word] = i_bank[word];
     assign row[word]  = row_t'(i_addr[word] >> BANK_W);
   end
 
@@ -130,6 +132,16 @@ module fnp_umem_write_port #(
       {i_addr, i_en, i_data}
   ))
   else $error("fnp_umem_write_port: request changed after some of its words were granted");
+
+  for (genvar word = 0; word < WORDS; word++) begin : g_bank_check
+    a_bank_of_address :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_valid && i_en[word] |-> i_bank[word] == bank_t'(fnp_umem_pkg::bank_of(
+        i_addr[word], BANK_W, ROW_W
+    )))
+    else
+      $error("fnp_umem_write_port: word %0d carries bank %0d for its address", word, i_bank[word]);
+  end
 
   a_grant_needs_candidate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_bank_grant & ~o_bank_req) == '0)
