@@ -197,6 +197,32 @@ module tb_fnp_umem #(
       .i_complete(vp_data_valid || vp_done)
   );
 
+  // The write-port proof's bound: a writeback or DMA write request at the
+  // head of its buffer is taken within six cycles a word
+  int wb_port_wait;
+  int dw_port_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !u_dut.wb_out_valid || u_dut.wb_buffer_ready) begin
+      wb_port_wait <= 0;
+    end else begin
+      wb_port_wait <= wb_port_wait + 1;
+    end
+    if (!rst_n || !u_dut.dw_buffer_valid || u_dut.dw_buffer_ready) begin
+      dw_port_wait <= 0;
+    end else begin
+      dw_port_wait <= dw_port_wait + 1;
+    end
+  end
+
+  a_wb_port_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_port_wait < WBW * NUM_PORTS)
+  else $error("writeback request waited %0d cycles at its port", wb_port_wait);
+
+  a_dw_port_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) dw_port_wait < DW * NUM_PORTS)
+  else $error("DMA write request waited %0d cycles at its port", dw_port_wait);
+
   initial clk = 1'b0;
   always #1 clk = !clk;
 

@@ -1,26 +1,34 @@
-# Request accounting with two banks, a bounded proof of 23 cycles from reset.
-# Every property holds in every cycle up to the depth, so within it no
-# request is lost and none completes twice. A fetch request waits at most 16
-# cycles (one word, six requesters, ten cycles of pipeline), so a longer wait
-# of a request accepted in the first six cycles after reset shows up. The
-# writeback and DMA bounds (22 cycles) and the vector bound (58 cycles) lie
-# beyond the depth, and the unit testbench checks them with the same module.
-# Each further cycle of depth takes about 1.6 times as long as the one before.
-# The assembly RAMs hold only read data, which no property reads, so they are
-# left as black boxes with free outputs.
+# Request accounting of the whole unit with two banks, bounded at 23 cycles,
+# and the wait bounds of its parts without a bound. The README beside this
+# file gives the depth's reasons and how the parts' bounds combine.
 [tasks]
-bmc
+accounting
+bank
+write_2
+write_8
 
 [options]
-bmc: mode bmc
-bmc: depth 23
+accounting: mode bmc
+accounting: depth 23
+bank: mode prove
+write_2: mode prove
+write_8: mode prove
 
 [engines]
-bmc: abc bmc3
+accounting: abc bmc3
+bank: abc pdr
+write_2: abc pdr
+write_8: abc pdr
 
 [script]
-read_slang -DSYNTHESIS -DFNP_RAM_GENERIC --blackboxed-module fnp_ram_1r1w --top fnp_umem_formal fnp_pkg.sv fnp_fifo.sv fnp_rr_arb.sv fnp_ram_sp.sv fnp_ram_1r1w.sv fnp_umem_pkg.sv fnp_umem_queue.sv fnp_umem_bank.sv fnp_umem_assembly.sv fnp_umem_read_port.sv fnp_umem_write_port.sv fnp_umem_fetch_gen.sv fnp_umem.sv fnp_umem_check.sv fnp_umem_formal.sv
-prep -top fnp_umem_formal
+accounting: read_slang -DSYNTHESIS -DFNP_RAM_GENERIC --blackboxed-module fnp_ram_1r1w --top fnp_umem_formal fnp_pkg.sv fnp_fifo.sv fnp_rr_arb.sv fnp_ram_sp.sv fnp_ram_1r1w.sv fnp_umem_pkg.sv fnp_umem_queue.sv fnp_umem_bank.sv fnp_umem_assembly.sv fnp_umem_read_port.sv fnp_umem_write_port.sv fnp_umem_fetch_gen.sv fnp_umem.sv fnp_umem_check.sv fnp_umem_formal.sv
+accounting: prep -top fnp_umem_formal
+bank: read_slang -DSYNTHESIS -DFNP_RAM_GENERIC --top fnp_umem_bank_formal fnp_rr_arb.sv fnp_ram_sp.sv fnp_umem_bank.sv fnp_umem_bank_formal.sv
+bank: prep -top fnp_umem_bank_formal
+write_2: read_slang -DSYNTHESIS -G WORDS=2 --top fnp_umem_write_formal fnp_pkg.sv fnp_umem_pkg.sv fnp_umem_write_port.sv fnp_umem_write_formal.sv
+write_8: read_slang -DSYNTHESIS -G WORDS=8 --top fnp_umem_write_formal fnp_pkg.sv fnp_umem_pkg.sv fnp_umem_write_port.sv fnp_umem_write_formal.sv
+write_2: prep -top fnp_umem_write_formal
+write_8: prep -top fnp_umem_write_formal
 
 [files]
 ../../../rtl/common/fnp_pkg.sv
@@ -38,3 +46,5 @@ prep -top fnp_umem_formal
 ../../../rtl/umem/fnp_umem.sv
 fnp_umem_check.sv
 fnp_umem_formal.sv
+fnp_umem_bank_formal.sv
+fnp_umem_write_formal.sv
