@@ -12,7 +12,10 @@ reviewed after their RTL was written (rows 38 to 44). The re-pipelining of
 the vector unit, the accumulation memory and the unified memory for the
 clock, the sequencer's idle-start floor and the abort of the distribution
 networks and fetch ports were reviewed before their RTL was taken in
-(rows 45 to 51). Each row below is a fault that was shown with a concrete
+(rows 45 to 51). The registered write permission of the unified memory's
+vector port and the write banks stored in the buffers were reviewed before
+their RTL, and the review showed no fault. Row 52 is a fault of that plan's
+first version that the unit test found. Each row below is a fault that was shown with a concrete
 case, the fix now in the specification (for rows 27 to 37, in the plan of
 the architecture document's section "Engine tiling"), and
 the test or run that covers it. Tests of parts of the engine tiling that are
@@ -284,3 +287,8 @@ listed in the known issues of the README.
      - medium
      - The unified memory raises ``o_fetch_idle`` once neither fetch port holds a request, a tag or an outgoing block, and the sequencer's abort waits for it beside the accumulation memory's quiet flag.
      - Assertion ``a_no_block_after_fetch_idle`` in the unified memory (a copy without the outstanding-tag term fails ``umem4_sim`` with it), ``umem_sim``, ``umem4_sim``, ``top_abort_traffic``, ``top_vector_abort``, ``top_abort_rerun``. A top-level case that clears ABORT at once while a fetch block is held back by bank conflicts is planned.
+   * - 52
+     - A vector write presented as soon as a tag is free, while full bank queues still hold older reads in the dispatch register, waits behind those reads once they reach their queue heads, and the vector write port's bound of ``6 * WORDS + 8`` cycles from presentation fails (57 cycles in the four-bank unit test).
+     - medium
+     - The write permission is a register, set for the next cycle when a tag will be free and the dispatch register will be empty or finishing. A read accepted in the same cycle counts as finishing when its words fit the queue room left after this cycle's pushes, pops not counted, so a write is never presented earlier than the old rule allowed.
+     - ``umem4_sim`` (``a_request_bound`` of the vector write port, which the first version failed), ``umem_sim`` (vector rate 1.000 a cycle), assertion ``a_write_allowed_exact`` of the read port, ``top_perf_vector_adamw``, ``top_perf_vector_quant``
