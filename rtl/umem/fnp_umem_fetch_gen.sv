@@ -81,8 +81,33 @@ module fnp_umem_fetch_gen #(
 
   // A build with fewer words a block than rows requested falls back to one
   // word a row
+  function automatic logic [ROWS_LOG2_W-1:0] shift_of(input logic [ROWS_LOG2_W-1:0] rows);
+    logic [ROWS_LOG2_W-1:0] clamped;
+    clamped = (int'(rows) > BLOCK_LOG2) ? ROWS_LOG2_W'(BLOCK_LOG2) : rows;
+    return ROWS_LOG2_W'(BLOCK_LOG2) - clamped;
+  endfunction
+
   assign rows_log2 = (int'(req_r.rows_log2) > BLOCK_LOG2) ? ROWS_LOG2_W'(BLOCK_LOG2) : req_r.rows_log2;
-  assign row_shift = ROWS_LOG2_W'(BLOCK_LOG2) - rows_log2;
+  assign row_shift = shift_of(req_r.rows_log2);
+
+  // Row shift of the stage, one-hot, one copy a word. The shift is decoded
+  // as the request enters the stage, so each word's address adder starts
+  // from flops of its own instead of a row-count decode that fans out to
+  // every word.
+  logic [BLOCK_WORDS_P-1:0][BLOCK_LOG2:0] word_shift_r;
+  logic [ROWS_LOG2_W-1:0] next_shift;
+
+  assign next_shift = shift_of(skid_valid_r ? skid_req_r.rows_log2 : i_req.rows_log2);
+
+  always_ff @(posedge i_clk) begin
+    if (stage_free && (skid_valid_r || accept)) begin
+      for (int copy = 0; copy < BLOCK_WORDS_P; copy++) begin
+        for (int shift = 0; shift <= BLOCK_LOG2; shift++) begin
+          word_shift_r[copy][shift] <= int'(next_shift) == shift;
+        end
+      end
+    end
+  end
 
   // Word w is column w mod (words a row) of row w / (words a row)
   always_comb begin
@@ -91,8 +116,14 @@ module fnp_umem_fetch_gen #(
       logic [WORD_IDX_W-1:0] row_index;
       logic [WORD_IDX_W-1:0] column;
       word_index = WORD_IDX_W'(word);
-      row_index = word_index >> row_shift;
-      column = word_index & ~(row_index << row_shift);
+      row_index = '0;
+      column = '0;
+      for (int shift = 0; shift <= BLOCK_LOG2; shift++) begin
+        if (word_shift_r[word][shift]) begin
+          row_index = row_index | (word_index >> shift);
+          column = column | (word_index & WORD_IDX_W'((1 << shift) - 1));
+        end
+      end
       o_addr[word] = req_r.addr + UMEM_ADDR_W'(row_index) * req_r.stride + UMEM_ADDR_W'(column);
     end
   end
@@ -140,6 +171,11 @@ module fnp_umem_fetch_gen #(
       o_addr
   ))
   else $error("fnp_umem_fetch_gen: block addresses changed before they were taken");
+
+  a_word_shift :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid |-> word_shift_r[0] == (BLOCK_LOG2 + 1)'(1 << row_shift))
+  else $error("fnp_umem_fetch_gen: decoded row shift differs from the request");
 
   a_no_reuse_in_abort :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort || $past(i_abort) |-> !o_reuse)
