@@ -1,6 +1,8 @@
 # Request accounting of the whole unit with two banks, bounded at 23 cycles,
 # and the wait bounds of its parts without a bound. The README beside this
-# file gives the depth's reasons and how the parts' bounds combine.
+# file gives the depth's reasons and how the parts' bounds combine. The
+# accounting design is cut to the cone of the assertions and assumptions bit
+# by bit before the solver starts, which about halves its time.
 [tasks]
 accounting
 bank
@@ -23,6 +25,15 @@ write_8: abc pdr
 [script]
 accounting: read_slang -DSYNTHESIS -DFNP_RAM_GENERIC --blackboxed-module fnp_ram_1r1w --top fnp_umem_formal fnp_pkg.sv fnp_fifo.sv fnp_rr_arb.sv fnp_ram_sp.sv fnp_ram_1r1w.sv fnp_umem_pkg.sv fnp_umem_queue.sv fnp_umem_bank.sv fnp_umem_assembly.sv fnp_umem_read_port.sv fnp_umem_write_port.sv fnp_umem_fetch_gen.sv fnp_umem.sv fnp_umem_check.sv fnp_umem_formal.sv
 accounting: prep -top fnp_umem_formal
+accounting: flatten
+accounting: memory_map
+accounting: opt -fast
+accounting: splitcells
+accounting: splitnets
+accounting: select -set cone t:$check %ci*
+accounting: delete t:* @cone %d
+accounting: opt -fast
+accounting: opt_clean -purge
 bank: read_slang -DSYNTHESIS -DFNP_RAM_GENERIC --top fnp_umem_bank_formal fnp_rr_arb.sv fnp_ram_sp.sv fnp_umem_bank.sv fnp_umem_bank_formal.sv
 bank: prep -top fnp_umem_bank_formal
 write_2: read_slang -DSYNTHESIS -G WORDS=2 --top fnp_umem_write_formal fnp_pkg.sv fnp_umem_pkg.sv fnp_umem_write_port.sv fnp_umem_write_formal.sv
