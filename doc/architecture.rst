@@ -331,8 +331,12 @@ or the writeback buffer's count. It missed the clock by 24 ps with the unit
 alone and by 112 ps in the full-size run. Now every bank request of a
 writing port starts at a buffer register, the vector port's write permission
 register or the registers of the row check, and the path from a grant into
-a buffer's count or a queue head is the same as before. The figures of this
-pipeline are in the README (``make synth SYNTH_TOPS=fnp_umem``).
+a buffer's count or a queue head is the same as before. The next path then
+ran from the fetch stage's row count through the decode of each word's row
+and column and the address adders into a fetch port's dispatch register, so
+the fetch stage now decodes the row shift as a request enters it, into
+one-hot flops of its own for every word. The figures of this pipeline are
+in the README (``make synth SYNTH_TOPS=fnp_umem``).
 
 Distribution networks
 ---------------------
