@@ -311,7 +311,7 @@ busy as the banks, and the model stalls several times as often.
 The request queues held 131,072 bits of fetch data at full size, which with
 their multiplexers made the unit about 1.67 million cells. The unit now keeps
 about 20,000 bits of addresses and tags in its fetch queues and synthesizes
-to 645,756 cells, 57,353 of them registers (``make synth
+to 639,763 cells, 57,445 of them registers (``make synth
 SYNTH_TOPS=fnp_umem``), which misses the aim of well under 500,000. About a
 fifth of the cells are the multiplexers that bring a bank's word to an
 assembly lane (64 lanes of 128 bits, each choosing among 32 banks), and about
@@ -335,8 +335,10 @@ a buffer's count or a queue head is the same as before. The next path then
 ran from the fetch stage's row count through the decode of each word's row
 and column and the address adders into a fetch port's dispatch register, so
 the fetch stage now decodes the row shift as a request enters it, into
-one-hot flops of its own for every word. The figures of this pipeline are
-in the README (``make synth SYNTH_TOPS=fnp_umem``).
+one-hot flops of its own for every word. The unit alone now meets the clock
+by 29 ps on the path report and by 8 ps on the layout estimate, where the
+latest path runs from the vector buffer through the bank arbitration into
+the DMA write buffer's count (``make synth SYNTH_TOPS=fnp_umem``).
 
 Distribution networks
 ---------------------
