@@ -136,8 +136,8 @@ figures.
 | DMA read and write bandwidth at 250-cycle latency, concurrent | 29.6 and 31.9 B a cycle | 30.8 and 32 B a cycle (plan budget) | `make test-dma_bandwidth_sim` |
 | DMA-caused compute stalls, 1.125 MiB streamed through ping-pong halves, 250-cycle latency with random backpressure | 4.18% | at most 5% | `make test-top_perf_stream` |
 | Abort with 16 reads and 8 writes outstanding until quiet | 371 cycles | within 2,000 | `make test-dma_abort_sim` |
-| Full-size synthesis in one run at 2.78 ns, slow corner, units kept apart | 4,618,911 cells, 1,244 s, 15.8 GB; worst setup -129 ps in the vector unit (a divider digit stage), unified memory -112 ps (from the vector port's dispatch register through its write permission and the bank arbitration into the writeback buffer count); accumulation memory +67 ps, engine +88 ps, sequencer +216 ps, reduction network +288 ps, DMA +306 ps, networks +717 ps, register block +981 ps; the layout estimate misses by 22 ps. With the unified memory's submodules also kept apart the unified memory misses by 790 ps across a submodule boundary | no negative slack | `make synth` |
-| Unified memory alone | 645,756 cells; meets the clock by 5 ps on the layout estimate, -24 ps on the path report (from the vector port's dispatch register through its write permission and the bank arbitration into a fetch queue head) | well under 500,000 cells (plan aim), no negative slack | `make synth SYNTH_TOPS=fnp_umem` |
+| Full-size synthesis in one run at 2.78 ns, slow corner, units kept apart (the tree before the unified memory's registered vector write permission and stored write banks) | 4,618,911 cells, 1,244 s, 15.8 GB; worst setup -129 ps in the vector unit (a divider digit stage), unified memory -112 ps (from the vector port's dispatch register through its write permission and the bank arbitration into the writeback buffer count); accumulation memory +67 ps, engine +88 ps, sequencer +216 ps, reduction network +288 ps, DMA +306 ps, networks +717 ps, register block +981 ps; the layout estimate misses by 22 ps. With the unified memory's submodules also kept apart the unified memory misses by 790 ps across a submodule boundary | no negative slack | `make synth` |
+| Unified memory alone | 639,763 cells (57,445 registers); meets the clock by 29 ps on the path report (from the fetch stage's request register into a fetch port's dispatch register) and by 8 ps on the layout estimate (from the vector buffer through the bank arbitration into the DMA write buffer's count) | well under 500,000 cells (plan aim), no negative slack | `make synth SYNTH_TOPS=fnp_umem` |
 | Other units, each alone, after the re-pipelining | accumulation memory 366,360 cells, +110 ps (layout estimate +7 ps); DMA 56,424 cells, +359 ps (+171 ps); sequencer 102,274 cells, +92 ps (+56 ps); engine 71,025 cells, +207 ps (+213 ps); reduction network 536,039 cells, +239 ps (+124 ps); one distribution network 63,514 cells, +949 ps (+816 ps) | no negative slack | `make synth SYNTH_TOPS=fnp_acc`, `fnp_dma`, `fnp_cmd`, `fnp_ce`, `fnp_rnet`, `fnp_dnet` |
 | Vector unit alone | 524,042 cells; +5.6 ps on the path report (FMA alignment), +188 ps on the layout estimate; with its submodules kept apart -389 ps (group-maximum tree and schedule decode) | no negative slack | `make synth SYNTH_TOPS=fnp_vpu` |
 | Layout of the four-engine build with eight vector lanes (`NUM_ENGINES=4`, `VPU_LANES=8`), units kept as modules | not measured on this tree: the 788,741-cell run reached global placement (4.6 GB peak) and was stopped there, an estimated 4 to 6 hours short of the end; the last complete layout, of the RTL before the unified-memory and vector-unit work (563,780 cells), routed every net with 0 router DRC violations, WC setup +298 ps and hold +41 ps, BC setup +1,111 ps and hold -54.9 ps at about ten output ports | every net routed, no DRC, no negative slack | `make pnr` |
@@ -159,7 +159,7 @@ tests and the longest took 1,609 s:
 | `dnet_route` | unbounded, 16 lanes, every pattern including band and grid | 149 s |
 | `rnet_lanes` | bounded, 20 cycles, every legal group position and PAIR | 140 s |
 | `acc_requests` | bounded, 19 cycles | 198 s |
-| `umem_requests` | bounded, 23 cycles, two banks | 1,609 s |
+| `umem_requests` | accounting bounded, 23 cycles, two banks; the bank's and the write ports' wait bounds unbounded | 1,897 s (accounting 1,894 s, write ports 702 s and 10 s, bank 8 s; `make JOBS=2 formal-umem_requests` beside other jobs on a shared machine, not in CI) |
 | `vpu_port` | bounded, 25 cycles, 8 lanes | 577 s |
 | `vpu_load` | bounded, 11 cycles, 4 slots | 14 s |
 
@@ -190,15 +190,18 @@ Other open points:
 - Timing: the full-size run still has negative setup slack at the slow
   corner on the path report, in two units. In the vector unit (-129 ps) a
   divider digit stage misses, where the unit alone meets the clock by
-  5.6 ps. In the unified memory (-112 ps) the path runs from the vector
+  5.6 ps. In the unified memory (-112 ps) the path ran from the vector
   port's dispatch register through its write permission and the bank
-  arbitration into the writeback buffer's count, the same path that misses
-  by 24 ps when the unit is synthesized alone; registering the write
-  permission is the next step. Every other unit meets the clock, and the
+  arbitration into the writeback buffer's count. The write permission is now
+  a register, the write buffers keep the bank of every word and the fetch
+  stage decodes its row shift ahead of its register, and the unit alone now
+  meets the clock by 29 ps on the path report and 8 ps on the layout
+  estimate (`make synth SYNTH_TOPS=fnp_umem`). The full-size run has not
+  been repeated on this tree. Every other unit meets the clock, and the
   engine, accumulation memory, sequencer and DMA paths of the earlier run are
   closed. Synthesis sizes its cells to its own layout estimate, which misses
   by 22 ps, so the path report and the estimate differ.
-- The unified memory is 645,756 cells, above the aim of well under 500,000.
+- The unified memory is 639,763 cells, above the aim of well under 500,000.
   About a third are the multiplexers that bring a bank's word to an assembly
   lane, and the changes that would cut them each cost fetch throughput in the
   cycle model.
@@ -220,9 +223,13 @@ Other open points:
   slots, and the full size is checked only by the simulation assertions. The
   vector-unit proofs are bounded at 25 and 11 cycles, which reach a one-beat
   command's first writes but not long commands, and the read wait bound of
-  the vector port is proved for writes only. `umem_requests` at 23 cycles
-  covers the fetch bound (16 cycles) but not the writeback, DMA (22) or
-  vector (58) bounds, which only the simulation assertions check.
+  the vector port is proved for writes only. `umem_requests` proves the
+  banks' and the write ports' wait bounds without a bound, which give the
+  writeback and DMA write bounds (22 cycles at its size) and the vector write
+  bound from the cycle the write is the port's oldest request. The read
+  ports' bounds (fetch 16, DMA read 22 and vector 58 cycles) are proved
+  only to 23 cycles from reset, which covers the fetch bound alone, and
+  otherwise by the simulation assertions (`dv/umem/formal/README.rst`).
 - Abort: abort done now waits for the unified memory's fetch ports, which an
   assertion checks, but no top-level case clears ABORT at once while a fetch
   block is held back by bank conflicts.
