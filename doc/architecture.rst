@@ -240,11 +240,16 @@ arbitration in the cycle it is made. The register is set for the next cycle
 when a tag will be free and the dispatch register will then be empty or
 finishing. For a read accepted in this cycle we cannot know yet whether it
 finishes in the next one, because that depends on the next cycle's grants,
-so it counts as finishing when each of its banks has room for its words
-after this cycle's pushes, with pops not counted. The write can therefore
-start a cycle later than the dispatch register would allow, never earlier.
-Alternating reads and writes therefore keep one access a cycle while the
-queues have room for each read's words.
+so it counts as finishing only when each of its banks gets at most two of
+its words (one push) and has room for them after this cycle's pushes, with
+pops not counted. Pushes only ever use the registered room, so the room
+left is never negative. The write can therefore start a cycle later than
+the dispatch register would allow, never earlier. Alternating reads and
+writes therefore keep one access a cycle while each read fits one push a
+bank and the queues have room for it. A write takes its tag in the cycle
+its last word is granted, so no tag is claimed while it is presented, and
+once set the permission stays set until then: no read is accepted behind
+the write, so the dispatch register only empties and tags are only freed.
 
 Each word of the write waits only while a vector read of the same bank row
 is still in the dispatch register or in the vector port's queue at that

@@ -15,7 +15,8 @@ networks and fetch ports were reviewed before their RTL was taken in
 (rows 45 to 51). The registered write permission of the unified memory's
 vector port and the write banks stored in the buffers were reviewed before
 their RTL, and the review showed no fault. Row 52 is a fault of that plan's
-first version that the unit test found. Each row below is a fault that was shown with a concrete
+first version that the unit test found, and rows 53 and 54 come from the
+review of its revision. Each row below is a fault that was shown with a concrete
 case, the fix now in the specification (for rows 27 to 37, in the plan of
 the architecture document's section "Engine tiling"), and
 the test or run that covers it. Tests of parts of the engine tiling that are
@@ -292,3 +293,13 @@ listed in the known issues of the README.
      - medium
      - The write permission is a register, set for the next cycle when a tag will be free and the dispatch register will be empty or finishing. A read accepted in the same cycle counts as finishing when its words fit the queue room left after this cycle's pushes, pops not counted, so a write is never presented earlier than the old rule allowed.
      - ``umem4_sim`` (``a_request_bound`` of the vector write port, which the first version failed), ``umem_sim`` (vector rate 1.000 a cycle), assertion ``a_write_allowed_exact`` of the read port, ``top_perf_vector_adamw``, ``top_perf_vector_quant``
+   * - 53
+     - A vector read of 8 words with 4 in one bank (any 8-word beat at two banks, or three words of one bank at full size) fits the queue room but needs two cycles of pushes at two words a bank, so a finishing prediction by room alone presents the write while the read is still in the dispatch register.
+     - high
+     - The plan now states the rule the RTL applies: a read counts as finishing only when every bank gets at most two of its words and has room for them after this cycle's pushes.
+     - Assertion ``a_write_allowed_exact`` of the read port (permission implies a dispatch register that is empty or finishing) in ``umem_sim``, ``umem4_sim`` (four banks, 8-word reads with three or more words in a bank) and ``umem_vlt``, ``umem4_vlt``; ``a_request_bound`` of the vector write port
+   * - 54
+     - The plan did not say when a write takes its tag. If it took one when first presented, a write part way through its grants with the tag ring full would clear its own permission and leave the arbitration until a read returns.
+     - low
+     - A write takes its tag in the cycle of its last grant, so the permission, once set, stays set while the write is presented. The architecture document says so.
+     - Assertion ``a_write_when_allowed`` of the read port (a write is accepted only with its permission), ``umem_sim`` (alternating reads and writes at 1.000 access a cycle), ``top_perf_vector_adamw``, ``top_perf_vector_quant``
