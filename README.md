@@ -148,8 +148,9 @@ figures.
 | Counters of known command streams | MAC_BUSY equal to the compute steps in OS, WS and IS windows, CONFLICT 0 on held blocks, DMA_STALL 0 with operands resident, CYCLES grows by exactly the cycles between two reads | exact | `make test-top_counters_exact` |
 | Proofs | every proof passes, see below | every proof decided | `make formal` |
 
-The proofs, from the CI run on this tree, in which the proofs ran beside the
-tests and the longest took 1,609 s:
+The proofs, from the CI run on the tree before the unified-memory changes,
+in which the proofs ran beside the tests and the longest took 1,609 s, and
+for `umem_requests` from a local run on this tree:
 
 | Proof | Kind | Time |
 |---|---|---|
