@@ -218,33 +218,56 @@ Writes
 
 Writeback, DMA write and vector requests enter a two-entry buffer. Ready is
 the buffer not being full, so a requester hands over one request a cycle
-while the buffer drains and sees nothing of the banks. For each bank the
-buffered request offers its lowest-numbered enabled word that has not been
-granted yet, and the bank takes the data from the buffer in the cycle it
-grants the word. The buffer moves to its next request in the cycle the last
-enabled word is granted. The done pulse follows two cycles after that grant,
-three cycles after the requester's handshake when nothing else asks for the
-banks. Words granted before the last one are already in their RAMs, so
-another port can see part of a write before its done pulse. While abort is
-high, a write in the access register is dropped at the RAM.
+while the buffer drains and sees nothing of the banks. The bank of every
+word is computed from its address on the way into the buffer and stored
+beside it, so the buffered request reaches the bank requests through a 5-bit
+compare instead of the hash. For each bank the buffered request offers its
+lowest-numbered enabled word that has not been granted yet, and the bank
+takes the data from the buffer in the cycle it grants the word. The buffer
+moves to its next request in the cycle the last enabled word is granted. The
+done pulse follows two cycles after that grant, three cycles after the
+requester's handshake when nothing else asks for the banks. Words granted
+before the last one are already in their RAMs, so another port can see part
+of a write before its done pulse. While abort is high, a write in the access
+register is dropped at the RAM.
 
 A vector request, read or write, passes the same buffer, so vector reads
 take one cycle more than the other read ports. A buffered vector write is
-presented to the banks once the vector port has a free tag and its dispatch
-register is empty or finishing. Each of its words waits only while a vector
-read of the same bank row is still in the dispatch register or in the
-vector port's queue at that bank, so an in-place update reads every word
-before it writes it. The vector port has one place in each bank's
-arbitration, for a read head or a write word. The write word goes first
-unless the read head belongs to the oldest outstanding request of the port.
-Every queued read is older than the buffered write, and nothing behind the
-write is accepted before its last word is granted, so the loads that run
-ahead of an in-place operation no longer hold its writes back, and the
-oldest read keeps its bound. Vector reads and writes share one ring of eight
-tags, so read data and done pulses leave in acceptance order, and a write
-holds its tag until it is the oldest. Alternating 8-word reads and writes at
-distinct addresses are accepted one a cycle when they meet no conflict (the
-unit testbench asks for at least 0.95 accesses a cycle).
+presented to the banks once the vector port has a free tag and no older read
+is left in its dispatch register after that cycle. This write permission is
+a register, so nothing of the dispatch register's progress reaches the bank
+arbitration in the cycle it is made. The register is set for the next cycle
+when a tag will be free and the dispatch register will then be empty or
+finishing. For a read accepted in this cycle we cannot know yet whether it
+finishes in the next one, because that depends on the next cycle's grants,
+so it counts as finishing only when each of its banks gets at most two of
+its words (one push) and has room for them after this cycle's pushes, with
+pops not counted. Pushes only ever use the registered room, so the room
+left is never negative. The write can therefore start a cycle later than
+the dispatch register would allow, never earlier. Alternating reads and
+writes therefore keep one access a cycle while each read fits one push a
+bank and the queues have room for it. A write takes its tag in the cycle
+its last word is granted, so no tag is claimed while it is presented, and
+once set the permission stays set until then: no read is accepted behind
+the write, so the dispatch register only empties and tags are only freed.
+
+Each word of the write waits only while a vector read of the same bank row
+is still in the dispatch register or in the vector port's queue at that
+bank, so an in-place update reads every word before it writes it. The row
+check starts from registers only: the buffer head with its stored banks,
+the dispatch register and the queue entries.
+
+The vector port has one place in each bank's arbitration, for a read head
+or a write word. The write word goes first unless the read head belongs to
+the oldest outstanding request of the port. Every read in the dispatch
+register or a queue is older than the buffered write, and nothing behind
+the write is accepted before its last word is granted, so the loads that
+run ahead of an in-place operation no longer hold its writes back, and the
+oldest read keeps its bound. Vector reads and writes share one ring of
+eight tags, so read data and done pulses leave in acceptance order, and a
+write holds its tag until it is the oldest. Alternating 8-word reads and
+writes at distinct addresses are accepted one a cycle when they meet no
+conflict (the unit testbench asks for at least 0.95 accesses a cycle).
 
 Depths and bounds
 ~~~~~~~~~~~~~~~~~
@@ -293,7 +316,7 @@ busy as the banks, and the model stalls several times as often.
 The request queues held 131,072 bits of fetch data at full size, which with
 their multiplexers made the unit about 1.67 million cells. The unit now keeps
 about 20,000 bits of addresses and tags in its fetch queues and synthesizes
-to 645,756 cells, 57,353 of them registers (``make synth
+to 639,763 cells, 57,445 of them registers (``make synth
 SYNTH_TOPS=fnp_umem``), which misses the aim of well under 500,000. About a
 fifth of the cells are the multiplexers that bring a bank's word to an
 assembly lane (64 lanes of 128 bits, each choosing among 32 banks), and about
@@ -305,10 +328,22 @@ instead of four 1,504, and one lane a column 1,936. The fetch assemblies
 add 128 register-file macros of 64 x 64 bits, two for each lane, and the DMA
 read and vector assemblies 20 more.
 
-On the layout estimate of the same run the unit meets the clock with 5 ps to
-spare. With an ideal clock and wires by fan-out the worst path misses by
-24 ps, from the vector port's dispatch register through its write permission
-and the bank arbitration into a fetch queue's head register.
+Before the write permission became a register, the worst path of the unit
+ran from the vector port's dispatch register through the place counts of
+its pending words, the dispatch-done flag and the write permission into the
+bank arbitration, and on from the grants into a fetch queue's head register
+or the writeback buffer's count. It missed the clock by 24 ps with the unit
+alone and by 112 ps in the full-size run. Now every bank request of a
+writing port starts at a buffer register, the vector port's write permission
+register or the registers of the row check, and the path from a grant into
+a buffer's count or a queue head is the same as before. The next path then
+ran from the fetch stage's row count through the decode of each word's row
+and column and the address adders into a fetch port's dispatch register, so
+the fetch stage now decodes the row shift as a request enters it, into
+one-hot flops of its own for every word. The unit alone now meets the clock
+by 29 ps on the path report and by 8 ps on the layout estimate, where the
+latest path runs from the vector buffer through the bank arbitration into
+the DMA write buffer's count (``make synth SYNTH_TOPS=fnp_umem``).
 
 Distribution networks
 ---------------------

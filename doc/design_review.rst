@@ -13,8 +13,13 @@ the vector unit, the accumulation memory and the unified memory for the
 clock, the sequencer's idle-start floor and the abort of the distribution
 networks and fetch ports were reviewed before their RTL was taken in
 (rows 45 to 51). The preload path and the mode changes of the engine
-tiling (rows 52 to 54) and the back-to-back vector commands with the
-one-digit divider stages (row 55) were reviewed before their RTL. Each row below is a fault that was shown with a concrete
+tiling (rows 52 to 54), the back-to-back vector commands with the
+one-digit divider stages (row 55), the DMA bursts across contiguous rows
+(row 59) and the registered write permission of the unified memory's
+vector port with the write banks stored in its buffers were reviewed
+before their RTL. The first version of that permission showed no fault in
+review, but its unit test found one (row 56), and rows 57 and 58 come from
+the review of its revision. Each row below is a fault that was shown with a concrete
 case, the fix now in the specification (for rows 27 to 37, in the plan of
 the architecture document's section "Engine tiling"), and
 the test or run that covers it. Tests that are not written yet are marked
@@ -305,3 +310,18 @@ listed in the known issues of the README.
      - high
      - Eight command contexts, as many as the scoreboard has entries, so every ``VECTOR`` it can issue is taken at once. Tokens carry their operation and a context index into a table of scalars, formats, output walkers, scale packing, NaN flag and tag. The schedule has one decode per operation with its program built in, and the load walker stays single. Done and NaN still report in order.
      - ``vpu_sim``, ``vpu_slow_sim``, ``vpu_vlt`` (batches of eight mixed commands against 1.05 times their port-bound count plus 200, short commands behind ``ADAMW``, ``QUANT``, ``SQRT``, ``SGD``, ``COPY`` and ``MIN``, NaN in several commands, abort and reset with three commands in the unit), ``top_perf_vector_b2b``
+   * - 56
+     - A vector write presented as soon as a tag is free, while full bank queues still hold older reads in the dispatch register, waits behind those reads once they reach their queue heads, and the vector write port's bound of ``6 * WORDS + 8`` cycles from presentation fails (57 cycles in the four-bank unit test).
+     - medium
+     - The write permission is a register, set for the next cycle when a tag will be free and the dispatch register will be empty or finishing. A read accepted in the same cycle counts as finishing when its words fit the queue room left after this cycle's pushes, pops not counted, so a write is never presented earlier than the old rule allowed.
+     - ``umem4_sim`` (``a_request_bound`` of the vector write port, which the first version failed), ``umem_sim`` (vector rate 1.000 a cycle), assertion ``a_write_allowed_exact`` of the read port, ``top_perf_vector_adamw``, ``top_perf_vector_quant``
+   * - 57
+     - A vector read of 8 words with 4 in one bank (any 8-word beat at two banks, or three words of one bank at full size) fits the queue room but needs two cycles of pushes at two words a bank, so a finishing prediction by room alone presents the write while the read is still in the dispatch register.
+     - high
+     - The plan now states the rule the RTL applies: a read counts as finishing only when every bank gets at most two of its words and has room for them after this cycle's pushes.
+     - Assertion ``a_write_allowed_exact`` of the read port (permission implies a dispatch register that is empty or finishing) in ``umem_sim``, ``umem4_sim`` (four banks, 8-word reads with three or more words in a bank) and ``umem_vlt``, ``umem4_vlt``; ``a_request_bound`` of the vector write port
+   * - 58
+     - The plan did not say when a write takes its tag. If it took one when first presented, a write part way through its grants with the tag ring full would clear its own permission and leave the arbitration until a read returns.
+     - low
+     - A write takes its tag in the cycle of its last grant, so the permission, once set, stays set while the write is presented. The architecture document says so.
+     - Assertion ``a_write_when_allowed`` of the read port (a write is accepted only with its permission), ``umem_sim`` (alternating reads and writes at 1.000 access a cycle), ``top_perf_vector_adamw``, ``top_perf_vector_quant``

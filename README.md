@@ -129,7 +129,7 @@ figures.
 | MAC utilization, reference layer forward and backward, in the layer's own 6.59 million MACs | 92.8% (forward 89.2% in 4,809 cycles, backward 94.7% in 9,057 cycles); per step in `doc/reference_layer.rst` | at least 85% | `make test-top_perf_ttlayer` |
 | Back-to-back tiles and commands with operands resident, idle cycles after the pipeline fills | OS 0 (1,536 cycles for 1,536 steps); WS 116 and IS 71 idle cycles for 512 compute steps | none | `make test-top_perf_b2b_os`, `_ws`, `_is` |
 | Cycles of a transposed (K-last) against a plain (M-last) fetch, 64 x 128 x 128 | 2,401 against 2,400 | the same | `make test-top_perf_transpose` |
-| Bank-conflict cycles over all cycles, every step fetching new A and B blocks, 12 strides plain and transposed | misses at plain 31 (3.9%) and 33 (7.5%) and transposed 2, 17, 31 and 33 (3.9% to 4.2%); the other 18 cases under 3% | under 3% at every stride | `make test-top_perf_stride` |
+| Bank-conflict cycles over all cycles, every step fetching new A and B blocks, 12 strides plain and transposed | misses at plain 31 (3.8%) and 33 (7.3%) and transposed 2, 17, 31 and 33 (3.8% to 4.0%); the other 18 cases under 3% | under 3% at every stride | `make test-top_perf_stride` |
 | The same over all 64 strides | 30 of 64 plain and 13 of 64 transposed strides under 3%, worst 10.6% plain (stride 42) and 8.9% transposed (stride 44), measured before the last fetch-path and unified-memory changes | under 3% at every stride | `make perf-sweep` |
 | AdamW, 5,376 port accesses, issue to retirement | 5,503 cycles, 1.024 of the port-bound count | 1.05 times the count plus 200 | `make test-top_perf_vector_adamw` |
 | INT8 quantization, 4,608 port accesses, issue to retirement | 4,660 cycles, 1.011 of the port-bound count | 1.05 times the count plus 200 | `make test-top_perf_vector_quant` |
@@ -137,8 +137,8 @@ figures.
 | DMA read and write bandwidth at 250-cycle latency, concurrent | 29.6 and 31.9 B a cycle | 30.8 and 32 B a cycle (plan budget) | `make test-dma_bandwidth_sim` |
 | DMA-caused compute stalls, 1.125 MiB streamed through ping-pong halves, 250-cycle latency with random backpressure | 4.18% | at most 5% | `make test-top_perf_stream` |
 | Abort with 16 reads and 8 writes outstanding until quiet | 371 cycles | within 2,000 | `make test-dma_abort_sim` |
-| Full-size synthesis in one run at 2.78 ns, slow corner, units kept apart | 4,618,911 cells, 1,244 s, 15.8 GB; worst setup -129 ps in the vector unit (a divider digit stage of two digits, since split, not run again), unified memory -112 ps (from the vector port's dispatch register through its write permission and the bank arbitration into the writeback buffer count); accumulation memory +67 ps, engine +88 ps, sequencer +216 ps, reduction network +288 ps, DMA +306 ps, networks +717 ps, register block +981 ps; the layout estimate misses by 22 ps. With the unified memory's submodules also kept apart the unified memory misses by 790 ps across a submodule boundary | no negative slack | `make synth` |
-| Unified memory alone | 645,756 cells; meets the clock by 5 ps on the layout estimate, -24 ps on the path report (from the vector port's dispatch register through its write permission and the bank arbitration into a fetch queue head) | well under 500,000 cells (plan aim), no negative slack | `make synth SYNTH_TOPS=fnp_umem` |
+| Full-size synthesis in one run at 2.78 ns, slow corner, units kept apart (the tree before the unified memory's registered vector write permission and stored write banks) | 4,618,911 cells, 1,244 s, 15.8 GB; worst setup -129 ps in the vector unit (a divider digit stage), unified memory -112 ps (from the vector port's dispatch register through its write permission and the bank arbitration into the writeback buffer count); accumulation memory +67 ps, engine +88 ps, sequencer +216 ps, reduction network +288 ps, DMA +306 ps, networks +717 ps, register block +981 ps; the layout estimate misses by 22 ps. With the unified memory's submodules also kept apart the unified memory misses by 790 ps across a submodule boundary | no negative slack | `make synth` |
+| Unified memory alone | 639,763 cells (57,445 registers); meets the clock by 29 ps on the path report (from the fetch stage's request register into a fetch port's dispatch register) and by 8 ps on the layout estimate (from the vector buffer through the bank arbitration into the DMA write buffer's count) | well under 500,000 cells (plan aim), no negative slack | `make synth SYNTH_TOPS=fnp_umem` |
 | Other units, each alone, after the re-pipelining | accumulation memory 366,360 cells, +110 ps (layout estimate +7 ps); DMA 56,424 cells, +359 ps (+171 ps); sequencer 102,274 cells, +92 ps (+56 ps); engine 71,025 cells, +207 ps (+213 ps); reduction network 536,039 cells, +239 ps (+124 ps); one distribution network 63,514 cells, +949 ps (+816 ps) | no negative slack | `make synth SYNTH_TOPS=fnp_acc`, `fnp_dma`, `fnp_cmd`, `fnp_ce`, `fnp_rnet`, `fnp_dnet` |
 | Vector unit alone, eight command contexts and one divider digit a stage | 588,048 cells; -262.6 ps on the path report, from the store buffer's read pointer through the room check and the beat entry into the contexts' record counts (-196.7 ps into the reserved-record count), a path that the RTL after this run takes off the entry and that has not been synthesized again; divider +577.1 ps at its worst endpoint (round and pack), FMA +20.7 ps; +194.4 ps on the layout estimate; the divider alone before the command contexts, 562,670 cells, FMA -87.1 ps and no divider endpoint among the 1,000 worst | no negative slack | `make synth SYNTH_TOPS=fnp_vpu SYNTH_PATTERNS='g_lane*.u_lane.u_divsqrt g_lane*.u_lane.u_fma u_sched u_load u_store u_port'` |
 | Layout of the four-engine build with eight vector lanes (`NUM_ENGINES=4`, `VPU_LANES=8`), units kept as modules | not measured on this tree: the 788,741-cell run reached global placement (4.6 GB peak) and was stopped there, an estimated 4 to 6 hours short of the end; the last complete layout, of the RTL before the unified-memory and vector-unit work (563,780 cells), routed every net with 0 router DRC violations, WC setup +298 ps and hold +41 ps, BC setup +1,111 ps and hold -54.9 ps at about ten output ports | every net routed, no DRC, no negative slack | `make pnr` |
@@ -149,8 +149,9 @@ figures.
 | Counters of known command streams | MAC_BUSY equal to the compute steps in OS, WS and IS windows, CONFLICT 0 on held blocks, DMA_STALL 0 with operands resident, CYCLES grows by exactly the cycles between two reads | exact | `make test-top_counters_exact` |
 | Proofs | every proof passes, see below | every proof decided | `make formal` |
 
-The proofs, from the CI run on this tree, in which the proofs ran beside the
-tests and the longest took 1,609 s:
+The proofs, from the CI run on the tree before the unified-memory changes,
+in which the proofs ran beside the tests and the longest took 1,609 s, and
+for `umem_requests` from a local run on this tree:
 
 | Proof | Kind | Time |
 |---|---|---|
@@ -160,7 +161,7 @@ tests and the longest took 1,609 s:
 | `dnet_route` | unbounded, 16 lanes, every pattern including band and grid | 149 s |
 | `rnet_lanes` | bounded, 20 cycles, every legal group position and PAIR | 140 s |
 | `acc_requests` | bounded, 19 cycles | 198 s |
-| `umem_requests` | bounded, 23 cycles, two banks | 1,609 s |
+| `umem_requests` | accounting bounded, 23 cycles, two banks; the bank's and the write ports' wait bounds unbounded | 1,897 s (accounting 1,894 s, write ports 702 s and 10 s, bank 8 s; `make JOBS=2 formal-umem_requests` beside other jobs on a shared machine, not in CI) |
 | `vpu_port` | bounded, 21 cycles, 8 lanes, and the request register's wait bounds unbounded (measured on this branch with other jobs running, not in CI) | 470 s |
 | `vpu_load` | bounded, 11 cycles, 4 slots (measured on this branch, not in CI) | 167 s |
 
@@ -197,13 +198,16 @@ Other open points:
   the same run; it is now registered, and neither the unit nor the full-size
   top has been synthesized again. In the unified memory (-112 ps) the path runs from the vector
   port's dispatch register through its write permission and the bank
-  arbitration into the writeback buffer's count, the same path that misses
-  by 24 ps when the unit is synthesized alone; registering the write
-  permission is the next step. Every other unit meets the clock, and the
+  arbitration into the writeback buffer's count. The write permission is now
+  a register, the write buffers keep the bank of every word and the fetch
+  stage decodes its row shift ahead of its register, and the unit alone now
+  meets the clock by 29 ps on the path report and 8 ps on the layout
+  estimate (`make synth SYNTH_TOPS=fnp_umem`). The full-size run has not
+  been repeated on this tree. Every other unit meets the clock, and the
   engine, accumulation memory, sequencer and DMA paths of the earlier run are
   closed. Synthesis sizes its cells to its own layout estimate, which misses
   by 22 ps, so the path report and the estimate differ.
-- The unified memory is 645,756 cells, above the aim of well under 500,000.
+- The unified memory is 639,763 cells, above the aim of well under 500,000.
   About a third are the multiplexers that bring a bank's word to an assembly
   lane, and the changes that would cut them each cost fetch throughput in the
   cycle model.
@@ -227,9 +231,13 @@ Other open points:
   vector-unit proofs of the whole unit and of its load side are bounded at 25
   and 11 cycles, which reach a one-beat command's first writes but not long
   commands; the vector port's write and read wait bounds are proved without
-  a bound on its request register alone (`vpu_port`, task `arbiter`). `umem_requests` at 23 cycles
-  covers the fetch bound (16 cycles) but not the writeback, DMA (22) or
-  vector (58) bounds, which only the simulation assertions check.
+  a bound on its request register alone (`vpu_port`, task `arbiter`). `umem_requests` proves the
+  banks' and the write ports' wait bounds without a bound, which give the
+  writeback and DMA write bounds (22 cycles at its size) and the vector write
+  bound from the cycle the write is the port's oldest request. The read
+  ports' bounds (fetch 16, DMA read 22 and vector 58 cycles) are proved
+  only to 23 cycles from reset, which covers the fetch bound alone, and
+  otherwise by the simulation assertions (`dv/umem/formal/README.rst`).
 - Abort: abort done now waits for the unified memory's fetch ports, which an
   assertion checks, but no top-level case clears ABORT at once while a fetch
   block is held back by bank conflicts.
