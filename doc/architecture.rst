@@ -856,6 +856,70 @@ use one ID, up to eight bursts of up to 32 beats, with exact strobes. On abort
 no new address is issued, read data is discarded and every issued write burst
 is completed with its strobes low.
 
+Bursts across rows
+~~~~~~~~~~~~~~~~~~
+
+Rows that follow each other in DRAM are moved as one run of bytes, so that a
+store of 512-byte rows gets the same 32-beat bursts as one long row. The
+walker marks a row whose first byte is the byte after the last byte of the
+row before it in the same command (addresses modulo 2^40). It compares the
+start of the next row with the start plus the length of the current one,
+with the same prefix adder as its address steps, and passes two flags down
+the row queue with the row: this row continues the previous one, and the
+next row continues this one. Rows of different commands are never joined, so
+every burst still belongs to exactly one command.
+
+The splitter keeps a burst open across the rows of a run. It closes it at
+the end of the run, at the next 512-byte (reads) or 1 KiB (writes) address
+boundary, or at the end of the burst's 16th row, counted from the first row
+with bytes in the burst. A beat that holds the end of one row and the
+start of the next is counted once, in the earlier row, and a row that lies
+entirely inside such a beat adds no beat of its own. Rows that do not
+continue each other are split exactly as before, one row at a time.
+
+The row limit is there to avoid a deadlock between the splitter and the
+realigners. A realigner can stop at the first beat of a burst that the
+splitter has not closed yet, because a write beat is never sent ahead of its
+address and a read beat does not exist before its address. That realigner
+then holds the burst's first row, and the row queue must still hold every
+later row of the burst so that the splitter can reach the burst's end. The
+store queue is 16 rows deep and the load queue 32, so 16 rows fit both.
+
+The load realigner keeps the last beat of a row when the next row continues
+inside it, and starts the next row with that beat in its window instead of
+taking a new one. The store realigner does the reverse. It holds back the
+last beat of such a row and merges its bytes and strobes into the first beat
+of the next row, which then goes out once. The strobes of the two rows never
+overlap, so the merged beat carries exactly the bytes of both. A row shorter
+than a beat can pass the held beat on to the row after it.
+
+For example, take a ``DMA_STORE`` of 256 rows of 512 bytes at a stride of
+512 bytes, starting at 0x1000. Rows 0 and 1 go out as one 32-beat burst at
+0x1000, rows 2 and 3 as the next at 0x1400, 128 bursts in all, where the
+per-row split made 256 bursts of 16 beats. Started at 0x1005 instead, every
+row touches 17 beats and neighbouring rows share one. The first burst is the
+32 beats from 0x1000 to the boundary at 0x1400, with all of row 0 and the
+first 507 bytes of row 1, and the next burst starts with the last 5 bytes of
+row 1 in the beat at 0x1400, which also holds the first 27 bytes of row 2.
+
+A burst names one command, so errors are reported as for per-row bursts. The
+load realigner reports the first SLVERR or DECERR beat of a command with the
+command's index, and the write side the first error response of a store.
+Abort needs nothing new. The open burst and the held store beat are flushed
+with the other command-side state, and a merged burst whose address was
+already issued is completed with blank beats like any other.
+
+The budget is unchanged for long rows. Eight write bursts of 32 beats keep
+8 KiB in flight, 32 B a cycle at a round trip of 256 cycles, and runs of
+short rows now reach it too. Rows that do not continue each other keep one
+burst per row, so strided 512-byte rows stay at about 16 B a cycle of
+stores. Aligned 512-byte load rows were already full 16-beat reads, and the
+merge helps reads of unaligned or shorter contiguous rows (a 512-byte row at
+byte offset 5 touches 17 beats, which the per-row split sent as two bursts).
+The join compare adds one 40-bit add and compare behind the walker's
+address registers, and the splitter's close decision depends only on flags
+from the queue entry and its own counters.
+
 Vector unit
 -----------
 

@@ -102,7 +102,12 @@ AXI rules that hold at all times:
   address order, and a write burst's data may start before its address is
   accepted.
 * No burst crosses a 4 KiB boundary. Addresses of bursts are aligned to 32
-  bytes, and strobes select the bytes.
+  bytes, and strobes select the bytes. A DMA burst never crosses a 512-byte
+  boundary (reads) or a 1 KiB boundary (writes), see Bursts under
+  DMA_LOAD and DMA_STORE.
+* Every W beat of a DMA store has its strobes set for exactly the bytes of
+  the command's rows that it holds. Only beats sent after an abort differ
+  (see Errors and abort).
 * A response with an ID that has no outstanding burst is a protocol error of
   the interconnect. The block's assertions flag it, and its behaviour is then
   undefined.
@@ -439,6 +444,37 @@ Rows are moved in order, and when two rows of one command write the same
 unified-memory word or DRAM byte, the later row's data remains. A row length
 of 0, a count of 0, and write regions that overlap read regions are illegal.
 
+Bursts
+^^^^^^
+
+The rows of one command form runs in DRAM. A row continues the run of the
+row before it (in ``(i1, i2, i3)`` order) when its first byte is the byte
+after that row's last byte, modulo 2^40. Otherwise it starts a new run, and
+the first row of a command always does. For example, rows of 512 bytes at a
+dimension-1 stride of 512 form runs of count1 rows, and with a dimension-2
+stride of ``512 * count1`` the whole command is one run. Rows of different
+commands never share a run or a burst.
+
+A run is moved through the 32-byte beats that hold its bytes, in address
+order and each beat once. Where one row ends inside a beat and the next row
+of the run starts in it, that beat is moved once, with the bytes of both
+rows (and of any further rows that lie inside it). A load reads whole beats.
+A store sets the strobes of exactly the run's bytes in each beat.
+
+The beats of a run are cut into bursts. A burst ends with the first of:
+
+* the last beat of the run,
+* the last beat below an address that is a multiple of 512 bytes for a load
+  or 1 KiB for a store, so read bursts have at most 16 beats, write bursts
+  at most 32, and no burst crosses 4 KiB,
+* the beat that holds the last byte of the burst's 16th row, counting from
+  the first row with bytes in the burst as row 1.
+
+The next burst of the run starts with the beat after it. With a row length
+equal to the stride, a store of 512-byte rows starting on a 1 KiB boundary
+is sent as 32-beat bursts of two rows each. A run of one row is cut as the
+row alone, so rows at any other stride keep at least one burst each.
+
 CONFIG, PARAM and BARRIER
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -715,6 +751,7 @@ Case                                          Outcome
 Two commands with overlapping regions         Index order, the later one waits for the earlier to retire.
 Two commands with disjoint regions            Order free.
 Two rows of one DMA command on one address    The later row wins.
+Two rows of one DMA run in one DRAM beat      The beat is moved once, with the bytes of both rows.
 Two drains of one CONTRACT on one word        The later step wins.
 Updates of one accumulation row               Step order.
 APB write to ``PREC`` while busy              Refused with PSLVERR, register unchanged.
@@ -744,7 +781,14 @@ a command fetch. The block then:
 * sets ``STATUS.STOPPED`` and ``IRQ_STATUS.ERROR``.
 
 A DMA command that receives an error response still completes its remaining
-bursts, and retires. Error codes: 1 illegal opcode, 2 illegal format,
+bursts, and retires. Because a burst holds the bytes of one command only, a
+SLVERR or DECERR on any read beat or write response of a burst is recorded
+with the index of that burst's command, also where the burst spans several
+rows. A command is reported once, with the response of its first failing burst
+in issue order (for a read burst, of its first failing beat).
+After an error the unified-memory words that the load writes, or the DRAM
+bytes that the store writes, are undefined, and all other memory is
+unchanged. Error codes: 1 illegal opcode, 2 illegal format,
 3 illegal field, 4 region overlap, 8 SLVERR, 9 DECERR,
 10 fetch SLVERR, 11 fetch DECERR.
 
@@ -755,7 +799,10 @@ from the next cycle on:
 * read data still arriving is accepted and discarded,
 * every write burst whose address was issued completes, and every W beat
   presented after the request has all strobes low (a beat already presented
-  keeps its payload until it is accepted, as AXI requires),
+  keeps its payload until it is accepted, as AXI requires). A burst that
+  spans several rows is cut the same way, so each DRAM byte of a cut
+  ``DMA_STORE`` holds either its old or its new value, and a beat shared by
+  two rows was either sent whole or not at all,
 * no unified-memory or accumulation-memory write takes place,
 * fetch, decode and issue stop and every queue empties.
 
