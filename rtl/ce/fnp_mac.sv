@@ -112,29 +112,6 @@ module fnp_mac
     return {group_index, group_zeros[7-group_index]};
   endfunction
 
-  // Kogge-Stone carry network. Bit i of each half is the group generate or
-  // propagate of bits [i:0]. Synthesis sized its own adders to a layout
-  // estimate that counts wide fan-outs as buffered, and the path reports
-  // then missed, so the carries are written out here.
-  localparam int PREFIX_LEVELS = $clog2(WINDOW_W);
-
-  function automatic logic [2*WINDOW_W-1:0] carry_network(input logic [WINDOW_W-1:0] bit_generate,
-                                                          input logic [WINDOW_W-1:0] bit_propagate);
-    logic [WINDOW_W-1:0] prefix_generate;
-    logic [WINDOW_W-1:0] prefix_propagate;
-    prefix_generate  = bit_generate;
-    prefix_propagate = bit_propagate;
-    for (int level = 0; level < PREFIX_LEVELS; level++) begin
-      for (int bit_index = WINDOW_W - 1; bit_index >= (1 << level); bit_index--) begin
-        prefix_generate[bit_index] = prefix_generate[bit_index]
-            | (prefix_propagate[bit_index] & prefix_generate[bit_index-(1<<level)]);
-        prefix_propagate[bit_index] = prefix_propagate[bit_index]
-            & prefix_propagate[bit_index-(1<<level)];
-      end
-    end
-    return {prefix_generate, prefix_propagate};
-  endfunction
-
   // -----------------------------------------------------------------------
   // Stage 1: operand capture
 
@@ -348,6 +325,10 @@ module fnp_mac
   // One carry network gives operand + product with a carry-in of 0 and of 1.
   // For a subtraction the operand is ~addend, so the inverted first sum is
   // addend - product, and the second is product - addend when it carries out.
+  // The shared network is wider than the window, and its top bits go unread.
+  /* verilator lint_off UNUSEDSIGNAL */
+  prefix_groups_t sum_groups;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [WINDOW_W-1:0] group_generate;
   logic [WINDOW_W-1:0] group_propagate;
   logic [WINDOW_W-1:0] carry_zero;
@@ -356,9 +337,9 @@ module fnp_mac
   logic [WINDOW_W-1:0] sum_carry_one;
   logic prod_not_less;
 
-  assign {group_generate, group_propagate} = carry_network(
-      s2_addend_r & prod_window, s2_addend_r ^ prod_window
-  );
+  assign sum_groups = prefix_carries(prefix_t'(s2_addend_r), prefix_t'(prod_window));
+  assign group_generate = sum_groups.group_generate[WINDOW_W-1:0];
+  assign group_propagate = sum_groups.group_propagate[WINDOW_W-1:0];
   assign carry_zero = {group_generate[WINDOW_W-2:0], 1'b0};
   assign carry_one = {group_generate[WINDOW_W-2:0] | group_propagate[WINDOW_W-2:0], 1'b1};
   assign sum_carry_zero = s2_addend_r ^ prod_window ^ carry_zero;
@@ -471,10 +452,9 @@ module fnp_mac
   logic [PACK_W-1:0] packed_sum;
   logic overflow;
   logic [FP32_W-1:0] result;
-  // The network is as wide as the window, so its top bits go unread here
+  // Only the low propagates of the network are read here
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [WINDOW_W-1:0] increment_generate;
-  logic [WINDOW_W-1:0] all_ones_below;
+  prefix_groups_t increment_groups;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The exponent and both rounding candidates are formed beside the
@@ -482,8 +462,8 @@ module fnp_mac
   assign round_up = guard && (sticky || rounded_sig[0]);
   assign exp_field = rounded_sig[FP32_SIG_W-1] ? exp_base + 1'b1 : exp_base;
   assign truncated_sum = {exp_field, rounded_sig[FP32_MAN_W-1:0]};
-  assign {increment_generate, all_ones_below} = carry_network('0, WINDOW_W'(truncated_sum));
-  assign incremented_sum = truncated_sum ^ {all_ones_below[PACK_W-2:0], 1'b1};
+  assign increment_groups = prefix_carries(prefix_t'(truncated_sum), '0);
+  assign incremented_sum = truncated_sum ^ {increment_groups.group_propagate[PACK_W-2:0], 1'b1};
   assign packed_sum = round_up ? incremented_sum : truncated_sum;
   assign overflow = (packed_sum[PACK_W-1:FP32_MAN_W] >= ANCHOR_W'(EXP_ONES));
 

@@ -45,6 +45,45 @@ package fnp_pkg;
     return 1 + ($clog2(lanes) + 1) * FADD_LATENCY;
   endfunction
 
+  // Parallel-prefix adder
+  //
+  // Synthesis sized its own adders to a layout estimate that counts wide
+  // fan-outs as buffered, and built others as ripple chains, so the carries
+  // are written out as a Kogge-Stone network. A narrower add passes
+  // zero-extended operands and keeps its own low bits, which are exactly the
+  // network of its width, and the rest is removed as constant.
+  localparam int unsigned PREFIX_W = 64;
+
+  typedef logic [PREFIX_W-1:0] prefix_t;
+
+  // Bit i holds the group generate or propagate of bits [i:0]
+  typedef struct packed {
+    prefix_t group_generate;
+    prefix_t group_propagate;
+  } prefix_groups_t;
+
+  function automatic prefix_groups_t prefix_carries(input prefix_t augend, input prefix_t addend);
+    prefix_groups_t groups;
+    groups.group_generate  = augend & addend;
+    groups.group_propagate = augend ^ addend;
+    for (int level = 0; (1 << level) < PREFIX_W; level++) begin
+      groups.group_generate = groups.group_generate
+          | (groups.group_propagate & (groups.group_generate << (1 << level)));
+      groups.group_propagate = groups.group_propagate
+          & ((groups.group_propagate << (1 << level)) | ((prefix_t'(1) << (1 << level)) - 1'b1));
+    end
+    return groups;
+  endfunction
+
+  // Sum with a carry-in of 0, modulo 2^PREFIX_W, which needs no group propagate
+  function automatic prefix_t prefix_add(input prefix_t augend, input prefix_t addend);
+    /* verilator lint_off UNUSEDSIGNAL */
+    prefix_groups_t groups;
+    /* verilator lint_on UNUSEDSIGNAL */
+    groups = prefix_carries(augend, addend);
+    return augend ^ addend ^ (groups.group_generate << 1);
+  endfunction
+
   // AXI and APB
   localparam int unsigned AXI_ADDR_W = 40;
   localparam int unsigned AXI_DATA_W = 256;

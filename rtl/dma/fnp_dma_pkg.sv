@@ -69,25 +69,9 @@ package fnp_dma_pkg;
     return end_offset > (BEAT_OFFSET_W + 1)'(BEAT_BYTES);
   endfunction
 
-  // DRAM address sum with the carries written out as a Kogge-Stone network.
-  // Synthesis built the walker's address adds as ripple chains that met the
-  // clock by only a few picoseconds, so we give it the parallel form.
-  localparam int unsigned ADDR_PREFIX_LEVELS = $clog2(AXI_ADDR_W);
-
+  // DRAM address sum on the shared prefix adder
   function automatic dram_addr_t address_add(dram_addr_t augend, dram_addr_t addend);
-    dram_addr_t prefix_generate;
-    dram_addr_t prefix_propagate;
-    prefix_generate  = augend & addend;
-    prefix_propagate = augend ^ addend;
-    for (int level = 0; level < ADDR_PREFIX_LEVELS; level++) begin
-      for (int bit_index = AXI_ADDR_W - 1; bit_index >= (1 << level); bit_index--) begin
-        prefix_generate[bit_index] = prefix_generate[bit_index]
-            | (prefix_propagate[bit_index] & prefix_generate[bit_index-(1<<level)]);
-        prefix_propagate[bit_index] = prefix_propagate[bit_index]
-            & prefix_propagate[bit_index-(1<<level)];
-      end
-    end
-    return augend ^ addend ^ {prefix_generate[AXI_ADDR_W-2:0], 1'b0};
+    return dram_addr_t'(prefix_add(prefix_t'(augend), prefix_t'(addend)));
   endfunction
 
 endpackage
