@@ -871,7 +871,7 @@ every burst still belongs to exactly one command.
 
 The splitter keeps a burst open across the rows of a run. It closes it at
 the end of the run, at the next 512-byte (reads) or 1 KiB (writes) address
-boundary, or at the end of the burst's 16th row, counted from the first row
+boundary, or at the end of the burst's 32nd row, counted from the first row
 with bytes in the burst. A beat that holds the end of one row and the
 start of the next is counted once, in the earlier row, and a row that lies
 entirely inside such a beat adds no beat of its own. Rows that do not
@@ -882,8 +882,10 @@ realigners. A realigner can stop at the first beat of a burst that the
 splitter has not closed yet, because a write beat is never sent ahead of its
 address and a read beat does not exist before its address. That realigner
 then holds the burst's first row, and the row queue must still hold every
-later row of the burst so that the splitter can reach the burst's end. The
-store queue is 16 rows deep and the load queue 32, so 16 rows fit both.
+later row of the burst so that the splitter can reach the burst's end. Both
+row queues are 32 rows deep, so a burst of 32 rows always fits, and with the
+limit at 32 rows a write burst of rows of 32 bytes or more, and a read burst
+of rows of 16 bytes or more, is as long as one of a long row.
 
 The load realigner keeps the last beat of a row when the next row continues
 inside it, and starts the next row with that beat in its window instead of
@@ -911,9 +913,11 @@ already issued is completed with blank beats like any other.
 
 The budget is unchanged for long rows. Eight write bursts of 32 beats keep
 8 KiB in flight, 32 B a cycle at a round trip of 256 cycles, and runs of
-short rows now reach it too. Rows that do not continue each other keep one
-burst per row, so strided 512-byte rows stay at about 16 B a cycle of
-stores. Aligned 512-byte load rows were already full 16-beat reads, and the
+rows of at least 32 bytes now reach it too. Below that the row limit sets
+the burst length, so a run of L-byte rows gets about L B a cycle of stores
+and 2L B a cycle of loads (8 B and 16 B a cycle at 8-byte rows). Rows that do
+not continue each other keep one burst per row, so strided 512-byte rows stay
+at about 16 B a cycle of stores. Aligned 512-byte load rows were already full 16-beat reads, and the
 merge helps reads of unaligned or shorter contiguous rows (a 512-byte row at
 byte offset 5 touches 17 beats, which the per-row split sent as two bursts).
 The join compare adds one 40-bit add and compare behind the walker's

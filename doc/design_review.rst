@@ -12,7 +12,8 @@ reviewed after their RTL was written (rows 38 to 44). The re-pipelining of
 the vector unit, the accumulation memory and the unified memory for the
 clock, the sequencer's idle-start floor and the abort of the distribution
 networks and fetch ports were reviewed before their RTL was taken in
-(rows 45 to 51). Each row below is a fault that was shown with a concrete
+(rows 45 to 51), and so were the DMA bursts across contiguous rows
+(row 52). Each row below is a fault that was shown with a concrete
 case, the fix now in the specification (for rows 27 to 37, in the plan of
 the architecture document's section "Engine tiling"), and
 the test or run that covers it. Tests of parts of the engine tiling that are
@@ -284,3 +285,8 @@ listed in the known issues of the README.
      - medium
      - The unified memory raises ``o_fetch_idle`` once neither fetch port holds a request, a tag or an outgoing block, and the sequencer's abort waits for it beside the accumulation memory's quiet flag.
      - Assertion ``a_no_block_after_fetch_idle`` in the unified memory (a copy without the outstanding-tag term fails ``umem4_sim`` with it), ``umem_sim``, ``umem4_sim``, ``top_abort_traffic``, ``top_vector_abort``, ``top_abort_rerun``. A top-level case that clears ABORT at once while a fetch block is held back by bank conflicts is planned.
+   * - 52
+     - A ``DMA_STORE`` of 1,024 rows of 32 bytes at a stride of 32 bytes is one run, but a limit of 16 rows a burst ends every burst after 512 bytes, so with 8 bursts in flight it moves 16 B a cycle, not the 32 B a cycle claimed for runs of short rows. Rows under 64 bytes got half their figure, and loads of 16-byte rows 8-beat bursts.
+     - low
+     - The store row queue is 32 rows deep like the load queue, and the row limit is 32 rows, which the deadlock argument allows at that depth. Write bursts are full length for rows of 32 bytes or more and read bursts for rows of 16 bytes or more, and the architecture document gives the figure for shorter rows.
+     - ``dma_merge_sim``, ``dma_merge_vlt`` (runs of 1- to 96-byte rows, 16- and 32-byte rows among them, every burst and strobe checked against the rules), ``dma_bandwidth_sim``

@@ -467,7 +467,7 @@ The beats of a run are cut into bursts. A burst ends with the first of:
 * the last beat below an address that is a multiple of 512 bytes for a load
   or 1 KiB for a store, so read bursts have at most 16 beats, write bursts
   at most 32, and no burst crosses 4 KiB,
-* the beat that holds the last byte of the burst's 16th row, counting from
+* the beat that holds the last byte of the burst's 32nd row, counting from
   the first row with bytes in the burst as row 1.
 
 The next burst of the run starts with the beat after it. With a row length
