@@ -18,6 +18,9 @@ WORD = 16
 GUARD = 64
 RESP_SLVERR = 2
 RESP_DECERR = 3
+READ_BOUNDARY = 512
+WRITE_BOUNDARY = 1024
+MERGE_ROWS = 32
 
 
 class Command:
@@ -41,6 +44,42 @@ class Command:
                     dram = (self.dram + i1 * s1 + i2 * s2 + i3 * s3) % DRAM_SPAN
                     umem = (self.umem + i1 * u1 + i2 * u2 + i3 * u3) % UMEM_WORDS
                     yield dram, umem
+
+    def runs(self):
+        """Rows grouped into runs: a row continues the run when it starts at
+        the byte after the previous row's last byte."""
+        runs = []
+        for dram, _ in self.rows():
+            if runs and dram == (runs[-1][0] + runs[-1][1] * self.row_bytes) % DRAM_SPAN:
+                runs[-1][1] += 1
+            else:
+                runs.append([dram, 1])
+        return runs
+
+    def bursts(self):
+        """Bursts of the command by the Bursts rules of the interface
+        specification, as (address, beats, strobes of each beat)."""
+        boundary = READ_BOUNDARY if self.kind == "L" else WRITE_BOUNDARY
+        result = []
+        for start, rows in self.runs():
+            end = start + rows * self.row_bytes
+            beat = start // BEAT
+            last_beat = (end - 1) // BEAT
+            while beat <= last_beat:
+                first_byte = max(beat * BEAT, start)
+                first_row = (first_byte - start) // self.row_bytes
+                limit_row = min(first_row + MERGE_ROWS, rows)
+                limit_beat = (start + limit_row * self.row_bytes - 1) // BEAT
+                boundary_beat = (beat * BEAT // boundary + 1) * boundary // BEAT - 1
+                close = min(last_beat, limit_beat, boundary_beat)
+                strobes = []
+                for b in range(beat, close + 1):
+                    low = max(b * BEAT, start) - b * BEAT
+                    high = min((b + 1) * BEAT, end) - b * BEAT
+                    strobes.append(((1 << high) - 1) ^ ((1 << low) - 1))
+                result.append(((beat * BEAT) % DRAM_SPAN, close - beat + 1, strobes))
+                beat = close + 1
+        return result
 
     def total_bytes(self):
         c1, c2, c3 = self.counts
@@ -67,6 +106,7 @@ class Case:
         self.dram_skip = set()
         self.errors = []
         self.error_windows = []
+        self.burst_lines = []
         self.next_index = 0x7FFFFFF0
         self.phase = []
         self.dram_cursor = 0x12_3400_0000
@@ -112,6 +152,12 @@ class Case:
         self.next_index = (self.next_index + 1) % (1 << 32)
         self.phase.append(cmd)
         self.lines.append(cmd.line())
+        for addr, beats, strobes in cmd.bursts():
+            if kind == "L":
+                self.burst_lines.append("A %x %d" % (addr, beats))
+            else:
+                self.burst_lines.append("W %x %d" % (addr, beats))
+                self.burst_lines += ["S %08x" % strobe for strobe in strobes]
         resp = 0
         for row_dram, _ in cmd.rows():
             self.cover_dram(row_dram, row_bytes)
@@ -124,6 +170,9 @@ class Case:
     def fetch(self, addr, count):
         self.cover_dram(addr, 64 * count)
         self.lines.append("F %x %d" % (addr, count))
+
+    def measure_phase(self):
+        self.lines.append("M")
 
     def end_phase(self, interrupted=False):
         for cmd in self.phase:
@@ -215,6 +264,9 @@ class Case:
         with open(os.path.join(out, "errors.txt"), "w") as f:
             for index, resp in self.errors:
                 f.write("%x %d\n" % (index, resp))
+        with open(os.path.join(out, "bursts.txt"), "w") as f:
+            for line in self.burst_lines:
+                f.write(line + "\n")
 
 
 def write_runs(f, addrs, values):
@@ -283,6 +335,15 @@ def test_bandwidth(case):
     case.end_phase()
     big_pair(case, 500, 256, 5, dram_gap=12, umem_gap=1)
     case.end_phase()
+    # 256 KiB of contiguous 512-byte rows, held to the long-row floors
+    big_pair(case, 512, 512, 0)
+    case.measure_phase()
+    case.end_phase()
+    # The same rows at a pitch of 1 KiB, and contiguous from an odd start
+    big_pair(case, 512, 512, 0, dram_gap=512)
+    case.end_phase()
+    big_pair(case, 512, 512, 5)
+    case.end_phase()
 
 
 def test_interrupt(case):
@@ -335,6 +396,109 @@ def test_hold(case):
     case.end_phase()
 
 
+def contiguous(case, kind, row_bytes, counts, offset=None, extra=(0, 0), dram=None):
+    """Rows of one command that follow each other in DRAM: dimension 2 and 3
+    continue the run unless extra adds a gap at their steps."""
+    words = -(-row_bytes // WORD)
+    s1 = row_bytes
+    s2 = counts[0] * s1 + extra[0]
+    s3 = counts[1] * s2 + extra[1]
+    extent = (counts[2] - 1) * s3 + (counts[1] - 1) * s2 + (counts[0] - 1) * s1 + row_bytes
+    if dram is None:
+        dram = case.alloc_dram(extent, offset=offset)
+    umem = case.alloc_umem(counts[0] * counts[1] * counts[2] * words)
+    return case.add(kind, dram, umem, row_bytes, counts, [words, counts[0] * words,
+                                                           counts[0] * counts[1] * words],
+                    [s1, s2, s3])
+
+
+def test_merge(case):
+    rng = case.rng
+    # Every start and end offset in a beat, three rows a command, with rows
+    # from 1 to 127 bytes so that some rows share beats on both sides
+    for kind in ("L", "S"):
+        pairs = [(start, end) for start in range(BEAT) for end in range(BEAT)]
+        rng.shuffle(pairs)
+        for n, (start, end) in enumerate(pairs):
+            residue = (11 * (end - start)) % BEAT
+            row_bytes = residue + BEAT * rng.randint(0 if residue else 1, 3)
+            contiguous(case, kind, row_bytes, [3, 1, 1], offset=start)
+            if n % 128 == 127:
+                case.end_phase()
+        case.end_phase()
+    # Runs that stop at the row limit before any boundary, and rows that lie
+    # inside the beat of the row before them
+    for kind in ("L", "S"):
+        for row_bytes, count in ((1, 100), (7, 80), (16, 80), (32, 80), (40, 40), (64, 40),
+                                 (33, 50), (96, 36)):
+            contiguous(case, kind, row_bytes, [count, 1, 1], offset=rng.randrange(BEAT))
+        case.end_phase()
+    # Runs over dimensions 2 and 3, one run for the whole command or one per
+    # dimension-1 sweep, and long rows across 1 KiB and 4 KiB boundaries
+    for kind in ("L", "S"):
+        contiguous(case, kind, 100, [4, 3, 2], offset=rng.randrange(BEAT))
+        contiguous(case, kind, 100, [4, 3, 2], offset=rng.randrange(BEAT), extra=(32, 0))
+        contiguous(case, kind, 77, [3, 2, 3], offset=rng.randrange(BEAT), extra=(0, 5))
+        contiguous(case, kind, 3000, [3, 1, 1], offset=17)
+        case.dram_cursor = -(-case.dram_cursor // 4096) * 4096 + 4096
+        contiguous(case, kind, 500, [9, 1, 1], offset=4096 - 1100)
+        case.end_phase()
+    # Rows that do not continue each other keep their own bursts: a gap of
+    # one byte, an overlap of one byte, and the same row twice
+    for kind in ("L", "S"):
+        words = 5
+        for s1 in (71, 69, 0):
+            dram = case.alloc_dram(3 * 71 + 70)
+            case.add(kind, dram, case.alloc_umem(4 * words), 70, [4, 1, 1], [words, 0, 0],
+                     [s1, 0, 0])
+        case.end_phase()
+    # A run across the top of the address space
+    case.cover_dram(DRAM_SPAN - 256, 256)
+    contiguous(case, "L", 64, [6, 1, 1], dram=DRAM_SPAN - 200 + 9)
+    case.end_phase()
+    contiguous(case, "S", 64, [6, 1, 1], dram=DRAM_SPAN - 200 + 9)
+    case.end_phase()
+    # Random merged and strided commands side by side
+    for _ in range(3):
+        for _ in range(4):
+            kind = rng.choice("LS")
+            contiguous(case, kind, rng.randint(1, 600), [rng.randint(1, 6), rng.randint(1, 3), 1],
+                       extra=(rng.choice((0, 0, 16)), 0))
+            case.random_command(rng.choice("LS"))
+        case.end_phase()
+
+
+def test_merge_errors(case):
+    # One-beat SLVERR and two-beat DECERR windows in the middle of merged
+    # bursts, the DECERR one across a 512-byte read boundary
+    slverr = 0x45_6700_02A0
+    decerr = 0x45_6780_01E0
+    case.error_windows = [(slverr, slverr + BEAT, RESP_SLVERR),
+                          (decerr, decerr + 2 * BEAT, RESP_DECERR)]
+    for kind in ("L", "S"):
+        for window in (slverr, decerr):
+            base = window & ~0xFFF
+            contiguous(case, kind, 100, [6, 1, 1], offset=3)
+            contiguous(case, kind, 100, [12, 1, 1], dram=base + 5)
+            contiguous(case, kind, 100, [6, 1, 1], offset=9)
+            contiguous(case, kind, 40, [30, 1, 1], dram=base + 0x800 + 7)
+            case.end_phase()
+
+
+def test_merge_interrupt(case):
+    case.dram_cursor = -(-case.dram_cursor // 4096) * 4096
+    big_pair(case, 500, 96, 5)
+    contiguous(case, "L", 40, [200, 1, 1], offset=11)
+    contiguous(case, "S", 40, [200, 1, 1], offset=13)
+    case.end_phase(interrupted=True)
+    for _ in range(3):
+        contiguous(case, "L", 300, [5, 1, 1])
+        contiguous(case, "S", 300, [5, 1, 1])
+        case.random_command("L")
+        case.random_command("S")
+    case.end_phase()
+
+
 TESTS = {
     "strided": test_strided,
     "bandwidth": test_bandwidth,
@@ -343,6 +507,10 @@ TESTS = {
     "errors": test_errors,
     "fetch": test_fetch,
     "hold": test_hold,
+    "merge": test_merge,
+    "merge_errors": test_merge_errors,
+    "merge_abort": test_merge_interrupt,
+    "merge_reset": test_merge_interrupt,
 }
 
 

@@ -5,7 +5,8 @@
 // random order with interleave set, and every hold_every-th read burst is
 // held back hold_cycles cycles more.
 // A burst that touches an error window answers SLVERR or DECERR, and a write
-// burst with an error changes nothing. Reset drops every transaction.
+// burst with an error changes nothing. With beat_resp a read beat answers for
+// its own 32 bytes instead. Reset drops every transaction.
 module tb_dma_axi_mem #(
     parameter int LATENCY = 250
 ) (
@@ -49,6 +50,7 @@ module tb_dma_axi_mem #(
     // Test controls
     input int          stall_percent,
     input bit          interleave,
+    input bit          beat_resp,
     input int          hold_every,
     input int          hold_cycles,
     input logic [39:0] slverr_low,
@@ -223,6 +225,7 @@ module tb_dma_axi_mem #(
         end
         if (due_bursts.size() != 0 && !stall()) begin
           int pick;
+          logic [39:0] beat_addr;
           pick = due_bursts[$urandom_range(due_bursts.size()-1)];
           // Without interleave, a burst that has started goes on to its end
           if (!interleave) begin
@@ -235,7 +238,8 @@ module tb_dma_axi_mem #(
           presented_serial <= reads[pick].serial;
           rvalid <= 1'b1;
           rid <= reads[pick].id;
-          rresp <= reads[pick].resp;
+          beat_addr = reads[pick].addr + 40'(BEAT_BYTES * reads[pick].beat);
+          rresp <= beat_resp ? window_resp(beat_addr, BEAT_BYTES) : reads[pick].resp;
           rlast <= (reads[pick].beat == reads[pick].beats - 1);
           for (int b = 0; b < BEAT_BYTES; b++) begin
             rdata[8*b+:8] <= read_byte(reads[pick].addr + 40'(BEAT_BYTES * reads[pick].beat + b));

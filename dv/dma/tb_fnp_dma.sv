@@ -95,6 +95,7 @@ module tb_fnp_dma;
   // Test controls
   int stall_percent;
   bit interleave;
+  bit beat_resp;
   int umem_stall_percent;
   int fetch_stall_percent;
   int hold_every;
@@ -220,6 +221,7 @@ module tb_fnp_dma;
       .rready            (rready),
       .stall_percent     (stall_percent),
       .interleave        (interleave),
+      .beat_resp         (beat_resp),
       .hold_every        (hold_every),
       .hold_cycles       (hold_cycles),
       .slverr_low        (slverr_low),
@@ -276,6 +278,7 @@ module tb_fnp_dma;
 
   item_t items[$];
   bit phase_interrupted[$];
+  bit phase_measured[int];
   int phases;
   string cases;
   string mode;
@@ -369,6 +372,7 @@ module tb_fnp_dma;
           end
           items.push_back(item);
         end
+        "M": phase_measured[phases] = 1'b1;
         "P", "X": begin
           phase_interrupted.push_back(kind == "X");
           phases++;
@@ -620,6 +624,130 @@ module tb_fnp_dma;
       w_seen_r  <= wvalid && !wready;
     end
   end
+
+  // Burst shapes and write strobes against the generator's list, with
+  // +check_bursts, for cases without command fetches
+  typedef struct {
+    dram_addr_t addr;
+    int beats;
+  } burst_t;
+
+  bit check_bursts;
+  burst_t ar_expected[$];
+  burst_t aw_expected[$];
+  logic [31:0] strobes_expected[$];
+  int burst_mismatches;
+  int bursts_checked;
+
+  task automatic read_bursts(string path);
+    int fd;
+    string line;
+    string kind;
+    burst_t burst;
+    logic [31:0] strobes;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $fatal(1, "TEST FAILED: cannot open %s", path);
+    end
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if ($sscanf(line, "%s", kind) != 1) begin
+        continue;
+      end
+      case (kind)
+        "A", "W": begin
+          if ($sscanf(line, "%s %h %d", kind, burst.addr, burst.beats) != 3) begin
+            $fatal(1, "TEST FAILED: unparsed line %s", line);
+          end
+          if (kind == "A") ar_expected.push_back(burst);
+          else aw_expected.push_back(burst);
+        end
+        "S": begin
+          if ($sscanf(line, "%s %h", kind, strobes) != 2) begin
+            $fatal(1, "TEST FAILED: unparsed line %s", line);
+          end
+          strobes_expected.push_back(strobes);
+        end
+        default: $fatal(1, "TEST FAILED: unparsed line %s", line);
+      endcase
+    end
+    $fclose(fd);
+  endtask
+
+  task automatic burst_mismatch(string message);
+    if (burst_mismatches < 10) begin
+      fail(message);
+    end
+    burst_mismatches++;
+  endtask
+
+  always @(posedge clk) begin
+    if (check_bursts && rst_n) begin
+      if (arvalid && arready) begin
+        bursts_checked++;
+        if (ar_expected.size() == 0) begin
+          burst_mismatch($sformatf("AR at %h len %0d, none expected", araddr, arlen));
+        end else begin
+          burst_t head;
+          head = ar_expected.pop_front();
+          if (araddr != head.addr || int'(arlen) + 1 != head.beats) begin
+            burst_mismatch($sformatf(
+                           "AR at %h of %0d beats, expected %h of %0d",
+                           araddr,
+                           int'(arlen) + 1,
+                           head.addr,
+                           head.beats
+                           ));
+          end
+        end
+      end
+      if (awvalid && awready) begin
+        bursts_checked++;
+        if (aw_expected.size() == 0) begin
+          burst_mismatch($sformatf("AW at %h len %0d, none expected", awaddr, awlen));
+        end else begin
+          burst_t head;
+          head = aw_expected.pop_front();
+          if (awaddr != head.addr || int'(awlen) + 1 != head.beats) begin
+            burst_mismatch($sformatf(
+                           "AW at %h of %0d beats, expected %h of %0d",
+                           awaddr,
+                           int'(awlen) + 1,
+                           head.addr,
+                           head.beats
+                           ));
+          end
+        end
+      end
+      if (wvalid && wready) begin
+        if (strobes_expected.size() == 0) begin
+          burst_mismatch($sformatf("W beat with strobes %h, none expected", wstrb));
+        end else begin
+          logic [31:0] head;
+          head = strobes_expected.pop_front();
+          if (wstrb != head) begin
+            burst_mismatch($sformatf("W strobes %h, expected %h", wstrb, head));
+          end
+        end
+      end
+    end
+  end
+
+  task automatic check_bursts_done();
+    if (ar_expected.size() != 0 || aw_expected.size() != 0 || strobes_expected.size() != 0) begin
+      fail($sformatf(
+           "%0d read bursts, %0d write bursts and %0d write beats expected but never seen",
+           ar_expected.size(),
+           aw_expected.size(),
+           strobes_expected.size()
+           ));
+    end
+    if (burst_mismatches != 0) begin
+      fail($sformatf("%0d bursts or beats differ from the expected list", burst_mismatches));
+    end
+    $display("Bursts checked: %0d", bursts_checked);
+  endtask
 
   // Peak landing-buffer use, to show that the held-back test filled it
   int slots_peak;
@@ -888,6 +1016,10 @@ module tb_fnp_dma;
     decerr_high = '0;
     trace = $test$plusargs("trace");
     interleave = $test$plusargs("interleave");
+    beat_resp = $test$plusargs("beat_resp");
+    check_bursts = $test$plusargs("check_bursts");
+    burst_mismatches = 0;
+    bursts_checked = 0;
     if (!$value$plusargs("cases=%s", cases)) begin
       $fatal(1, "TEST FAILED: +cases= not given");
     end
@@ -904,6 +1036,9 @@ module tb_fnp_dma;
     if (!$value$plusargs("min_store_bw=%d", min_store_centi)) min_store_centi = 0;
 
     read_commands({cases, "/cmds.txt"});
+    if (check_bursts) begin
+      read_bursts({cases, "/bursts.txt"});
+    end
     u_mem.load_image({cases, "/dram_init.txt"});
     u_umem.load_image({cases, "/umem_init.hex"});
     $display("%0d commands in %0d phases, mode %s", items.size(), phases, mode);
@@ -935,6 +1070,7 @@ module tb_fnp_dma;
       if (!phase_interrupted[phase] && phase_first_load >= 0 && phase_first_store >= 0) begin
         int load_centi;
         int store_centi;
+        bit measured;
         load_centi  = int'(100 * load_bytes / (phase_last_load - phase_first_load + 1));
         store_centi = int'(100 * store_bytes / (phase_last_store - phase_first_store + 1));
         $display(
@@ -942,7 +1078,8 @@ module tb_fnp_dma;
             phase, load_bytes, phase_last_load - phase_first_load + 1, load_centi / 100,
             load_centi % 100, store_bytes, phase_last_store - phase_first_store + 1,
             store_centi / 100, store_centi % 100);
-        if (phase == 0 && (load_centi < min_load_centi || store_centi < min_store_centi)) begin
+        measured = (phase == 0) || phase_measured.exists(phase);
+        if (measured && (load_centi < min_load_centi || store_centi < min_store_centi)) begin
           fail($sformatf(
                "bandwidth below %0d and %0d hundredths of a byte a cycle",
                min_load_centi,
@@ -958,6 +1095,9 @@ module tb_fnp_dma;
     end
     check_images();
     check_errors();
+    if (check_bursts) begin
+      check_bursts_done();
+    end
     $display("Landing slots in use at most %0d", slots_peak);
     if (slots_peak < slots_required) begin
       fail($sformatf("landing buffer never reached %0d slots", slots_required));

@@ -7,14 +7,17 @@ DMA_GEN   := dv/dma/gen_dma_cases.py
 
 # Test name, generator case and plusargs. Bandwidth runs once without
 # backpressure against the targets and once with it against a lower floor.
-DMA_TESTS := strided bandwidth bandwidth_stall abort reset errors fetch hold
+DMA_TESTS := strided bandwidth bandwidth_stall abort reset errors fetch hold merge merge_errors \
+             merge_abort merge_reset
 
 dma_case_strided          := strided
-dma_args_strided          := +interleave
+dma_args_strided          := +interleave +check_bursts
 dma_case_bandwidth        := bandwidth
-dma_args_bandwidth        := +stall=0 +umem_stall=0 +fetch_stall=0 +min_load_bw=2800 +min_store_bw=3000
+dma_args_bandwidth        := +stall=0 +umem_stall=0 +fetch_stall=0 +min_load_bw=2800 +min_store_bw=3000 \
+                             +check_bursts
 dma_case_bandwidth_stall  := bandwidth
-dma_args_bandwidth_stall  := +stall=20 +umem_stall=20 +min_load_bw=2200 +min_store_bw=2300
+dma_args_bandwidth_stall  := +stall=20 +umem_stall=20 +min_load_bw=2200 +min_store_bw=2300 \
+                             +check_bursts
 dma_case_abort            := abort
 dma_args_abort            := +mode=abort +interrupt_after=600 +umem_stall=5
 dma_case_reset            := reset
@@ -24,7 +27,15 @@ dma_args_errors           :=
 dma_case_fetch            := fetch
 dma_args_fetch            := +interleave
 dma_case_hold             := hold
-dma_args_hold             := +hold_every=17 +hold_cycles=1500 +slots_required=32
+dma_args_hold             := +hold_every=17 +hold_cycles=1500 +slots_required=32 +check_bursts
+dma_case_merge            := merge
+dma_args_merge            := +interleave +check_bursts
+dma_case_merge_errors     := merge_errors
+dma_args_merge_errors     := +beat_resp +check_bursts
+dma_case_merge_abort      := merge_abort
+dma_args_merge_abort      := +mode=abort +interrupt_after=400 +umem_stall=5
+dma_case_merge_reset      := merge_reset
+dma_args_merge_reset      := +mode=reset +interrupt_after=300
 
 TESTS += $(foreach t,$(DMA_TESTS),dma_$(t)_sim dma_$(t)_vlt)
 

@@ -1,10 +1,10 @@
 // DMA engine: 4-D strided loads and stores between DRAM and the unified memory
 //
-// Each queue walks its command into rows and its rows into AXI bursts. Loads
-// share the read IDs and the landing buffer with command fetches and are
-// realigned into whole word pairs for the umem write port. Stores read word
-// pairs, realign them into DRAM beats with byte strobes and complete on the
-// last write response. Abort resets the command side at once and keeps only
+// Each queue walks its command into rows and its rows into AXI bursts, which
+// run on across rows that follow each other in DRAM. Loads share the read IDs
+// and the landing buffer with command fetches and are realigned into whole
+// word pairs for the umem write port. Stores read word pairs, realign them
+// into DRAM beats with byte strobes and complete on the last write response. Abort resets the command side at once and keeps only
 // what is needed to retire the AXI transactions already started.
 module fnp_dma
   import fnp_pkg::*;
@@ -106,7 +106,7 @@ module fnp_dma
 
   localparam int unsigned INFO_DEPTH = SB_ENTRIES;
   localparam int unsigned LOAD_ROWS = 32;
-  localparam int unsigned STORE_ROWS = 16;
+  localparam int unsigned STORE_ROWS = 32;
   localparam int unsigned ERR_DEPTH = 4;
   localparam int unsigned ERR_COUNT_W = $clog2(ERR_DEPTH + 1);
 
@@ -209,23 +209,21 @@ module fnp_dma
   logic load_burst_ready;
   dram_addr_t load_burst_addr;
   logic [AXI_LEN_W-1:0] load_burst_len;
-  logic load_burst_cmd_last;
   logic load_split_idle;
 
   fnp_dma_split #(
       .MAX_BEATS(AXI_READ_BURST_MAX)
   ) u_load_split (
-      .i_clk           (i_clk),
-      .i_rst_n         (flush_rst_n),
-      .i_row_valid     (load_rows_valid[LOAD_SPLIT_READER]),
-      .o_row_next      (load_rows_next[LOAD_SPLIT_READER]),
-      .i_row           (load_rows[LOAD_SPLIT_READER]),
-      .o_burst_valid   (load_burst_valid),
-      .i_burst_ready   (load_burst_ready),
-      .o_burst_addr    (load_burst_addr),
-      .o_burst_len     (load_burst_len),
-      .o_burst_cmd_last(load_burst_cmd_last),
-      .o_idle          (load_split_idle)
+      .i_clk        (i_clk),
+      .i_rst_n      (flush_rst_n),
+      .i_row_valid  (load_rows_valid[LOAD_SPLIT_READER]),
+      .o_row_next   (load_rows_next[LOAD_SPLIT_READER]),
+      .i_row        (load_rows[LOAD_SPLIT_READER]),
+      .o_burst_valid(load_burst_valid),
+      .i_burst_ready(load_burst_ready),
+      .o_burst_addr (load_burst_addr),
+      .o_burst_len  (load_burst_len),
+      .o_idle       (load_split_idle)
   );
 
   // Read side
@@ -390,23 +388,21 @@ module fnp_dma
   logic store_burst_ready;
   dram_addr_t store_burst_addr;
   logic [AXI_LEN_W-1:0] store_burst_len;
-  logic store_burst_cmd_last;
   logic store_split_idle;
 
   fnp_dma_split #(
       .MAX_BEATS(AXI_WRITE_BURST_MAX)
   ) u_store_split (
-      .i_clk           (i_clk),
-      .i_rst_n         (flush_rst_n),
-      .i_row_valid     (store_rows_valid[STORE_SPLIT_READER]),
-      .o_row_next      (store_rows_next[STORE_SPLIT_READER]),
-      .i_row           (store_rows[STORE_SPLIT_READER]),
-      .o_burst_valid   (store_burst_valid),
-      .i_burst_ready   (store_burst_ready),
-      .o_burst_addr    (store_burst_addr),
-      .o_burst_len     (store_burst_len),
-      .o_burst_cmd_last(store_burst_cmd_last),
-      .o_idle          (store_split_idle)
+      .i_clk        (i_clk),
+      .i_rst_n      (flush_rst_n),
+      .i_row_valid  (store_rows_valid[STORE_SPLIT_READER]),
+      .o_row_next   (store_rows_next[STORE_SPLIT_READER]),
+      .i_row        (store_rows[STORE_SPLIT_READER]),
+      .o_burst_valid(store_burst_valid),
+      .i_burst_ready(store_burst_ready),
+      .o_burst_addr (store_burst_addr),
+      .o_burst_len  (store_burst_len),
+      .o_idle       (store_split_idle)
   );
 
   // Store data path
@@ -439,22 +435,24 @@ module fnp_dma
   logic store_beat_ready;
   logic [AXI_DATA_W-1:0] store_beat_data;
   logic [AXI_STRB_W-1:0] store_beat_strb;
+  logic store_beat_cmd_last;
   logic store_align_idle;
 
   fnp_dma_store_align u_store_align (
-      .i_clk       (i_clk),
-      .i_rst_n     (flush_rst_n),
-      .i_row_valid (store_rows_valid[ALIGN_READER]),
-      .o_row_next  (store_rows_next[ALIGN_READER]),
-      .i_row       (store_rows[ALIGN_READER]),
-      .i_pair_valid(pair_valid),
-      .o_pair_ready(pair_ready),
-      .i_pair_data (pair_data),
-      .o_beat_valid(store_beat_valid),
-      .i_beat_ready(store_beat_ready),
-      .o_beat_data (store_beat_data),
-      .o_beat_strb (store_beat_strb),
-      .o_idle      (store_align_idle)
+      .i_clk          (i_clk),
+      .i_rst_n        (flush_rst_n),
+      .i_row_valid    (store_rows_valid[ALIGN_READER]),
+      .o_row_next     (store_rows_next[ALIGN_READER]),
+      .i_row          (store_rows[ALIGN_READER]),
+      .i_pair_valid   (pair_valid),
+      .o_pair_ready   (pair_ready),
+      .i_pair_data    (pair_data),
+      .o_beat_valid   (store_beat_valid),
+      .i_beat_ready   (store_beat_ready),
+      .o_beat_data    (store_beat_data),
+      .o_beat_strb    (store_beat_strb),
+      .o_beat_cmd_last(store_beat_cmd_last),
+      .o_idle         (store_align_idle)
   );
 
   // Write side
@@ -464,46 +462,46 @@ module fnp_dma
   logic write_idle;
 
   fnp_dma_write u_write (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_abort         (i_abort),
-      .i_burst_valid   (store_burst_valid),
-      .o_burst_ready   (store_burst_ready),
-      .i_burst_addr    (store_burst_addr),
-      .i_burst_len     (store_burst_len),
-      .i_burst_cmd_last(store_burst_cmd_last),
-      .i_beat_valid    (store_beat_valid),
-      .o_beat_ready    (store_beat_ready),
-      .i_beat_data     (store_beat_data),
-      .i_beat_strb     (store_beat_strb),
-      .o_awid          (o_awid),
-      .o_awaddr        (o_awaddr),
-      .o_awlen         (o_awlen),
-      .o_awsize        (o_awsize),
-      .o_awburst       (o_awburst),
-      .o_awcache       (o_awcache),
-      .o_awprot        (o_awprot),
-      .o_awvalid       (o_awvalid),
-      .i_awready       (i_awready),
-      .o_wdata         (o_wdata),
-      .o_wstrb         (o_wstrb),
-      .o_wlast         (o_wlast),
-      .o_wvalid        (o_wvalid),
-      .i_wready        (i_wready),
-      .i_bid           (i_bid),
-      .i_bresp         (i_bresp),
-      .i_bvalid        (i_bvalid),
-      .o_bready        (o_bready),
-      .i_info_valid    (store_info_valid),
-      .o_info_next     (store_info_next),
-      .i_info          (store_info),
-      .o_done          (o_store_done),
-      .o_done_tag      (o_store_done_tag),
-      .o_err_valid     (store_err_valid),
-      .i_err_space     (store_err_space),
-      .o_err_resp      (store_err.resp),
-      .o_err_index     (store_err.index),
-      .o_idle          (write_idle)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_abort        (i_abort),
+      .i_burst_valid  (store_burst_valid),
+      .o_burst_ready  (store_burst_ready),
+      .i_burst_addr   (store_burst_addr),
+      .i_burst_len    (store_burst_len),
+      .i_beat_valid   (store_beat_valid),
+      .o_beat_ready   (store_beat_ready),
+      .i_beat_data    (store_beat_data),
+      .i_beat_strb    (store_beat_strb),
+      .i_beat_cmd_last(store_beat_cmd_last),
+      .o_awid         (o_awid),
+      .o_awaddr       (o_awaddr),
+      .o_awlen        (o_awlen),
+      .o_awsize       (o_awsize),
+      .o_awburst      (o_awburst),
+      .o_awcache      (o_awcache),
+      .o_awprot       (o_awprot),
+      .o_awvalid      (o_awvalid),
+      .i_awready      (i_awready),
+      .o_wdata        (o_wdata),
+      .o_wstrb        (o_wstrb),
+      .o_wlast        (o_wlast),
+      .o_wvalid       (o_wvalid),
+      .i_wready       (i_wready),
+      .i_bid          (i_bid),
+      .i_bresp        (i_bresp),
+      .i_bvalid       (i_bvalid),
+      .o_bready       (o_bready),
+      .i_info_valid   (store_info_valid),
+      .o_info_next    (store_info_next),
+      .i_info         (store_info),
+      .o_done         (o_store_done),
+      .o_done_tag     (o_store_done_tag),
+      .o_err_valid    (store_err_valid),
+      .i_err_space    (store_err_space),
+      .o_err_resp     (store_err.resp),
+      .o_err_index    (store_err.index),
+      .o_idle         (write_idle)
   );
 
   // Error reports, loads first. Each side stalls while its queue is half full,
@@ -591,7 +589,7 @@ module fnp_dma
 `ifndef SYNTHESIS
   // Checks
   logic unused_checks;
-  assign unused_checks = ^{load_burst_cmd_last, load_info_count, store_info_count};
+  assign unused_checks = ^{load_info_count, store_info_count};
 
   // One implication per property, because Verilator drops disable iff on an
   // and of two implications

@@ -2,8 +2,10 @@
 //
 // Row byte b goes to word b/16, so pair j of a row is the 32 bytes that
 // start at the row's byte offset within beat j. We keep the previous beat
-// and shift the two-beat window down by that offset, one pair a cycle. A
-// command is done when the umem reports that its last pair has landed.
+// and shift the two-beat window down by that offset, one pair a cycle. A row
+// that starts inside the beat where the row before it ended begins with that
+// beat already in the window. A command is done when the umem reports that
+// its last pair has landed.
 module fnp_dma_load_align
   import fnp_pkg::*;
   import fnp_dma_pkg::*;
@@ -88,6 +90,8 @@ module fnp_dma_load_align
   logic last_pair;
   logic row_end;
   logic beat_error;
+  logic shared;
+  row_beats_t take_beats;
 
   assign uw_take = o_uw_valid && i_uw_ready;
   assign out_free = !uw_valid_r || uw_take;
@@ -97,6 +101,9 @@ module fnp_dma_load_align
   assign last_pair = (pairs_left_r == row_beats_t'(1));
   assign row_end = (flush_r && out_free) || (beat_pop && beats_left_r == row_beats_t'(1) && extra_r);
   assign beat_error = beat_pop && i_beat_resp[1] && !err_reported_r;
+
+  assign shared = i_row.joins_prev && (i_row.dram_addr[BEAT_OFFSET_W-1:0] != '0);
+  assign take_beats = row_beats(i_row.dram_addr[BEAT_OFFSET_W-1:0], i_row.row_bytes);
 
   assign o_beat_ready = beat_pop;
   assign o_row_next = take_row;
@@ -135,7 +142,10 @@ module fnp_dma_load_align
         row_active_r <= 1'b0;
       end
 
-      if (row_end) begin
+      // A shared row that lies inside its first beat has nothing to pop
+      if (take_row) begin
+        flush_r <= shared && (take_beats == row_beats_t'(1));
+      end else if (row_end) begin
         flush_r <= 1'b0;
       end else if (beat_pop && beats_left_r == row_beats_t'(1)) begin
         flush_r <= 1'b1;
@@ -157,12 +167,12 @@ module fnp_dma_load_align
       beats_left_r <= '0;
       pairs_left_r <= '0;
     end else if (take_row) begin
-      first_r <= 1'b1;
+      first_r <= !shared;
       extra_r <= row_has_extra_beat(
           i_row.dram_addr[BEAT_OFFSET_W-1:0], i_row.row_bytes[BEAT_OFFSET_W-1:0]
       );
       row_last_r <= i_row.last;
-      beats_left_r <= row_beats(i_row.dram_addr[BEAT_OFFSET_W-1:0], i_row.row_bytes);
+      beats_left_r <= take_beats - row_beats_t'(shared);
       pairs_left_r <= row_pairs(i_row.row_bytes);
     end else begin
       if (beat_pop) begin
@@ -175,19 +185,18 @@ module fnp_dma_load_align
     end
   end
 
-  // Row data, not reset
+  // Row data, not reset. The last beat of a row stays in the window for a
+  // shared row after it, so it is kept also in the cycle a row is taken.
   always_ff @(posedge i_clk) begin
+    if (beat_pop) begin
+      prev_r <= i_beat_data;
+    end
     if (take_row) begin
       offset_r <= i_row.dram_addr[BEAT_OFFSET_W-1:0];
       tail_r   <= i_row.row_bytes[BEAT_OFFSET_W-1:0];
       umem_r   <= i_row.umem_addr;
-    end else begin
-      if (beat_pop) begin
-        prev_r <= i_beat_data;
-      end
-      if (emit) begin
-        umem_r <= umem_r + umem_addr_t'(DMA_PORT_WORDS);
-      end
+    end else if (emit) begin
+      umem_r <= umem_r + umem_addr_t'(DMA_PORT_WORDS);
     end
   end
 
@@ -285,6 +294,9 @@ module fnp_dma_load_align
   );
 
   assign o_idle = !row_active_r && !uw_valid_r && !done_head_valid && (accepted_r == landed_r);
+
+  logic unused_joins_next;
+  assign unused_joins_next = i_row.joins_next;
 
 `ifndef SYNTHESIS
   // Checks

@@ -27,9 +27,16 @@ package fnp_dma_pkg;
 
   typedef logic [ROW_BEATS_W-1:0] row_beats_t;
 
-  // One row of a transfer
+  // Rows a burst may span, at most the depth of either row queue
+  localparam int unsigned MERGE_ROWS = 32;
+  localparam int unsigned MERGE_ROWS_W = $clog2(MERGE_ROWS + 1);
+
+  // One row of a transfer. A row joins the one before it when it starts at
+  // the byte after that row's last byte, in the same command.
   typedef struct packed {
     logic last;
+    logic joins_prev;
+    logic joins_next;
     logic [DMA_ROW_BYTES_W-1:0] row_bytes;
     umem_addr_t umem_addr;
     dram_addr_t dram_addr;

@@ -1,9 +1,10 @@
 // Cuts rows into AXI bursts of at most MAX_BEATS beats
 //
-// A row's bursts cover every beat that holds one of its bytes, so an
-// unaligned row reads or writes whole beats at both ends. Bursts end on
-// MAX_BEATS boundaries, which keeps them inside a 4 KiB page and keeps every
-// burst of a long row at full length after the first.
+// A run of rows that join each other is one byte range, and its bursts cover
+// every beat that holds one of its bytes, so unaligned ends read or write
+// whole beats. A beat shared by two rows counts once, in the earlier row. A
+// burst stays open across rows and closes at the run's end, on a MAX_BEATS
+// boundary (which keeps it inside a 4 KiB page) or after MERGE_ROWS rows.
 module fnp_dma_split
   import fnp_pkg::*;
   import fnp_dma_pkg::*;
@@ -23,7 +24,6 @@ module fnp_dma_split
     input  logic                       i_burst_ready,
     output dram_addr_t                 o_burst_addr,
     output logic       [AXI_LEN_W-1:0] o_burst_len,
-    output logic                       o_burst_cmd_last,
 
     output logic o_idle
 );
@@ -32,103 +32,142 @@ module fnp_dma_split
 
   typedef logic [BEAT_ADDR_W-1:0] beat_addr_t;
   typedef logic [BURST_BEAT_W:0] burst_beats_t;
+  typedef logic [MERGE_ROWS_W-1:0] merge_rows_t;
 
+  // Current row
   logic busy_r;
-  logic busy_nxt;
   beat_addr_t beat_r;
-  beat_addr_t beat_nxt;
   row_beats_t left_r;
-  row_beats_t left_nxt;
-  logic cmd_last_r;
+  logic joins_next_r;
+
+  // Open burst: from open_beat_r up to beat_r
+  logic open_r;
+  beat_addr_t open_beat_r;
+  burst_beats_t open_beats_r;
+  merge_rows_t rows_r;
 
   logic burst_valid_r;
-  logic burst_valid_nxt;
   beat_addr_t burst_beat_r;
   logic [AXI_LEN_W-1:0] burst_len_r;
-  logic burst_cmd_last_r;
 
   burst_beats_t to_boundary;
-  row_beats_t burst_beats;
+  burst_beats_t chunk;
+  burst_beats_t burst_beats;
+  logic row_done;
+  logic at_boundary;
+  logic may_continue;
+  logic close;
   logic out_free;
-  logic emit;
+  logic step;
   logic take_row;
+  logic stays_open;
+  logic shared;
+  logic [BEAT_OFFSET_W-1:0] row_offset;
+  row_beats_t row_beats_total;
 
   assign out_free = !burst_valid_r || i_burst_ready;
-  assign emit = busy_r && out_free;
-  assign take_row = i_row_valid && (!busy_r || (emit && left_r == burst_beats));
-  assign o_row_next = take_row;
 
-  // Burst length: to the row end or the next burst boundary
+  // This cycle's share of the row: up to the row end or the next boundary
   always_comb begin
     to_boundary = burst_beats_t'(MAX_BEATS) - burst_beats_t'(beat_r[BURST_BEAT_W-1:0]);
-    burst_beats = ROW_BEATS_W'(to_boundary);
-    if (left_r < burst_beats) begin
-      burst_beats = left_r;
+    if (left_r < row_beats_t'(to_boundary)) begin
+      chunk = burst_beats_t'(left_r);
+      row_done = 1'b1;
+      at_boundary = 1'b0;
+    end else begin
+      chunk = to_boundary;
+      row_done = (left_r == row_beats_t'(to_boundary));
+      at_boundary = 1'b1;
     end
   end
 
-  always_comb begin
-    busy_nxt = busy_r;
-    beat_nxt = beat_r;
-    left_nxt = left_r;
-    burst_valid_nxt = burst_valid_r && !i_burst_ready;
+  assign burst_beats = (open_r ? open_beats_r : '0) + chunk;
+  assign may_continue = joins_next_r && (rows_r != merge_rows_t'(MERGE_ROWS));
+  assign close = busy_r && (at_boundary || (row_done && !may_continue && burst_beats != '0));
+  assign step = busy_r && (!close || out_free);
+  assign take_row = i_row_valid && (!busy_r || (step && row_done));
+  assign stays_open = busy_r ? (!close && (open_r || chunk != '0)) : open_r;
+  assign o_row_next = take_row;
 
-    if (emit) begin
-      burst_valid_nxt = 1'b1;
-      beat_nxt = beat_r + BEAT_ADDR_W'(burst_beats);
-      left_nxt = left_r - burst_beats;
-      busy_nxt = (left_r != burst_beats);
-    end
-
-    // The next row follows in the cycle of the last burst
-    if (take_row) begin
-      busy_nxt = 1'b1;
-      beat_nxt = i_row.dram_addr[AXI_ADDR_W-1:BEAT_OFFSET_W];
-      left_nxt = row_beats(i_row.dram_addr[BEAT_OFFSET_W-1:0], i_row.row_bytes);
-    end
-  end
+  // A row that starts inside the beat where the previous row ended skips it
+  assign row_offset = i_row.dram_addr[BEAT_OFFSET_W-1:0];
+  assign shared = i_row.joins_prev && (row_offset != '0);
+  assign row_beats_total = row_beats(row_offset, i_row.row_bytes);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       busy_r <= 1'b0;
+      open_r <= 1'b0;
+      rows_r <= '0;
       burst_valid_r <= 1'b0;
-      left_r <= '0;
-      cmd_last_r <= 1'b0;
     end else begin
-      busy_r <= busy_nxt;
-      burst_valid_r <= burst_valid_nxt;
-      left_r <= left_nxt;
+      if (close && step) begin
+        burst_valid_r <= 1'b1;
+      end else if (i_burst_ready) begin
+        burst_valid_r <= 1'b0;
+      end
+
       if (take_row) begin
-        cmd_last_r <= i_row.last;
+        busy_r <= 1'b1;
+      end else if (step && row_done) begin
+        busy_r <= 1'b0;
+      end
+
+      if (step) begin
+        if (close) begin
+          open_r <= 1'b0;
+        end else if (chunk != '0) begin
+          open_r <= 1'b1;
+        end
+      end
+
+      // Rows of the burst that the current row's next beats belong to
+      if (take_row) begin
+        rows_r <= stays_open ? rows_r + 1'b1 : merge_rows_t'(1);
+      end else if (step && close) begin
+        rows_r <= merge_rows_t'(1);
       end
     end
   end
 
-  // Addresses and the burst register, not reset
+  // Addresses, counts and the burst register, not reset
   always_ff @(posedge i_clk) begin
-    beat_r <= beat_nxt;
-    if (emit) begin
-      burst_beat_r <= beat_r;
-      burst_len_r <= AXI_LEN_W'(burst_beats - 1'b1);
-      burst_cmd_last_r <= cmd_last_r && (left_r == burst_beats);
+    if (take_row) begin
+      beat_r <= i_row.dram_addr[AXI_ADDR_W-1:BEAT_OFFSET_W] + BEAT_ADDR_W'(shared);
+      left_r <= row_beats_total - row_beats_t'(shared);
+      joins_next_r <= i_row.joins_next;
+    end else if (step) begin
+      beat_r <= beat_r + BEAT_ADDR_W'(chunk);
+      left_r <= left_r - row_beats_t'(chunk);
+    end
+
+    if (step && !close && chunk != '0) begin
+      if (!open_r) begin
+        open_beat_r <= beat_r;
+      end
+      open_beats_r <= burst_beats;
+    end
+
+    if (step && close) begin
+      burst_beat_r <= open_r ? open_beat_r : beat_r;
+      burst_len_r  <= AXI_LEN_W'(burst_beats - 1'b1);
     end
   end
 
   assign o_burst_valid = burst_valid_r;
   assign o_burst_addr = {burst_beat_r, BEAT_OFFSET_W'(0)};
   assign o_burst_len = burst_len_r;
-  assign o_burst_cmd_last = burst_cmd_last_r;
-  assign o_idle = !busy_r && !burst_valid_r;
+  assign o_idle = !busy_r && !open_r && !burst_valid_r;
 
-  logic unused_row_umem;
-  assign unused_row_umem = ^i_row.umem_addr;
+  logic unused_row_fields;
+  assign unused_row_fields = ^{i_row.umem_addr, i_row.last};
 
 `ifndef SYNTHESIS
   // Checks
   a_burst_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_burst_valid && !i_burst_ready |=> o_burst_valid && $stable(
-      {o_burst_addr, o_burst_len, o_burst_cmd_last}
+      {o_burst_addr, o_burst_len}
   ))
   else $error("fnp_dma_split: burst dropped or changed before it was taken");
 
@@ -138,13 +177,29 @@ module fnp_dma_split
       int'(o_burst_len) < PAGE_BEATS && int'(o_burst_len) < MAX_BEATS)
   else $error("fnp_dma_split: burst crosses a 4 KiB page or exceeds %0d beats", MAX_BEATS);
 
+  a_burst_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_burst_valid |-> int'(o_burst_addr[BURST_BEAT_W+BEAT_OFFSET_W-1:BEAT_OFFSET_W]) +
+      int'(o_burst_len) < MAX_BEATS)
+  else $error("fnp_dma_split: burst crosses a %0d-beat boundary", MAX_BEATS);
+
   a_boundary_in_page :
   assert property (@(posedge i_clk) PAGE_BEATS % MAX_BEATS == 0)
   else $error("fnp_dma_split: %0d beats do not divide a 4 KiB page", MAX_BEATS);
 
-  a_row_has_beats :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> left_r != '0)
-  else $error("fnp_dma_split: busy with no beats left");
+  a_open_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      open_r |-> open_beats_r != '0 && open_beats_r < burst_beats_t'(MAX_BEATS) &&
+      beat_r == open_beat_r + BEAT_ADDR_W'(open_beats_r))
+  else $error("fnp_dma_split: open burst out of step with the row");
+
+  a_rows_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rows_r <= merge_rows_t'(MERGE_ROWS))
+  else $error("fnp_dma_split: burst spans %0d rows", rows_r);
+
+  a_open_joins :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_r && !busy_r |-> joins_next_r)
+  else $error("fnp_dma_split: burst left open after the end of a run");
 `endif
 
 endmodule

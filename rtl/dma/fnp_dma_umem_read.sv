@@ -138,7 +138,7 @@ module fnp_dma_umem_read
   );
 
   logic unused_row_fields;
-  assign unused_row_fields = ^{i_row.last, i_row.dram_addr};
+  assign unused_row_fields = ^{i_row.last, i_row.joins_prev, i_row.joins_next, i_row.dram_addr};
 
   assign o_idle = !row_active_r && !ur_valid_r && (in_flight_r == '0) && !o_pair_valid;
 

@@ -3,7 +3,8 @@
 // We take one command at a time and hand out its rows in order, one a
 // cycle, with the DRAM and unified-memory start of each. Every address is
 // kept as a running sum per dimension, so a row costs one add per address
-// and never a multiply.
+// and never a multiply. Each row also says whether the next row starts at
+// the byte after its end, which lets the bursts run on across rows.
 module fnp_dma_walk
   import fnp_pkg::*;
   import fnp_dma_pkg::*;
@@ -47,6 +48,10 @@ module fnp_dma_walk
   logic [DIMS-1:0] at_last;
   logic take_cmd;
   logic advance;
+  logic joins_prev_r;
+  dram_addr_t row_end;
+  dram_addr_t next_start;
+  logic joins_next;
 
   assign o_cmd_ready = !active_r;
   assign take_cmd = i_cmd_valid && o_cmd_ready;
@@ -60,8 +65,24 @@ module fnp_dma_walk
     assign dram_step[dim] = address_add(dram_start_r[dim], dram_stride_r[dim]);
   end
 
+  // Contiguity with the next row
+  assign row_end = address_add(dram_start_r[0], AXI_ADDR_W'(row_bytes_r));
+
+  always_comb begin
+    next_start = dram_step[2];
+    if (!at_last[0]) begin
+      next_start = dram_step[0];
+    end else if (!at_last[1]) begin
+      next_start = dram_step[1];
+    end
+  end
+
+  assign joins_next = !(&at_last) && (next_start == row_end);
+
   assign o_row_valid = active_r;
   assign o_row.last = &at_last;
+  assign o_row.joins_prev = joins_prev_r;
+  assign o_row.joins_next = joins_next;
   assign o_row.row_bytes = row_bytes_r;
   assign o_row.umem_addr = umem_start_r[0];
   assign o_row.dram_addr = dram_start_r[0];
@@ -109,10 +130,16 @@ module fnp_dma_walk
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       active_r <= 1'b0;
-      index_r  <= '0;
+      index_r <= '0;
+      joins_prev_r <= 1'b0;
     end else begin
       active_r <= active_nxt;
       index_r  <= index_nxt;
+      if (take_cmd) begin
+        joins_prev_r <= 1'b0;
+      end else if (advance) begin
+        joins_prev_r <= joins_next;
+      end
     end
   end
 
@@ -137,6 +164,10 @@ module fnp_dma_walk
       take_cmd |-> i_cmd.row_bytes != '0 && i_cmd.count[0] != '0 && i_cmd.count[1] != '0 &&
       i_cmd.count[2] != '0)
   else $error("fnp_dma_walk: command with a zero row length or count");
+
+  a_last_joins_none :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_row_valid && o_row.last |-> !joins_next)
+  else $error("fnp_dma_walk: last row of a command joined to the next");
 
   a_row_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

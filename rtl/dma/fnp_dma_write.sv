@@ -3,6 +3,8 @@
 // Up to eight bursts are outstanding on ID 0. A burst's length enters the W
 // queue when its AW is presented, and W beats only follow lengths from that
 // queue, so no data is ever sent for an address that abort could hold back.
+// The store's last beat marks its last burst on the way through W, because a
+// burst can end before the splitter knows whether later rows add beats.
 module fnp_dma_write
   import fnp_pkg::*;
   import fnp_dma_pkg::*;
@@ -16,13 +18,13 @@ module fnp_dma_write
     output logic                       o_burst_ready,
     input  dram_addr_t                 i_burst_addr,
     input  logic       [AXI_LEN_W-1:0] i_burst_len,
-    input  logic                       i_burst_cmd_last,
 
     // Store beats
     input  logic                  i_beat_valid,
     output logic                  o_beat_ready,
     input  logic [AXI_DATA_W-1:0] i_beat_data,
     input  logic [AXI_STRB_W-1:0] i_beat_strb,
+    input  logic                  i_beat_cmd_last,
 
     // AXI write address
     output logic       [ AXI_ID_W-1:0] o_awid,
@@ -116,12 +118,14 @@ module fnp_dma_write
   assign o_awcache = AXI_CACHE_NORMAL;
   assign o_awprot = '0;
 
-  // Lengths of presented bursts for W, last-of-command flags for B
+  // Lengths of presented bursts for W, and last-of-command flags of bursts
+  // whose last beat has gone to W, for B
   logic w_burst_valid;
   logic [AXI_LEN_W-1:0] w_burst_len;
   logic w_burst_push_ready;
   logic w_burst_pop;
   logic [BURST_COUNT_W-1:0] w_burst_count;
+  logic w_cmd_last;
   logic b_cmd_last;
   logic b_entry_valid;
   logic b_push_ready;
@@ -148,9 +152,9 @@ module fnp_dma_write
   ) u_b_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(aw_load),
+      .i_valid(w_burst_pop),
       .o_ready(b_push_ready),
-      .i_data (i_burst_cmd_last),
+      .i_data (w_cmd_last),
       .o_valid(b_entry_valid),
       .i_ready(b_take),
       .o_data (b_cmd_last),
@@ -172,6 +176,7 @@ module fnp_dma_write
   assign w_new.data = i_abort ? '0 : i_beat_data;
   assign w_new.strb = i_abort ? '0 : i_beat_strb;
   assign w_new.last = (AXI_LEN_W'(w_beat_r) == w_burst_len);
+  assign w_cmd_last = !i_abort && i_beat_cmd_last;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -384,9 +389,16 @@ module fnp_dma_write
   else $error("fnp_dma_write: write response for ID %0d with no burst outstanding", i_bid);
 
   a_fifo_space :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      aw_load |-> w_burst_push_ready && b_push_ready)
-  else $error("fnp_dma_write: burst queues full at AW issue");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_load |-> w_burst_push_ready)
+  else $error("fnp_dma_write: burst queue full at AW issue");
+
+  a_b_fifo_space :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_burst_pop |-> b_push_ready)
+  else $error("fnp_dma_write: response queue full at a burst's last beat");
+
+  a_cmd_last_ends_burst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_take && w_cmd_last |-> w_new.last)
+  else $error("fnp_dma_write: a store's last beat is not the last beat of its burst");
 
   a_info_present :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_take && !i_abort |-> i_info_valid)
