@@ -913,12 +913,18 @@ already issued is completed with blank beats like any other.
 
 The budget is unchanged for long rows. Eight write bursts of 32 beats keep
 8 KiB in flight, 32 B a cycle at a round trip of 256 cycles, and runs of
-rows of at least 32 bytes now reach it too. Below that the row limit sets
-the burst length, so a run of L-byte rows gets about L B a cycle of stores
-and 2L B a cycle of loads (8 B and 16 B a cycle at 8-byte rows). Rows that do
-not continue each other keep one burst per row, so strided 512-byte rows stay
-at about 16 B a cycle of stores. Aligned 512-byte load rows were already full 16-beat reads, and the
-merge helps reads of unaligned or shorter contiguous rows (a 512-byte row at
+rows of at least 32 bytes now get the same 32-beat bursts (a 64 KiB store
+of 32-byte rows takes 2,431 cycles, 383 more than its beats, most of them
+the first round trip). Below 32 bytes the row limit sets the burst length,
+so a run of L-byte rows gets about L B a cycle of stores.
+Loads of short rows are bound by the load row queue instead, because a row
+stays in it until its data has come back. With 32 rows in flight a run of
+loads reaches the full rate for rows of 256 bytes or more, and about L/8 B a
+cycle below that (3.5 B a cycle at 32-byte rows in ``make
+test-dma_bandwidth_sim``). Rows that do not continue each other keep one
+burst per row, so 512-byte rows at a pitch of 1 KiB stay at about 16 B a
+cycle of stores. Aligned 512-byte load rows were already full 16-beat reads,
+and the merge helps reads of unaligned contiguous rows (a 512-byte row at
 byte offset 5 touches 17 beats, which the per-row split sent as two bursts).
 The join compare adds one 40-bit add and compare behind the walker's
 address registers, and the splitter's close decision depends only on flags

@@ -344,6 +344,9 @@ def test_bandwidth(case):
     case.end_phase()
     big_pair(case, 512, 512, 5)
     case.end_phase()
+    # Contiguous 32-byte rows, where the row limit sets the burst length
+    big_pair(case, 32, 2048, 0)
+    case.end_phase()
 
 
 def test_interrupt(case):
