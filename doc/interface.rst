@@ -104,7 +104,8 @@ AXI rules that hold at all times:
 * No burst crosses a 4 KiB boundary. Addresses of bursts are aligned to 32
   bytes, and strobes select the bytes. A DMA burst never crosses a 512-byte
   boundary (reads) or a 1 KiB boundary (writes), see Bursts under
-  DMA_LOAD and DMA_STORE.
+  DMA_LOAD and DMA_STORE. Command fetches keep only the 4 KiB rule (see The
+  ring), so a fetch of several commands may cross a 512-byte boundary.
 * Every W beat of a DMA store has its strobes set for exactly the bytes of
   the command's rows that it holds. Only beats sent after an abort differ
   (see Errors and abort).
