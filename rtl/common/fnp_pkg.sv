@@ -67,10 +67,12 @@ package fnp_pkg;
     groups.group_generate  = augend & addend;
     groups.group_propagate = augend ^ addend;
     for (int level = 0; (1 << level) < PREFIX_W; level++) begin
-      groups.group_generate = groups.group_generate
-          | (groups.group_propagate & (groups.group_generate << (1 << level)));
-      groups.group_propagate = groups.group_propagate
-          & ((groups.group_propagate << (1 << level)) | ((prefix_t'(1) << (1 << level)) - 1'b1));
+      for (int bit_index = PREFIX_W - 1; bit_index >= (1 << level); bit_index--) begin
+        groups.group_generate[bit_index] = groups.group_generate[bit_index]
+            | (groups.group_propagate[bit_index] & groups.group_generate[bit_index-(1<<level)]);
+        groups.group_propagate[bit_index] = groups.group_propagate[bit_index]
+            & groups.group_propagate[bit_index-(1<<level)];
+      end
     end
     return groups;
   endfunction
