@@ -81,6 +81,24 @@ module fnp_dma_split
     end
   end
 
+  // Beat after this cycle's share. The share never passes the boundary, so
+  // only the window bits add, and the rest steps only at the boundary. Both
+  // come from registers alone, because the step that selects them arrives
+  // late from the read side's ready.
+  beat_addr_t beat_advanced;
+  row_beats_t left_advanced;
+
+  always_comb begin
+    beat_advanced = beat_r;
+    if (at_boundary) begin
+      beat_advanced = {beat_r[BEAT_ADDR_W-1:BURST_BEAT_W] + 1'b1, BURST_BEAT_W'(0)};
+    end else begin
+      beat_advanced[BURST_BEAT_W-1:0] = beat_r[BURST_BEAT_W-1:0] + chunk[BURST_BEAT_W-1:0];
+    end
+  end
+
+  assign left_advanced = left_r - row_beats_t'(chunk);
+
   assign burst_beats = (open_r ? open_beats_r : '0) + chunk;
   assign may_continue = joins_next_r && (rows_r != merge_rows_t'(MERGE_ROWS));
   assign close = busy_r && (at_boundary || (row_done && !may_continue && burst_beats != '0));
@@ -137,8 +155,8 @@ module fnp_dma_split
       left_r <= row_beats_total - row_beats_t'(shared);
       joins_next_r <= i_row.joins_next;
     end else if (step) begin
-      beat_r <= beat_r + BEAT_ADDR_W'(chunk);
-      left_r <= left_r - row_beats_t'(chunk);
+      beat_r <= beat_advanced;
+      left_r <= left_advanced;
     end
 
     if (step && !close && chunk != '0) begin
