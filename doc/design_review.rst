@@ -325,3 +325,8 @@ listed in the known issues of the README.
      - low
      - A write takes its tag in the cycle of its last grant, so the permission, once set, stays set while the write is presented. The architecture document says so.
      - Assertion ``a_write_when_allowed`` of the read port (a write is accepted only with its permission), ``umem_sim`` (alternating reads and writes at 1.000 access a cycle), ``top_perf_vector_adamw``, ``top_perf_vector_quant``
+   * - 59
+     - A ``DMA_STORE`` of 1,024 rows of 32 bytes at a stride of 32 bytes is one run, but a limit of 16 rows a burst ends every burst after 512 bytes, so with 8 bursts in flight it moves 16 B a cycle, not the 32 B a cycle claimed for runs of short rows. Rows under 64 bytes got half their figure, and loads of 16-byte rows 8-beat bursts.
+     - low
+     - The store row queue is 32 rows deep like the load queue, and the row limit is 32 rows, which the deadlock argument allows at that depth. Write bursts are full length for rows of 32 bytes or more and read bursts for rows of 16 bytes or more, and the architecture document gives the figure for shorter rows.
+     - ``dma_merge_sim``, ``dma_merge_vlt`` (runs of 1- to 96-byte rows, 16- and 32-byte rows among them, every burst and strobe checked against the rules), ``dma_bandwidth_sim``
