@@ -229,8 +229,19 @@ def rename(match):
     return match.group(0).replace(kind, box, 1)
 
 
+# The top's own cells may stand in a module of their own (laid out apart),
+# which goes into the top's job with the modules below it
+unit_modules = {net_module[instance] for instance in reference_box}
+own = []
+for kind, instance in instances(top):
+    if kind not in unit_modules:
+        below(kind, own)
+
 with open(os.path.join(work, f"job_{top}_top", "in", "net.v"), "w") as handle:
     handle.write(instance_line.sub(rename, top_text) + "\n")
+    for name in own:
+        start, end = modules[name]
+        handle.write(text[start:end] + "\n")
 
 # One job for each unit module of the netlist, with its reference's module
 # and parameters
