@@ -285,10 +285,23 @@ synth: check-filelists
 	    $(SYNTH_LIST) || status=1; \
 	done; exit $$status
 
-# PNR_LIST can name a copy of the file list, to lay out a tree that stood
-# still. The run passes only with every report present and clean at both
-# corners, and with a minimum and a maximum delay on every port
-# (scripts/check_layout_reports).
+# The four-engine build is laid out unit by unit, because in one
+# hierarchical run it had reached only global placement after hours. Its
+# netlist is split into the units of SYNTH_TOP_KEEP and the top's own cells
+# (fnp_top_glue), and each is laid out flat in a run of its own from
+# syn/config.mk and syn/fnp_top.sdc, PNR_PARALLEL runs side by side with
+# PNR_CORES cores each. A unit with several instances (the engine, the
+# distribution network) is laid out once. make pnr-unit-UNIT lays out one of
+# them again from the netlist that the last make pnr-split wrote, so a
+# changed unit can be re-laid alone after make synth-engines and make
+# pnr-split.
+#
+# Each run passes only with every report present and clean at both corners,
+# and with a minimum and a maximum delay on every port
+# (scripts/check_layout_reports). make pnr checks every unit's reports again
+# at the end and joins the routed units into one netlist for the equivalence
+# check. PNR_LIST can name a copy of the file list, to lay out a tree that
+# stood still.
 #
 # The vector unit is built with eight lanes, as in its port proof, because
 # with 32 lanes the four-engine build is 1,050,144 cells and its placement ran
@@ -299,7 +312,14 @@ PNR_PARAMS    := -G NUM_ENGINES=$(PNR_ENGINES) -G VPU_LANES=$(PNR_VPU_LANES)
 PNR_LIST      ?= $(ROOT)/$(TOP_F)
 PNR_CORNERS   := WC BC
 PNR_SYNTH     := $(BUILD)/synth/engines$(PNR_ENGINES)
-PNR_ROUTED    := $(BUILD)/pnr/results/asap7/fnp_top_engines$(PNR_ENGINES)/base/6_final.v
+PNR_UNITS     := $(SYNTH_TOP_KEEP)
+PNR_BLOCKS    := $(PNR_UNITS) fnp_top_glue
+PNR_NETLISTS  := $(BUILD)/pnr/netlists
+PNR_ROUTED    := $(BUILD)/pnr/fnp_top.routed.v
+PNR_PARALLEL  ?= 2
+PNR_CORES     ?= 2
+# Largest first, so that the long runs overlap the short ones
+PNR_ORDER     := fnp_vpu fnp_cmd fnp_ce fnp_rnet fnp_dma fnp_umem fnp_acc fnp_dnet fnp_csr fnp_top_glue
 
 # The four-engine netlist, with the file list it was built from, which the
 # equivalence check and the gate-level tests read
@@ -313,20 +333,54 @@ synth-engines: check-filelists
 	  $(SYNTH_ENV) bash $(SYNTH_SCRIPT) $(ROOT) $(PNR_SYNTH) fnp_top $(PNR_LIST) $(PNR_PARAMS)
 	@echo $(abspath $(PNR_LIST)) > $(PNR_SYNTH)/filelist.txt
 
+.PHONY: pnr pnr-split pnr-check pnr-join $(addprefix pnr-unit-,$(PNR_BLOCKS))
 pnr: synth-engines
-	@$(MAKE) --no-print-directory pnr-layout
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory pnr-split && \
+	$(MAKE) --no-print-directory -k -j $(PNR_PARALLEL) $(addprefix pnr-unit-,$(PNR_ORDER)); \
+	$(MAKE) --no-print-directory pnr-check; status=$$?; \
+	echo "pnr: layout of every unit in $$(( $$(date +%s) - start )) s"; exit $$status
 
-# Layout of the netlist that synthesis left, from the start of the flow
-.PHONY: pnr-layout
-pnr-layout:
+# The units' netlists and the top's own cells, from the four-engine netlist
+pnr-split:
+	@[ -s $(PNR_SYNTH)/fnp_top.hier.v ] || { echo "pnr: no four-engine netlist, run make synth-engines"; exit 1; }
+	@rm -rf $(PNR_NETLISTS)
+	@$(PYTHON) scripts/split_netlist split $(PNR_SYNTH)/fnp_top.hier.v fnp_top $(PNR_NETLISTS) $(PNR_UNITS)
+
+# One unit from the start of the flow. The flow's own logs give each step's
+# time and peak memory. The flow runs its steps one after another, and a step
+# that its rules leave implicit is not found when make runs them side by
+# side, so the flow's make gets none of our flags.
+$(addprefix pnr-unit-,$(PNR_BLOCKS)): pnr-unit-%:
 	@$(call require_tools,$(ROUTER))
-	@[ -s $(PNR_SYNTH)/fnp_top.hier.v ] || { echo "pnr: no four-engine netlist, run make pnr"; exit 1; }
-	@rm -rf $(BUILD)/pnr; mkdir -p $(BUILD)/pnr
-	$(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
-	  OPENROAD_EXE=$(ROUTER_EXE) FNP_ROOT=$(ROOT) \
-	  SYNTH_NETLIST_FILES=$(PNR_SYNTH)/fnp_top.hier.v \
-	  NUM_CORES=$(FLOW_JOBS) WORK_HOME=$(BUILD)/pnr
-	@$(PYTHON) scripts/check_layout_reports $(BUILD)/pnr $(PNR_CORNERS)
+	@[ -s $(PNR_NETLISTS)/$*.v ] || { echo "pnr: no netlist of $*, run make pnr-split"; exit 1; }
+	@rm -rf $(BUILD)/pnr/$*; mkdir -p $(BUILD)/pnr/$*
+	@echo "pnr: $* started"; start=$$(date +%s); \
+	MAKEFLAGS= $(MAKE) -j1 -C $(BUILD)/pnr/$* -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
+	  OPENROAD_EXE=$(ROUTER_EXE) FNP_ROOT=$(ROOT) FNP_UNIT=$* \
+	  SYNTH_NETLIST_FILES=$(PNR_NETLISTS)/$*.v \
+	  NUM_CORES=$(PNR_CORES) WORK_HOME=$(BUILD)/pnr/$* > $(BUILD)/pnr/$*/flow.log 2>&1; status=$$?; \
+	echo "$$(( $$(date +%s) - start ))" > $(BUILD)/pnr/$*/wall_seconds; \
+	echo "pnr: $* flow ended with $$status after $$(( $$(date +%s) - start )) s (log $(patsubst $(ROOT)/%,%,$(BUILD))/pnr/$*/flow.log)"
+	@$(PYTHON) scripts/check_layout_reports $(BUILD)/pnr --corners $(PNR_CORNERS) --units $*
+
+# Every unit's reports, and the routed netlist of the whole build for the
+# equivalence check
+pnr-check:
+	@$(PYTHON) scripts/check_layout_reports $(BUILD)/pnr --corners $(PNR_CORNERS) --units $(PNR_BLOCKS) \
+	  > $(BUILD)/pnr/summary.txt; status=$$?; cat $(BUILD)/pnr/summary.txt; \
+	$(MAKE) --no-print-directory pnr-join || status=1; exit $$status
+
+# The routed units and top cells joined with the top module of synthesis
+pnr-join:
+	@rm -rf $(PNR_ROUTED) $(BUILD)/pnr/routed; mkdir -p $(BUILD)/pnr/routed
+	@for block in $(PNR_BLOCKS); do \
+	  netlist=$(BUILD)/pnr/$$block/results/asap7/$$block/base/6_final.v; \
+	  [ -s "$$netlist" ] || { echo "pnr: no routed netlist of $$block"; exit 1; }; \
+	  cp $$netlist $(BUILD)/pnr/routed/$$block.v; done
+	@cp $(PNR_NETLISTS)/fnp_top_glue.cells $(BUILD)/pnr/routed/
+	@$(PYTHON) scripts/split_netlist join $(PNR_SYNTH)/fnp_top.hier.v fnp_top $(BUILD)/pnr/routed $(PNR_ROUTED) \
+	  $(PNR_UNITS)
 
 # Equivalence of the routed netlist of make pnr with its RTL, unit by unit:
 # the top level with every unit in EQ_UNITS as a black box, then each unit

@@ -1,18 +1,15 @@
-# Layout of fnp_top with the stock ASAP7 flow. The netlist comes from our own
-# synthesis run (SYNTH_NETLIST_FILES), and FNP_ROOT names the project folder.
-# Both are given by make pnr.
+# Layout of one unit of the four-engine build with the stock ASAP7 flow.
+# make pnr-unit-UNIT gives FNP_UNIT (the unit's module, or fnp_top_glue for
+# the top's own cells), its netlist from our own synthesis run
+# (SYNTH_NETLIST_FILES) and FNP_ROOT, the project folder.
 
 export PLATFORM        = asap7
-export DESIGN_NAME     = fnp_top
-export DESIGN_NICKNAME = fnp_top_engines4
+export FNP_UNIT       ?= fnp_csr
+export DESIGN_NAME     = $(FNP_UNIT)
+export DESIGN_NICKNAME = $(FNP_UNIT)
 
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
 export SDC_FILE      = $(FNP_ROOT)/syn/fnp_top.sdc
-
-# The units stay modules through layout, so that the routed netlist can be
-# proved unit by unit. The hook keeps their ports.
-export OPENROAD_HIERARCHICAL = 1
-export PRE_SYNTH_TCL         = $(FNP_ROOT)/tools/pnr_keep_units.tcl
 
 # Macros behind the RAM wrappers
 FNP_MACROS = fakeram_256x128 fakeram_256x64 fakeregfile_128x64 fakeregfile_64x64
@@ -31,9 +28,17 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # The register-file macros carry dense M4 pins along one edge, next to the
 # supply straps. We keep the platform's 10 um halo, because 2 um left more of
 # those pins without a way in for the router.
-export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55
 export MACRO_PLACE_HALO = 10 10
+
+# The top's own cells are two AND gates, far too few to size a core from
+# their area, so they get a fixed die that the supply grid fits in.
+ifeq ($(FNP_UNIT),fnp_top_glue)
+export DIE_AREA  = 0 0 30 30
+export CORE_AREA = 5 5 25 25
+else
+export CORE_UTILIZATION = 40
+endif
 
 # A via on a register-file pin clears the macro's M4 rail ends only when its
 # centre lies just outside the macro, so every macro is nudged onto the M3,

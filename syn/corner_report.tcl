@@ -37,6 +37,16 @@ if { [catch { count_unrouted } counts] } {
   set counts {unknown unknown}
 }
 puts $report "nets [lindex $counts 0] unrouted [lindex $counts 1]"
+
+# Cells, without fillers, taps and other cells that carry no logic
+set physical_only [find_physical_only_masters]
+set cells 0
+foreach inst [[ord::get_db_block] getInsts] {
+  if { [[$inst getMaster] getName] ni $physical_only } {
+    incr cells
+  }
+}
+puts $report "cells $cells"
 close $report
 
 # Worst paths of each corner, for the failing-path list
