@@ -16,6 +16,7 @@ budget_rss_gb=${EQCHECK_RSS_GB:-10}
 threads=${EQCHECK_THREADS:-4}
 clocks=${EQCHECK_CLOCKS:-i_clk}
 units=${EQCHECK_UNITS:-}
+only=${EQCHECK_ONLY:-}
 parallel=${EQCHECK_PARALLEL:-1}
 platform=${FLOW_HOME:?FLOW_HOME must name the layout flow}/platforms/asap7
 libs=$(realpath "$platform/lib/NLDM")
@@ -279,18 +280,29 @@ prove_unit() {
   fi
 }
 
-prove "$glue" "$top (top level, units as boxes)" "$top" "$top" || true
+# EQCHECK_ONLY names the unit modules to prove, without the top level, so
+# that a unit laid out again can be proved alone
+if [ -n "$only" ]; then
+  for module in $only; do
+    grep -q " $module " "$work/units.txt" || { echo "eqcheck: the netlist has no unit module $module" >&2; exit 1; }
+  done
+  awk -v only=" $only " 'index(only, " " $2 " ")' "$work/units.txt" > "$work/jobs.txt"
+  expected=$(wc -l < "$work/jobs.txt")
+else
+  cp "$work/units.txt" "$work/jobs.txt"
+  expected=$(($(wc -l < "$work/units.txt") + 1))
+  prove "$glue" "$top (top level, units as boxes)" "$top" "$top" || true
+fi
 while read -r folder module unit settings; do
   while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do
     wait -n || true
   done
   prove_unit "$folder" "$module" "$unit" "$settings" &
-done < "$work/units.txt"
+done < "$work/jobs.txt"
 wait
 
 echo
 cat "$summary"
-expected=$(($(wc -l < "$work/units.txt") + 1))
 passed=$(grep -c ' PASS ' "$summary" || true)
 echo "eqcheck: $passed of $expected jobs passed"
 [ "$passed" -eq "$expected" ]
