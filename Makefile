@@ -404,6 +404,22 @@ eqcheck:
 	  bash $(EQCHECK_SCRIPT) $(ROOT) $(BUILD)/eqcheck/$(EQ_NETLIST) fnp_top $$list $(EQ_NETLIST_FILE) $(PNR_SYNTH)/stages \
 	  $(PNR_PARAMS)
 
+# One unit's routed netlist alone, after make pnr-unit-UNIT: the synthesized
+# netlist with that unit's module taken from its layout
+.PHONY: $(addprefix eqcheck-unit-,$(PNR_UNITS))
+$(addprefix eqcheck-unit-,$(PNR_UNITS)): eqcheck-unit-%:
+	@$(call require_tools,$(SYNTH) $(EQCHECK))
+	@list=$$(cat $(PNR_SYNTH)/filelist.txt 2>/dev/null); \
+	[ -f "$$list" ] || { echo "eqcheck: no four-engine netlist with its file list, run make pnr"; exit 1; }; \
+	routed=$(BUILD)/pnr/$*/results/asap7/$*/base/6_final.v; \
+	[ -s $$routed ] || { echo "eqcheck: no routed netlist of $*, run make pnr-unit-$*"; exit 1; }; \
+	[ ! $(PNR_SYNTH)/fnp_top.hier.v -nt $$routed ] || { echo "eqcheck: the routed netlist is older than synthesis"; exit 1; }; \
+	mkdir -p $(BUILD)/eqcheck/unit-$*; cat $(PNR_SYNTH)/fnp_top.hier.v $$routed > $(BUILD)/eqcheck/unit-$*.v; \
+	EQCHECK_UNITS="$(EQ_UNITS)" EQCHECK_ONLY=$* EQCHECK_WALL_S=$(EQ_WALL_S) EQCHECK_RSS_GB=$(EQ_RSS_GB) \
+	  EQCHECK_THREADS=$(FLOW_JOBS) EQCHECK_PARALLEL=1 \
+	  bash $(EQCHECK_SCRIPT) $(ROOT) $(BUILD)/eqcheck/unit-$* fnp_top $$list $(BUILD)/eqcheck/unit-$*.v \
+	  $(PNR_SYNTH)/stages $(PNR_PARAMS)
+
 # Gate-level tests of the four-engine netlist (dv/gate), which is synthesized
 # first where it is missing
 gate:
