@@ -280,14 +280,20 @@ prove_unit() {
   fi
 }
 
-# EQCHECK_ONLY names the unit modules to prove, without the top level, so
-# that a unit laid out again can be proved alone
+# EQCHECK_ONLY names the unit modules to prove, and the top's name for the
+# top level, so that a unit laid out again can be proved alone
 if [ -n "$only" ]; then
+  expected=0
   for module in $only; do
+    [ "$module" = "$top" ] && continue
     grep -q " $module " "$work/units.txt" || { echo "eqcheck: the netlist has no unit module $module" >&2; exit 1; }
   done
   awk -v only=" $only " 'index(only, " " $2 " ")' "$work/units.txt" > "$work/jobs.txt"
-  expected=$(wc -l < "$work/jobs.txt")
+  if [[ " $only " == *" $top "* ]]; then
+    expected=1
+    prove "$glue" "$top (top level, units as boxes)" "$top" "$top" || true
+  fi
+  expected=$((expected + $(wc -l < "$work/jobs.txt")))
 else
   cp "$work/units.txt" "$work/jobs.txt"
   expected=$(($(wc -l < "$work/units.txt") + 1))
