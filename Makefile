@@ -387,11 +387,14 @@ pnr-join:
 # module of the netlist alone, EQ_PARALLEL jobs at a time. EQ_NETLIST=synth
 # proves the synthesized netlist instead. The stages of synthesis guide the
 # search, and a job without an answer within EQ_WALL_S seconds fails.
+# EQ_ONLY names the jobs to run (unit modules, and fnp_top for the top
+# level), all of them where it is empty.
 EQ_UNITS    := fnp_csr fnp_cmd fnp_dma fnp_umem fnp_dnet fnp_ce fnp_rnet fnp_acc fnp_vpu
 EQ_WALL_S   ?= 3600
 EQ_RSS_GB   ?= 6
 EQ_PARALLEL ?= 1
 EQ_NETLIST  ?= routed
+EQ_ONLY     ?=
 EQ_NETLIST_FILE = $(if $(filter synth,$(EQ_NETLIST)),$(PNR_SYNTH)/fnp_top.hier.v,$(PNR_ROUTED))
 eqcheck:
 	@$(call require_tools,$(SYNTH) $(EQCHECK))
@@ -400,7 +403,7 @@ eqcheck:
 	[ -s $(EQ_NETLIST_FILE) ] || { echo "eqcheck: no netlist $(EQ_NETLIST_FILE), run make pnr"; exit 1; }; \
 	[ ! $(PNR_SYNTH)/fnp_top.hier.v -nt $(EQ_NETLIST_FILE) ] || { echo "eqcheck: the routed netlist is older than synthesis"; exit 1; }; \
 	EQCHECK_UNITS="$(EQ_UNITS)" EQCHECK_WALL_S=$(EQ_WALL_S) EQCHECK_RSS_GB=$(EQ_RSS_GB) EQCHECK_THREADS=$(FLOW_JOBS) \
-	  EQCHECK_PARALLEL=$(EQ_PARALLEL) \
+	  EQCHECK_PARALLEL=$(EQ_PARALLEL) EQCHECK_ONLY="$(EQ_ONLY)" \
 	  bash $(EQCHECK_SCRIPT) $(ROOT) $(BUILD)/eqcheck/$(EQ_NETLIST) fnp_top $$list $(EQ_NETLIST_FILE) $(PNR_SYNTH)/stages \
 	  $(PNR_PARAMS)
 
