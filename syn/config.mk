@@ -52,12 +52,5 @@ export POST_MACRO_PLACE_TCL = $(FNP_ROOT)/syn/macro_pin_access.tcl
 # the repair reaches its buffer limit.
 export HOLD_SLACK_MARGIN = 15
 
-# In the unified memory, with 15 ps in hand, flops of the write and vector
-# port buffers ended up to 2.3 ps short of hold at WC and 1.2 ps at BC after
-# routing, so that unit keeps 30 ps.
-ifeq ($(FNP_UNIT),fnp_umem)
-export HOLD_SLACK_MARGIN = 30
-endif
-
 # Slack and DRC of the routed design at both corners
 export POST_FINAL_REPORT_TCL = $(FNP_ROOT)/syn/corner_report.tcl
