@@ -805,7 +805,7 @@ ports take a new block every step, bank conflicts cost transposed fetches
 more than plain ones, even with the step and staging queues 32 deep as this
 plan assumes. In a trial with both queues at 32, ``make
 test-top_perf_stride`` measured 3.9% to 4.2% at transposed strides 2, 17,
-31 and 33 against 0 at plain stride 2, and ``make perf-sweep`` measured
+31 and 33 against 0 at plain stride 2, and ``make perf-sweep-stress`` measured
 9.0% at transposed stride 44 (document "Unified-memory bank map", section
 "Stride sweeps in the RTL"). The plan has no bank map or queue argument that
 closes this gap, so the requirement that transposed fetches take the same

@@ -184,7 +184,7 @@ listed in the known issues of the README.
      - Every step fetching a new A and B block with the step and staging queues 32 deep: transposed strides 2, 17, 31 and 33 stall 3.9% to 4.2% against 0 at plain stride 2, and transposed stride 44 9.0%. The first-block rule evens out only the start of a command.
      - medium
      - The plan states that the requirement of equal cycles for transposed and plain fetches stays open for contractions that need a new transposed block each step. The planning model has a stall term scaled by each step's fetch rate, which takes ranks 32 from 94.5% to 93.5% at 9.0%.
-     - ``make test-top_perf_stride`` and ``make perf-sweep`` (measured, misses in the known issues), ``python3 dv/model/fnp_tiling.py --conflict-stall 9``
+     - ``make test-top_perf_stride`` and ``make perf-sweep-stress`` (measured, misses in the known issues), ``python3 dv/model/fnp_tiling.py --conflict-stall 9``
    * - 31
      - F1 at ranks 32 reads a new 16-word A block per slot every two steps and a 16-word band block of B every four steps for 4 used words, 12 words a cycle against the stated 6. B4's 2-row band block of B at a stride of one word is needed every step, port B's whole rate, and B4 fetches 24 words a cycle against the stated 5.
      - medium

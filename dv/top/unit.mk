@@ -71,8 +71,8 @@ $(foreach case,$(TOP_VLT_CASES),$(eval $(call top_vlt_case_rules,$(case))))
 # Performance cases. Each runs like a model case, and then dv/top/perf_check.py
 # compares its METRIC lines with the targets of the requirements and writes
 # the result, so a missed target fails the test. The figures also go to
-# build/perf/<case>.txt. perf-sweep runs the full stride sweep, which takes
-# too long for make test.
+# build/perf/<case>.txt. perf-sweep and perf-sweep-stress run the stride
+# sweeps over all 64 strides, which take too long for make test.
 TOP_PERF_CASES := perf_dense perf_transpose perf_stride perf_stream perf_abort perf_ttlayer \
                   perf_b2b_os perf_b2b_ws perf_b2b_is \
                   perf_vector_adamw perf_vector_quant
