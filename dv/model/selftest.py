@@ -98,7 +98,9 @@ def check_contractions():
 
 def check_cases():
     """Every case except the slow reference layer builds without a model objection."""
-    for name, build in cases.CASES.items():
+    # A vector case imports the perf cases when it is built, which registers
+    # more cases, so the loop runs over the cases registered before it starts
+    for name, build in list(cases.CASES.items()):
         if name != "ttlayer_r32":
             build(1)
 
