@@ -31,6 +31,9 @@ Everything runs on one clock, 360 MHz in the ASAP7 reference flow.
 - Contractions over a six-level loop nest in output-, weight- and
   input-stationary dataflow, with hold buffers, transposition and multicast
   routing, reductions over groups of 1 to 32 engines and drain to BF16 or FP32.
+  Stationary preloads have their own expander and issue port, so a WS or IS
+  preload runs through one network beside compute steps of its mode on the
+  other slot pair, and the engines take a new mode without emptying.
 - Bit-exact numerics: exact BF16 products, one round-to-nearest-even per FP32
   add, subnormals, infinities, canonical NaN, and present bits so that padded
   lanes never change a result.
@@ -38,9 +41,13 @@ Everything runs on one clock, 360 MHz in the ASAP7 reference flow.
   AXPY, divide, square root, conversions between BF16, FP32 and INT8, INT8
   gradient quantization with one scale per 32 elements and dequantization,
   SGD with momentum and AdamW in one command, each step rounded once. Every
-  lane has an FMA and a divide/square-root digit recurrence.
+  lane has an FMA and a divide/square-root digit recurrence. Up to eight
+  `VECTOR` commands are in the unit at once, so the next one loads while the
+  one before drains.
 - 4-D strided, unaligned DMA with 16 reads and 8 writes outstanding,
-  out-of-order read return, SLVERR and DECERR reporting, and abort.
+  out-of-order read return, SLVERR and DECERR reporting, and abort. Bursts
+  run on across rows that follow each other in DRAM, up to 32 rows, the
+  burst limit and the 4 KiB boundary.
 - Counters of cycles, MAC-busy, bank-conflict and DMA-stall cycles, read
   atomically over APB.
 
@@ -89,14 +96,28 @@ waived. `make formal` runs the
 SymbiYosys proofs beside the tests. A proof that is not decided within its
 time limit fails.
 
-Other targets: `make perf-sweep` (the full bank-conflict stride sweep),
-`make synth` (synthesis of the full-size top in one run, units kept apart),
-`make pnr` (synthesis and layout of the four-engine build with eight vector
-lanes, units kept as modules), `make gate` (a smoke test and an X-reset test
-of that build's netlist) and `make eqcheck` (equivalence of that netlist with
-its RTL, unit by unit; `EQ_NETLIST=synth` takes the synthesized netlist,
-otherwise the routed one). The tools behind each target are named in
+Other targets: `make perf-sweep` (the bank-conflict figure of planned
+contractions over all 64 strides), `make perf-sweep-stress` (the same over
+contractions whose ports both take a new block every step), `make synth`
+(synthesis of the full-size top in one run, units kept apart), `make pnr`
+(synthesis and layout of the four-engine, four-bank build with eight vector
+lanes, unit by unit, see below), `make pnr-unit-UNIT` (one unit's layout
+again), `make gate` (a smoke test and an X-reset test of that build's
+netlist) and `make eqcheck` (equivalence of the routed netlist with its RTL,
+unit by unit; `make eqcheck-unit-UNIT` proves one unit and `EQ_NETLIST=synth`
+takes the synthesized netlist). The tools behind each target are named in
 `tools/README.rst`.
+
+`make pnr` synthesizes the four-engine, four-bank build (`NUM_ENGINES=4`,
+`VPU_LANES=8`) and lays it out unit by unit. The netlist is split into the
+nine units and the top's own cells, and each part is laid out flat in a run
+of its own from `syn/config.mk` and `syn/fnp_top.sdc`, two at a time. A unit
+with several instances is laid out once. We lay the build out this way
+because one hierarchical run of the whole build reached only global
+placement after hours, while the largest unit alone (the vector unit,
+153,278 cells) takes about 40 minutes. Every unit port has a minimum and a
+maximum delay, given in the SDC as a share of the 2.78 ns period. The wiring
+between units is budgeted there but not laid out.
 
 ## Layout
 
@@ -120,50 +141,60 @@ figures.
 | Reference layer (64 tokens, 768 = 8 x 12 x 8, ranks 32) forward and backward, every output byte against the model | bit-exact | bit-exact | `make test-top_ttlayer_r32` |
 | Contractions in OS, WS and IS, ranks 1 to 32, mode sizes 2 to 16, K-last and M-last operands | bit-exact, normwise error within K x 2^-24 in the model | bit-exact | `make test-top_contract_os`, `_ws`, `_is`, `_reduce` |
 | Engine tiling at edge sizes: band and grid routes at every group and skip size, reductions of 2 to 128 lanes at positions 0, 2 and the top, the plan's OS grids with K split over slots (sizes 1 to 77), drain segments of 2 to 8 in BF16 and FP32, PAIR in WS and IS, 40 random mixes, and one illegal command for each new rule | bit-exact, every error record as the model gives it | bit-exact | `make test-top_tiling_band`, `_grid`, `_reduce`, `_os_grid`, `_segments`, `_pair`, `_mix`, `_illegal` |
+| Stationary preloads beside compute on alternating slot pairs, the slot order behind a late compute, preloads into slots still being read in both orientations, and a layout switch on results still being written back across OS, WS, IS and OS | bit-exact | bit-exact | `make test-top_preload_mix`, `_order`, `_inflight`, `_layout_switch` |
 | Every vector operation and format, quantization groups (zero, tiny, NaN, infinity, partial), SGD and AdamW steps, ordering, illegal codes, NaN index, abort and reset in a vector command | bit-exact, every check passes | bit-exact | `make test-top_vector_ops`, `_quant`, `_optim`, `_order`, `_illegal`, `_nan`, `_abort`, `_reset` |
+| Vector commands back to back: random dependent and independent sequences, dependent chains, the NaN index with two commands in the unit, an abort with two commands in the unit | bit-exact, every check passes | bit-exact | `make test-top_vector_b2b_mix`, `_chain`, `_nan_pair`, `_abort_pair` |
+| DMA bursts across rows at every alignment of start and end, the exact burst cut and write strobes, strided rows one burst a row, SLVERR and DECERR inside joined bursts, abort with joined bursts in flight | byte-exact, every burst as the specification cuts it | byte-exact | `make test-top_dma_merge`, `_merge_bursts`, `_strided_bursts`, `_merge_slverr`, `_merge_two_errors`, `_merge_abort`, and `make test-dma_merge_sim` |
 | BF16 multiply-accumulate against SoftFloat | 201,018 of 201,018 cases | every case | `make test-mac_sim` |
 | FP32 add against SoftFloat | about 205,000 of 205,000 cases | every case | `make test-fadd_sim` |
 | Vector FMA against SoftFloat | 461,201 cases a run, simulator and Verilator | every case | `make test-vpu_fma_sim`, `test-vpu_fma_vlt` |
 | Vector divide and square root against SoftFloat | 513,239 and 513,318 cases (two seeds), every special class | every case | `make test-divsqrt_sim`, `test-divsqrt_vlt` |
 | MAC utilization, one dense OS contraction (128 x 128 x 256, operands resident) | 95.8% (8,547 cycles) | at least 85% | `make test-top_perf_dense` |
 | MAC utilization, reference layer forward and backward, in the layer's own 6.59 million MACs | 92.8% (forward 89.2% in 4,809 cycles, backward 94.7% in 9,057 cycles); per step in `doc/reference_layer.rst` | at least 85% | `make test-top_perf_ttlayer` |
-| Back-to-back tiles and commands with operands resident, idle cycles after the pipeline fills | OS 0 (1,536 cycles for 1,536 steps); WS 116 and IS 71 idle cycles for 512 compute steps | none | `make test-top_perf_b2b_os`, `_ws`, `_is` |
-| Cycles of a transposed (K-last) against a plain (M-last) fetch, 64 x 128 x 128 | 2,401 against 2,400 | the same | `make test-top_perf_transpose` |
-| Bank-conflict cycles over all cycles, every step fetching new A and B blocks, 12 strides plain and transposed | misses at plain 31 (3.8%) and 33 (7.3%) and transposed 2, 17, 31 and 33 (3.8% to 4.0%); the other 18 cases under 3% | under 3% at every stride | `make test-top_perf_stride` |
-| The same over all 64 strides | 30 of 64 plain and 13 of 64 transposed strides under 3%, worst 10.6% plain (stride 42) and 8.9% transposed (stride 44), measured before the last fetch-path and unified-memory changes | under 3% at every stride | `make perf-sweep` |
+| Back-to-back tiles and commands with operands resident, idle cycles after the pipeline fills | OS 0 (1,536 cycles for 1,536 steps); WS 67 and IS 18 idle cycles for 512 compute steps, with every preload beside the compute before it | none | `make test-top_perf_b2b_os`, `_ws`, `_is` |
+| Mode changes OS to WS to IS to OS back to back with blocks and writeback credits ready | 0, 12 and 12 idle cycles | the specification's 0, 12 and 12 (interface specification, "Engine modes") | `make test-cmd_steps_mode_sim` |
+| The same at the top level, counting every idle cycle of the added work | 57, 38 and 20 idle cycles (OS to WS to IS to OS, OS to WS to OS, OS to IS to OS) | 24, 12 and 12 | `make test-top_perf_modes` |
+| Transposed (K-last) against plain (M-last) A in one contraction, from decode to retirement and over the compute steps: 64 x 128 x 128, and a planned 64 x 128 x 128 at each of the 12 CI strides | 64 x 128 x 128: 2,123 against 2,124 from decode, 2,046 against 2,047 over the compute steps; planned, K-last slower from decode at strides 7, 16, 31, 32 and 64 (1 to 11 cycles, worst 2,153 against 2,142 at 32) and over the compute steps at 16, 17, 31, 32 and 64 (1 to 10 cycles); the other strides meet | the K-last run takes no more cycles | `make test-top_perf_transpose_contract` |
+| The same over a whole window of 64 x 128 x 128, command fetch included | 2,401 against 2,400 | the same | `make test-top_perf_transpose` |
+| Bank-conflict cycles over all cycles of planned contractions with A and B at a row pitch of s words (reference-layer step B4 and the densest planned shape, plain and transposed, operands resident), 12 strides | B4 at most 0.73% at every stride; the dense shape misses at plain strides 3, 7, 17, 31, 32, 33 and 64 (5.8% to 26.6%) and transposed 1, 33 and 64 (3.3% to 5.2%); the other 38 cases under 3% | under 3% at every stride | `make test-top_perf_stride_plan` |
+| The same over all 64 strides | B4 under 0.8% at every stride; dense plain under 3% only at strides 1, 2, 4, 8 and 16 (worst 26.6% at 32); dense transposed under 3% at 60 of 64 strides (misses at 1, 33, 63 and 64, worst 5.2%) | under 3% at every stride | `make perf-sweep` |
+| Stress case beyond the requirement's condition: every step fetching new A and B blocks, 12 strides | misses at plain 31 (3.8%) and 33 (7.3%) and transposed 2, 17, 31 and 33 (3.8% to 4.0%); the other 18 cases under 3% | under 3% at every stride | `make test-top_perf_stride` |
+| The stress case over all 64 strides | 30 of 64 plain and 14 of 64 transposed strides under 3%, worst 10.6% plain (strides 42 and 55) and 8.9% transposed (stride 44) | under 3% at every stride | `make perf-sweep-stress` |
 | AdamW, 5,376 port accesses, issue to retirement | 5,503 cycles, 1.024 of the port-bound count | 1.05 times the count plus 200 | `make test-top_perf_vector_adamw` |
 | INT8 quantization, 4,608 port accesses, issue to retirement | 4,660 cycles, 1.011 of the port-bound count | 1.05 times the count plus 200 | `make test-top_perf_vector_quant` |
-| Vector commands back to back in the unit testbench (port always ready, 6 cycles of latency): two batches of eight mixed commands, five of them 1 to 4 beats tall and up to 32 columns wide and three large ones | 664 cycles for 506 port accesses and 635 for 515 | 1.05 times the count plus 200 (732 and 741) | `make test-vpu_sim` |
-| DMA read and write bandwidth at 250-cycle latency, concurrent | 29.6 and 31.9 B a cycle | 30.8 and 32 B a cycle (plan budget) | `make test-dma_bandwidth_sim` |
-| DMA-caused compute stalls, 1.125 MiB streamed through ping-pong halves, 250-cycle latency with random backpressure | 4.18% | at most 5% | `make test-top_perf_stream` |
-| Abort with 16 reads and 8 writes outstanding until quiet | 371 cycles | within 2,000 | `make test-dma_abort_sim` |
-| Full-size synthesis in one run at 2.78 ns, slow corner, units kept apart (the tree before the unified memory's registered vector write permission and stored write banks) | 4,618,911 cells, 1,244 s, 15.8 GB; worst setup -129 ps in the vector unit (a divider digit stage), unified memory -112 ps (from the vector port's dispatch register through its write permission and the bank arbitration into the writeback buffer count); accumulation memory +67 ps, engine +88 ps, sequencer +216 ps, reduction network +288 ps, DMA +306 ps, networks +717 ps, register block +981 ps; the layout estimate misses by 22 ps. With the unified memory's submodules also kept apart the unified memory misses by 790 ps across a submodule boundary | no negative slack | `make synth` |
-| Unified memory alone | 639,763 cells (57,445 registers); meets the clock by 29 ps on the path report (from the fetch stage's request register into a fetch port's dispatch register) and by 8 ps on the layout estimate (from the vector buffer through the bank arbitration into the DMA write buffer's count) | well under 500,000 cells (plan aim), no negative slack | `make synth SYNTH_TOPS=fnp_umem` |
-| Other units, each alone, after the re-pipelining | accumulation memory 366,360 cells, +110 ps (layout estimate +7 ps); DMA 56,424 cells, +359 ps (+171 ps); sequencer 102,274 cells, +92 ps (+56 ps); engine 71,025 cells, +207 ps (+213 ps); reduction network 536,039 cells, +239 ps (+124 ps); one distribution network 63,514 cells, +949 ps (+816 ps) | no negative slack | `make synth SYNTH_TOPS=fnp_acc`, `fnp_dma`, `fnp_cmd`, `fnp_ce`, `fnp_rnet`, `fnp_dnet` |
-| Vector unit alone, eight command contexts and one divider digit a stage | 588,048 cells; -262.6 ps on the path report, from the store buffer's read pointer through the room check and the beat entry into the contexts' record counts (-196.7 ps into the reserved-record count), a path that the RTL after this run takes off the entry and that has not been synthesized again; divider +577.1 ps at its worst endpoint (round and pack), FMA +20.7 ps; +194.4 ps on the layout estimate; the divider alone before the command contexts, 562,670 cells, FMA -87.1 ps and no divider endpoint among the 1,000 worst | no negative slack | `make synth SYNTH_TOPS=fnp_vpu SYNTH_PATTERNS='g_lane*.u_lane.u_divsqrt g_lane*.u_lane.u_fma u_sched u_load u_store u_port'` |
-| Layout of the four-engine build with eight vector lanes (`NUM_ENGINES=4`, `VPU_LANES=8`), units kept as modules | not measured on this tree: the 788,741-cell run reached global placement (4.6 GB peak) and was stopped there, an estimated 4 to 6 hours short of the end; the last complete layout, of the RTL before the unified-memory and vector-unit work (563,780 cells), routed every net with 0 router DRC violations, WC setup +298 ps and hold +41 ps, BC setup +1,111 ps and hold -54.9 ps at about ten output ports | every net routed, no DRC, no negative slack | `make pnr` |
-| Equivalence of the four-engine synthesized netlist with its RTL, unit by unit (synthesized with the unified memory's submodules kept apart, as `make synth` did then) | top level with the units as black boxes and eight units equivalent (sequencer the longest, 1,043 s); the vector unit gave no answer (its eight-lane netlist dropped 48 register files that nothing read, which the reference kept; the input buffer is now sized by the lane count, and the run has not been repeated); the routed netlist is not proved | every job equivalent | `make eqcheck EQ_NETLIST=synth` |
-| Gate-level tests of the four-engine netlist with eight vector lanes | DMA smoke case bit-exact (1,668 DRAM bytes in 900 cycles); from X, 8 control outputs known from reset for 212 cycles | pass | `make gate` |
-| Line and branch coverage over the 57 Verilator tests (unit builds and the four-engine top), and the test plan's cover points, in CI | 99.2% of lines (3,986 of 4,017), 99.7% of branches (2,752 of 2,761), 98 of 98 cover points, no exclusions | 90% each, every cover point | `make coverage` (with `make test` in one run) |
-| Aborts with bursts and accumulations in flight, every word a cut command may write checked as old or new, the registers defined after an abort, and a run afterwards, also the same contraction again without a reset | pass (744 of 6,880 checked granules were written before the abort) | pass | `make test-top_abort_bursts`, `test-top_abort_accumulate`, `test-top_abort_rerun`, `test-top_vlt_abort_bursts`, `test-top_vlt_abort_accumulate`, `test-top_vlt_abort_rerun` |
+| Eight independent vector commands of mixed operations back to back, 1,476 port accesses | 1,600 cycles, 1.084 of the count | 1.05 times the count plus 200 (1,749.8) | `make test-top_perf_vector_b2b` |
+| DMA read and write bandwidth at 250-cycle latency, concurrent | long rows 29.6 and 31.9 B a cycle; contiguous 512-byte rows 28.8 and 31.9; contiguous 512-byte rows from byte 5 29.5 and 30.0; 512-byte rows at a 1 KiB pitch 28.8 and 16.2; contiguous 32-byte rows 3.5 and 27.0 | 30.8 and 32 B a cycle (plan budget) | `make test-dma_bandwidth_sim` |
+| DMA-caused compute stalls, 1.125 MiB streamed through ping-pong halves, 250-cycle latency with random backpressure | 4.23% | at most 5% | `make test-top_perf_stream` |
+| Abort with 16 reads and 8 writes outstanding until quiet | 371 cycles, 433 with joined bursts in flight | within 2,000 | `make test-dma_abort_sim`, `test-dma_merge_abort_sim` |
+| Full-size synthesis in one run at 2.78 ns, slow corner, units kept apart (the tree before the DMA's bursts across rows, the shared prefix adder and the layout flow) | 4,682,381 cells, 1,683 s, 16.7 GB; worst setup -263 ps in the vector unit (FMA alignment, from the B operand register into the aligned addend), unified memory -62 ps (from the writeback buffer's read pointer into a fetch queue head), engine -21 ps (from the step history pointer into the update output); accumulation memory +168 ps, sequencer +212 ps, DMA +248 ps, reduction network +276 ps, networks +725 ps, register block +1,033 ps | no negative slack | `make synth` |
+| Unified memory alone | 639,763 cells (57,445 registers); +29 ps on the path report (from the fetch stage's request register into a fetch port's dispatch register), +8 ps on the layout estimate | well under 500,000 cells (plan aim), no negative slack | `make synth SYNTH_TOPS=fnp_umem` |
+| Vector unit alone, eight command contexts and one divider digit a stage | 586,497 cells; -62 ps on the path report (the FMA's last stage, from the registered shift amount into the result register), +212 ps on the layout estimate; no divider endpoint among the 1,000 worst. The FMA has measured between -87 and +21 ps in earlier runs of this unit, and two rewrites of its last stage that were tried and not kept moved other FMA stages by up to 300 ps | no negative slack | `make synth SYNTH_TOPS=fnp_vpu` |
+| Sequencer alone, with the preload path | 118,201 cells, +119 ps | no negative slack | `make synth SYNTH_TOPS=fnp_cmd` |
+| DMA alone, with bursts across rows | 63,524 cells, +334 ps on the path report, +362 ps on the layout estimate | no negative slack | `make synth SYNTH_TOPS=fnp_dma` |
+| Engine alone, MAC on the shared prefix adder (before the preload port) | 71,025 cells, +207 ps (+213 ps), the same netlist as before the shared adder | no negative slack | `make synth SYNTH_TOPS=fnp_ce` |
+| Other units alone, unchanged since their last run | accumulation memory 366,360 cells, +110 ps (layout estimate +7 ps); reduction network 536,039 cells, +239 ps (+124 ps); one distribution network 63,514 cells, +949 ps (+816 ps) | no negative slack | `make synth SYNTH_TOPS=fnp_acc`, `fnp_rnet`, `fnp_dnet` |
+| Layout of the four-engine, four-bank build with eight vector lanes, unit by unit (the RTL before this tree's changes to the sequencer, engine, DMA, unified memory and vector unit; 752,150 cells, synthesis 367 s) | every net routed and 0 router DRC violations in every part; WC and BC setup and hold met in nine of ten parts: register block +61/+47 and +117/+14 ps, sequencer +6/+45 and +78/+14, DMA +95/+53 and +171/+6, networks +785/+51 and +852/+13, engine +759/+36 and +846/+13, reduction network +774/+34 and +853/+11, accumulation memory +114/+33 and +187/+11, vector unit +131/+27 and +193/+8, top cells +93/+58 and +136/+24 (setup/hold at WC and BC); the unified memory misses hold by 2.3 ps at WC and 1.2 ps at BC (setup +421 and +575 ps); the largest part took 2,380 s, all parts about 1 h 50 min two at a time | every net routed, no DRC, no negative slack | `make pnr`, `make pnr-unit-UNIT` |
+| Equivalence of each routed part with its RTL (the same RTL as the layout) | top level with its routed cells, register block, sequencer, DMA, unified memory, networks, engine, reduction network and accumulation memory equivalent (engine the longest, 576 s); the vector unit gave no answer, because that RTL kept an input-buffer register file that its eight-lane netlist drops; the buffer is now sized by the lane count, and the run has not been repeated | every job equivalent | `make eqcheck`, `make eqcheck-unit-UNIT` |
+| Gate-level tests of the four-engine netlist with eight vector lanes (the same RTL as the layout) | DMA smoke case bit-exact (1,668 DRAM bytes in 900 cycles); from X, 8 control outputs known from reset for 212 cycles | pass | `make gate` |
+| Line and branch coverage over the Verilator tests (unit builds and the four-engine top), and the test plan's cover points | 99.0% of lines (4,282 of 4,325), 99.5% of branches (2,963 of 2,979), 101 of 101 cover points, no exclusions, over 68 Verilator tests | 90% each, every cover point | `make coverage` (with `make test` in one run) |
+| Aborts with bursts and accumulations in flight, each started from a state seen at the ports (AXI bursts outstanding, MAC_BUSY growing) and checked at the abort write, every word a cut command may write checked as old or new, the registers defined after an abort, and a run afterwards, also the same contraction again without a reset; abort with a compute and a preload in flight; ABORT cleared at once while a fetch loses banks | pass | pass | `make test-top_abort_bursts`, `_accumulate`, `_rerun`, `_traffic`, `test-top_preload_abort`, `test-top_abort_conflict`, and the `top_vlt_` variants |
 | Counters of known command streams | MAC_BUSY equal to the compute steps in OS, WS and IS windows, CONFLICT 0 on held blocks, DMA_STALL 0 with operands resident, CYCLES grows by exactly the cycles between two reads | exact | `make test-top_counters_exact` |
 | Proofs | every proof passes, see below | every proof decided | `make formal` |
 
-The proofs, from the CI run on the tree before the unified-memory changes,
-in which the proofs ran beside the tests and the longest took 1,609 s, and
-for `umem_requests` from a local run on this tree:
+The proofs, from the CI run on this tree, in which the proofs ran beside the
+tests and the longest took 1,216 s:
 
 | Proof | Kind | Time |
 |---|---|---|
-| `fifo`, `rr_arb` | unbounded | 2 s and 3 s |
+| `fifo`, `rr_arb` | unbounded | 3 s and 2 s |
 | `dma_read_ids` | unbounded, full size | 7 s |
-| `dma_read_return` | unbounded, 4 IDs and 8 landing slots | 43 s |
-| `dnet_route` | unbounded, 16 lanes, every pattern including band and grid | 149 s |
-| `rnet_lanes` | bounded, 20 cycles, every legal group position and PAIR | 140 s |
-| `acc_requests` | bounded, 19 cycles | 198 s |
-| `umem_requests` | accounting bounded, 23 cycles, two banks; the bank's and the write ports' wait bounds unbounded | 1,897 s (accounting 1,894 s, write ports 702 s and 10 s, bank 8 s; `make JOBS=2 formal-umem_requests` beside other jobs on a shared machine, not in CI) |
-| `vpu_port` | bounded, 21 cycles, 8 lanes, and the request register's wait bounds unbounded (measured on this branch with other jobs running, not in CI) | 470 s |
-| `vpu_load` | bounded, 11 cycles, 4 slots (measured on this branch, not in CI) | 167 s |
+| `dma_read_return` | unbounded, 4 IDs and 8 landing slots | 63 s |
+| `dnet_route` | unbounded, 16 lanes, every pattern including band and grid | 221 s |
+| `rnet_lanes` | bounded, 20 cycles, every legal group position and PAIR | 214 s |
+| `acc_requests` | bounded, 19 cycles | 281 s |
+| `umem_requests` | the banks' and the write ports' wait bounds unbounded; the request accounting bounded at 23 cycles, two banks | 1,216 s |
+| `vpu_port` | the request register's read and write wait bounds unbounded; the whole unit bounded at 21 cycles, 8 lanes | 288 s |
+| `vpu_load` | bounded, 11 cycles, 4 slots | 70 s |
 
 ## Known issues
 
@@ -171,95 +202,129 @@ Tests that fail for a known reason are listed with their cause in
 `dv/known_failures.txt`. They are:
 
 - `top_perf_b2b_ws`, `top_perf_b2b_is`: back-to-back WS and IS preload and
-  compute pairs leave 116 and 71 idle cycles for 512 compute steps, against
-  none. The preload expander that lets a preload run beside the compute
-  before it, and mode changes without emptying the engines, are part of the
-  engine-tiling plan (architecture document, section "Engine tiling") but
-  are not built. The reference layer does not need them, since its plan is
-  output-stationary at ranks 8 and 32. Every result is bit-exact.
-- `top_perf_transpose`: a transposed fetch costs one cycle more than a plain
-  one over a whole contraction (2,401 against 2,400). Its plan has one more
-  `LOOP` ahead of the `CONTRACT`, whose two beats arrive two cycles before
-  the `CONTRACT`'s, and no change after the fetch can win them back. A
-  shorter path from the beats to decode moves both windows alike. From the
-  `CONTRACT`'s arrival the transposed run is one cycle faster.
-- `top_perf_stride`, `umem_offset_sim`: bank-conflict stalls exceed 3% at
-  plain strides 31 and 33 and transposed strides 2, 17, 31 and 33 when both
-  fetch ports take a new block every cycle. Deepening the fetch-ahead to 32
-  steps cleared the other transposed strides. Every data check passes.
+  compute pairs leave 67 and 18 idle cycles for 512 compute steps, against
+  none. Every preload now runs beside the compute before it, and every idle
+  cycle left is a compute step waiting for a writeback credit, because 64
+  writeback entries do not cover a chain update's round trip of about 73
+  cycles under a drain and an A fetch every step. In trials that were not
+  kept, 128 entries gave 11 and 6 idle cycles and a 16-command fetch buffer
+  beside them 8 and 2; the rest is command fetch at 250 cycles of latency
+  and, in WS, bank load. Every result is bit-exact.
+- `top_perf_modes`: OS to WS to IS to OS back to back adds 57 idle cycles
+  against 24 at the top level (38 and 20 against 12 with one stationary
+  mode). The mode changes take their 24 cycles, as the unit test shows; the
+  rest are the same writeback-credit waits and a few block waits, which the
+  specification's figure assumes ready.
+- `top_perf_stride_plan`: the densest planned shape (4 x 256 x 16 plain and
+  4 x 256 x 8 transposed, blocks of 16 rows of one word from both operands,
+  1.5 blocks a step) misses 3% at plain strides 3, 7, 17, 31, 32, 33 and 64
+  (5.8% to 26.6%) and transposed strides 1, 33 and 64 (3.3% to 5.2%).
+  Counting every word of every block of a 32-step copy, one bank gets more
+  words than the copy has steps at most of the plain misses (64 at stride
+  32, where 16 banks get none), so these are set by the bank map; plain 64
+  and the transposed misses are not explained by the bank loads. A new
+  matrix has not been tried, because it means re-running every sweep. The
+  reference-layer step with the highest fetch rate stays under 0.8% at every
+  stride (document "Unified-memory bank map", section "Planned
+  contractions").
+- `top_perf_transpose_contract`: in the planned 64 x 128 x 128 contraction
+  the K-last run takes 1 to 11 more cycles from decode to retirement at
+  strides 7, 16, 31, 32 and 64 (worst 2,153 against 2,142 at 32), and 1 to
+  10 more over its compute steps at strides 16, 17, 31, 32 and 64. The
+  unplanned 64 x 128 x 128 of `top_perf_transpose` takes 2,123 against 2,124.
+- `top_perf_transpose`: over a whole window, command fetch included, a
+  transposed fetch costs one cycle more (2,401 against 2,400). Its plan has
+  one more `LOOP` ahead of the `CONTRACT`, whose two beats delay the
+  `CONTRACT` by two cycles. From the `CONTRACT`'s arrival the transposed run
+  is one cycle faster.
+- `top_perf_stride`, `umem_offset_sim`: in the stress case where both fetch
+  ports take a new block every step, bank-conflict stalls exceed 3% at plain
+  strides 31 and 33 and transposed strides 2, 17, 31 and 33.
+  `umem_offset_sim` offers both fetch ports a block every cycle with B 3
+  words past a 32-word boundary, which host plans do not produce. Every data
+  check passes.
+
 Other open points:
 
-- Timing: the full-size run still has negative setup slack at the slow
-  corner on the path report, in two units. In the vector unit (-129 ps) a
-  divider digit stage missed, where the unit alone met the clock by 5.6 ps.
-  The divider now takes one digit a stage (latency 28) and its worst
-  endpoint has +577 ps with the unit alone, but the command contexts added a
-  path from the store count through the beat entry that missed by 263 ps in
-  the same run; it is now registered, and neither the unit nor the full-size
-  top has been synthesized again. In the unified memory (-112 ps) the path runs from the vector
-  port's dispatch register through its write permission and the bank
-  arbitration into the writeback buffer's count. The write permission is now
-  a register, the write buffers keep the bank of every word and the fetch
-  stage decodes its row shift ahead of its register, and the unit alone now
-  meets the clock by 29 ps on the path report and 8 ps on the layout
-  estimate (`make synth SYNTH_TOPS=fnp_umem`). The full-size run has not
-  been repeated on this tree. Every other unit meets the clock, and the
-  engine, accumulation memory, sequencer and DMA paths of the earlier run are
-  closed. Synthesis sizes its cells to its own layout estimate, which misses
-  by 22 ps, so the path report and the estimate differ.
+- Timing: the full-size run has negative setup slack at the slow corner in
+  three units. The vector unit misses by 263 ps in the FMA's alignment
+  stage. Alone, the unit misses by 62 ps in the FMA's last stage, and the
+  FMA has measured between -87 and +21 ps from run to run, so it has no
+  margin. Two rewrites of the last stage (a parallel-prefix rounding
+  increment, and with it one adder for the stage-3 carries and a second
+  copy of the shift register) passed every FMA case but moved other FMA
+  stages by up to 300 ps, so neither was kept. The unified memory
+  misses by 62 ps from the writeback buffer's read pointer into a fetch
+  queue head, where the unit alone meets the clock by 29 ps. The engine
+  misses by 21 ps from the step history pointer into its update output,
+  after its preload port was added. The divider, now one digit a stage, and
+  the earlier unified-memory path through the vector write permission no
+  longer appear. Every other unit meets the clock.
 - The unified memory is 639,763 cells, above the aim of well under 500,000.
   About a third are the multiplexers that bring a bank's word to an assembly
   lane, and the changes that would cut them each cost fetch throughput in the
   cycle model.
-- Layout: the four-engine build that `make pnr` lays out now has eight vector
-  lanes (788,741 cells), because with 32 lanes (1,050,144 cells) global
-  placement ran out of memory on this machine. Its layout reached global
-  placement within 4.6 GB and was stopped there, because the rest needs an
-  estimated 4 to 6 hours, so no routed figures exist for this tree. The
-  layout figures above are from the RTL before the unified-memory and
-  vector-unit work. The units now stay modules through layout, so that the
-  routed netlist can be proved unit by unit. The synthesized netlist of the
-  same build is proved equal to its RTL for the top level and eight units;
-  the vector unit gave no answer, because its eight-lane netlist dropped 48
-  register files of the input buffer that nothing read while the reference
-  kept them. The buffer now keeps only the words its lanes read (256 bits a
-  slot with eight lanes), and the equivalence run has not been repeated.
+- Layout: the figures above are of the RTL before this tree's changes to the
+  sequencer, engine, DMA, unified memory and vector unit, and `make pnr` has
+  not been run on this tree. The unified memory misses hold by 2.3 ps at WC
+  after two settings of the hold margin (15 ps, kept, and 30 ps, which left
+  4.2 ps). Its failing paths run from the input ports into the write-buffer
+  slots, whose clock arrives about 38 ps after the register that the port
+  delays count from. A minimum output time at the drivers, taken as the
+  receivers' minimum input delay, would close it. The routed vector unit
+  gave no answer in the equivalence check on that RTL. The wires between
+  units and the skew between unit clock trees are budgeted in the SDC, not
+  laid out. The abort chain crosses four units in one cycle, and registering
+  the abort in the sequencer would free those budgets.
 - Coverage covers the unit builds and the four-engine top. The full-size top
   does not compile in Verilator within the time limit.
 - Proofs: `dma_read_return` is proved on a build with 4 IDs and 8 landing
   slots, and the full size is checked only by the simulation assertions. The
-  vector-unit proofs of the whole unit and of its load side are bounded at 25
-  and 11 cycles, which reach a one-beat command's first writes but not long
-  commands; the vector port's write and read wait bounds are proved without
-  a bound on its request register alone (`vpu_port`, task `arbiter`). `umem_requests` proves the
-  banks' and the write ports' wait bounds without a bound, which give the
-  writeback and DMA write bounds (22 cycles at its size) and the vector write
-  bound from the cycle the write is the port's oldest request. The read
-  ports' bounds (fetch 16, DMA read 22 and vector 58 cycles) are proved
-  only to 23 cycles from reset, which covers the fetch bound alone, and
-  otherwise by the simulation assertions (`dv/umem/formal/README.rst`).
-- Abort: abort done now waits for the unified memory's fetch ports, which an
-  assertion checks, but no top-level case clears ABORT at once while a fetch
-  block is held back by bank conflicts.
-- CI (`.ci/run`, the test command above) took 1,784 seconds in a fresh
-  clone on eight cores: lint and the synthesis read clean on every build,
-  191 tests passed, 5 failed for their listed reasons, the mutant table gave
-  36 kills and 3 survivors (one proved by eqy, one by a sequential proof, one
-  waived), all 10 proofs passed (`umem_requests` the longest at 1,609 s, with
-  a limit of 3,000 s), and coverage passed as above. A machine with two cores
-  would take about four times as long.
+  vector unit's whole-unit proof is bounded at 21 cycles, which reaches a
+  one-beat command's first writes but not a read waiting behind writes or
+  long commands; its request register's read and write wait bounds are
+  proved without a bound. `umem_requests` proves the banks' and the write
+  ports' wait bounds without a bound, which give the writeback and DMA write
+  bounds and the vector write bound from the cycle the write is the port's
+  oldest request. The read ports' bounds (fetch 16, DMA read 22 and vector
+  58 cycles) are proved only to 23 cycles from reset, which covers the fetch
+  bound alone, and otherwise by the simulation assertions
+  (`dv/umem/formal/README.rst`).
+- Mutants: of the three survivors, M027 is proved equivalent by eqy and
+  M045 and M036 are waived. M036 was proved by a sequential proof before the
+  vector unit took eight command contexts. That proof no longer closes by
+  induction, and the property-directed search reached a store action in the
+  first cycle after reset, which the store's environment never gives.
+- `top_perf_abort` still writes its abort a fixed 600 cycles after the work
+  is released, because its figure starts from a CYCLES read just before the
+  abort write. Every other abort case starts from an observed state.
+- CI (`.ci/run`, the test command above) ran in a fresh clone of this tree
+  before the model self-test fix, on eight cores with other work on the
+  machine at its start. Lint was clean on every build, 228 tests passed, 8
+  failed for their listed reasons, and all 10 proofs passed (`umem_requests`
+  the longest at 1,216 s). `model_selftest` failed there on a harness fault
+  of the case table, which is fixed and passes with `make
+  test-model_selftest`. Because make stopped at the test goal, the synthesis
+  read, the mutants and the coverage report were then run in the same clone:
+  the read was clean, the mutant table gave 36 kills and the 3 survivors
+  above, and coverage is as in the results table. The pool of lint, tests,
+  proofs and coverage took 3,870 s, over the half-hour aim, mostly in the
+  planned stride and transposed-contraction cases, which each simulate for
+  about 25 minutes.
 - The counters are checked exactly where the specification fixes them
   (`top_counters_exact`). CYCLES of a whole command stream, CONFLICT beside
   drains, DMA or vector traffic, and DMA_STALL while a contraction waits on a
-  DMA command are not fixed by the specification and are only bounded.
-- Known weaknesses: store bandwidth drops to 16 B a cycle for rows of 512 B
-  because write bursts never span rows. Scoreboard entries are freed in
-  order. Up to eight vector commands are in the vector unit at once, so a
-  stream pays the fill and drain about once, but a command whose program
-  keeps the FMA busy every cycle (`ADAMW`, `QUANT`) enters the lanes
-  only when the tail of the one before has left the FMA, and a command alone
-  still pays 50 to 127 cycles of fill and drain (`make test-vpu_sim`). Fetch-block reuse in the unified
-  memory stops after any write. Operand extents decide `VECTOR` overlap, so
-  interleaved disjoint operands are refused. A vector read that is not the
-  port's oldest can be passed by as many writes as the port's eight tags
-  allow.
+  DMA command are not fixed by the specification and are only bounded. The
+  preload term of CONFLICT has no directed test.
+- Known weaknesses: 512-byte rows that do not follow each other in DRAM keep
+  one burst a row (16.2 B a cycle of stores at a 1 KiB pitch), and loads of
+  contiguous rows under 256 bytes are held by the 32-row load queue to about
+  an eighth of the row length a cycle (3.5 B a cycle at 32-byte rows).
+  Scoreboard entries are freed in order. A vector command whose program
+  keeps the FMA busy every cycle (`ADAMW`, `QUANT`) enters the lanes only
+  when the tail of the one before has left the FMA, and a command alone
+  still pays 50 to 127 cycles of fill and drain (`make test-vpu_sim`).
+  Fetch-block reuse in the unified memory stops after any write. Operand
+  extents decide `VECTOR` overlap, so interleaved disjoint operands are
+  refused. A vector read that is not the port's oldest can be passed by as
+  many writes as the port's eight tags allow.
