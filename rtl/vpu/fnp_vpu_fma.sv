@@ -1,14 +1,16 @@
 // FP32 fused multiply-add, RN(a * b + c) with one round-to-nearest-even
 //
-// The first stage builds the product in carry-save form and shifts the addend
-// into a 77-bit window beside it. The second merges the three rows into two
+// The first stage builds the product in carry-save form and works out the
+// addend's alignment from the exponents alone. The second shifts the addend
+// into a 77-bit window beside the product, merges the three rows into two
 // and adds their low halves, the third adds the high halves and takes the
-// magnitude, the fourth counts leading zeros, and the fifth normalizes, rounds
-// and packs. The product sits three bits above the window's sticky bit, so a
-// subnormal factor still leaves room for the guard bit whenever addend bits
-// fall out of the window. When the addend lies far above the product we keep
-// it at the top and leave the product in place, below a quarter of the
-// addend's last place, where only whether it is zero can change the rounding.
+// magnitude, the fourth counts leading zeros and normalizes, and the fifth
+// rounds and packs. The product sits three bits above the window's sticky
+// bit, so a subnormal factor still leaves room for the guard bit whenever
+// addend bits fall out of the window. When the addend lies far above the
+// product we keep it at the top and leave the product in place, below a
+// quarter of the addend's last place, where only whether it is zero can
+// change the rounding.
 module fnp_vpu_fma
   import fnp_pkg::*;
 (
@@ -38,6 +40,7 @@ module fnp_vpu_fma
   localparam int SUM_W = WINDOW_W + 1;
   localparam int UPPER_W = SUM_W - PROD_LSB - PROD_W;
   localparam int LOW_W = SUM_W / 2;
+  localparam int HIGH_W = SUM_W - LOW_W;
   localparam int ADDEND_FIELD_W = WINDOW_W - 1;
   localparam int SHIFT_W = 7;
   localparam int DROP_W = 5;
@@ -59,7 +62,6 @@ module fnp_vpu_fma
   localparam int LZC_IN_W = 128;
   localparam int LZC_W = 7;
   localparam int GUARD_BIT = WINDOW_W - SIG_W - 1;
-  localparam int PACK_W = ANCHOR_W + MAN_W;
 
   // Leading zeros of a power-of-two-wide vector, as a binary tree. An all-zero
   // input gives LZC_IN_W - 1, which the caller avoids with a one at the bottom.
@@ -187,26 +189,6 @@ module fnp_vpu_fma
   assign addend_gone = shift_raw[DIFF_W-2:SHIFT_W] != '0;
   assign anchor = addend_above ? ANCHOR_W'(c_exp_eff) - 1'b1 : prod_exp - PROD_ANCHOR_OFFSET;
 
-  // The shifter takes the low bits of the difference as they come out of the
-  // subtractor, and the range checks only select its output. Shifts of
-  // WINDOW_W - 1 up to 2^SHIFT_W - 1 already leave the field empty.
-  logic [ADDEND_FIELD_W-1:0] addend_top;
-  logic [ADDEND_FIELD_W-1:0] addend_shifted;
-  logic [ADDEND_FIELD_W-1:0] addend_field;
-
-  assign addend_top = {c_sig, (ADDEND_FIELD_W - SIG_W)'(0)};
-  assign addend_shifted = addend_top >> shift_raw[SHIFT_W-1:0];
-
-  always_comb begin
-    if (addend_above) begin
-      addend_field = addend_top;
-    end else if (addend_gone) begin
-      addend_field = '0;
-    end else begin
-      addend_field = addend_shifted;
-    end
-  end
-
   // Addend bits that fall below window bit 1 only set the sticky bit. They
   // are the lowest (shift_raw - ADDEND_LSB + 1) bits of the significand,
   // which we count from the exponents alone to keep the shifter off this path.
@@ -214,9 +196,6 @@ module fnp_vpu_fma
 
   logic signed [DIFF_W-1:0] drop_raw;
   logic [DROP_W-1:0] drop_count;
-  logic [SIG_W-1:0] drop_mask;
-  logic addend_sticky;
-  logic [WINDOW_W-1:0] addend_window;
 
   assign drop_raw = DIFF_W'(prod_exp) - DIFF_W'(c_exp_eff) - DROP_OFFSET;
 
@@ -230,15 +209,17 @@ module fnp_vpu_fma
     end
   end
 
-  assign drop_mask = ~({SIG_W{1'b1}} << drop_count);
-  assign addend_sticky = |(c_sig & drop_mask);
-  assign addend_window = {addend_field, addend_sticky} ^ {WINDOW_W{effective_sub}};
-
+  // The shift itself waits for stage 2, so this stage ends at the
+  // multiplier's tree and the exponent adders run beside it.
   logic s1_valid_r;
   logic [PROD_W-1:0] s1_prod_sum_r;
   logic [PROD_W-1:0] s1_prod_carry_r;
   logic s1_prod_overflow_r;
-  logic [WINDOW_W-1:0] s1_addend_r;
+  logic [SIG_W-1:0] s1_c_sig_r;
+  logic [SHIFT_W-1:0] s1_shift_r;
+  logic s1_addend_above_r;
+  logic s1_addend_gone_r;
+  logic [DROP_W-1:0] s1_drop_count_r;
   logic [ANCHOR_W-1:0] s1_anchor_r;
   logic s1_prod_sign_r;
   logic s1_sub_r;
@@ -258,7 +239,11 @@ module fnp_vpu_fma
     s1_prod_sum_r      <= prod_sum;
     s1_prod_carry_r    <= prod_carry;
     s1_prod_overflow_r <= prod_overflow;
-    s1_addend_r        <= addend_window;
+    s1_c_sig_r         <= c_sig;
+    s1_shift_r         <= shift_raw[SHIFT_W-1:0];
+    s1_addend_above_r  <= addend_above;
+    s1_addend_gone_r   <= addend_gone;
+    s1_drop_count_r    <= drop_count;
     s1_anchor_r        <= anchor;
     s1_prod_sign_r     <= prod_sign;
     s1_sub_r           <= effective_sub;
@@ -268,7 +253,34 @@ module fnp_vpu_fma
   end
 
   // -----------------------------------------------------------------------
-  // Stage 2: merge the rows, add the low half
+  // Stage 2: align the addend, merge the rows, add the low half
+
+  // Shifts of WINDOW_W - 1 up to 2^SHIFT_W - 1 already leave the field
+  // empty, and the range flags only select the shifter's output.
+  logic [ADDEND_FIELD_W-1:0] addend_top;
+  logic [ADDEND_FIELD_W-1:0] addend_shifted;
+  logic [ADDEND_FIELD_W-1:0] addend_field;
+  logic [WINDOW_W-1:0] addend_window;
+
+  assign addend_top = {s1_c_sig_r, (ADDEND_FIELD_W - SIG_W)'(0)};
+  assign addend_shifted = addend_top >> s1_shift_r;
+
+  always_comb begin
+    if (s1_addend_above_r) begin
+      addend_field = addend_top;
+    end else if (s1_addend_gone_r) begin
+      addend_field = '0;
+    end else begin
+      addend_field = addend_shifted;
+    end
+  end
+
+  logic [SIG_W-1:0] drop_mask;
+  logic addend_sticky;
+
+  assign drop_mask = ~({SIG_W{1'b1}} << s1_drop_count_r);
+  assign addend_sticky = |(s1_c_sig_r & drop_mask);
+  assign addend_window = {addend_field, addend_sticky} ^ {WINDOW_W{s1_sub_r}};
 
   // The product rows may carry once out of bit PROD_W-1, and the ones above
   // the product cancel that carry modulo 2^SUM_W.
@@ -280,7 +292,7 @@ module fnp_vpu_fma
 
   assign prod_row = {{UPPER_W{s1_prod_overflow_r}}, s1_prod_sum_r, PROD_LSB'(0)};
   assign carry_row = {UPPER_W'(0), s1_prod_carry_r, PROD_LSB'(0)};
-  assign addend_row = {s1_sub_r, s1_addend_r};
+  assign addend_row = {s1_sub_r, addend_window};
   assign merged_sum = prod_row ^ carry_row ^ addend_row;
   assign merged_carry = {
     (prod_row[SUM_W-2:0] & carry_row[SUM_W-2:0]) | (prod_row[SUM_W-2:0] & addend_row[SUM_W-2:0]) |
@@ -289,20 +301,36 @@ module fnp_vpu_fma
   };
 
   // A subtraction adds the inverted addend, so the difference is the sum plus
-  // one. The merged carry row's bit 0 is always clear, so the +1 goes in
-  // there. Both sums are split at LOW_W and the low halves are added here,
-  // because one 78-bit carry chain does not fit in a cycle.
+  // one. Both sums come from one prefix network as a compound adder, the +1
+  // taking the group propagate as its carry. The merged carry row's bit 0 is
+  // always clear, so its last bit is left out of the network.
+  logic [LOW_W-1:0] low_half_sum;
   logic [LOW_W:0] low_plain;
   logic [LOW_W:0] low_plus_one;
 
-  assign low_plain = {1'b0, merged_sum[LOW_W-1:0]} + {1'b0, merged_carry[LOW_W-1:0]};
-  assign low_plus_one = {1'b0, merged_sum[LOW_W-1:0]} + {1'b0, merged_carry[LOW_W-1:1], 1'b1};
+  /* verilator lint_off UNUSEDSIGNAL */
+  prefix_groups_t low_groups;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign low_groups = prefix_carries(
+      PREFIX_W'(merged_sum[LOW_W-1:0]), PREFIX_W'({merged_carry[LOW_W-1:1], 1'b0})
+  );
+  assign low_half_sum = merged_sum[LOW_W-1:0] ^ {merged_carry[LOW_W-1:1], 1'b0};
+  assign low_plain = {
+    low_groups.group_generate[LOW_W-1], low_half_sum ^ {low_groups.group_generate[LOW_W-2:0], 1'b0}
+  };
+  assign low_plus_one = {
+    low_groups.group_generate[LOW_W-1] | low_groups.group_propagate[LOW_W-1],
+    low_half_sum ^ {
+      low_groups.group_generate[LOW_W-2:0] | low_groups.group_propagate[LOW_W-2:0], 1'b1
+    }
+  };
 
   logic s2_valid_r;
   logic [LOW_W:0] s2_low_plain_r;
   logic [LOW_W:0] s2_low_plus_one_r;
-  logic [SUM_W-LOW_W-1:0] s2_high_sum_r;
-  logic [SUM_W-LOW_W-1:0] s2_high_carry_r;
+  logic [HIGH_W-1:0] s2_high_sum_r;
+  logic [HIGH_W-1:0] s2_high_carry_r;
   logic [ANCHOR_W-1:0] s2_anchor_r;
   logic s2_prod_sign_r;
   logic s2_sub_r;
@@ -334,6 +362,23 @@ module fnp_vpu_fma
   // -----------------------------------------------------------------------
   // Stage 3: add the high half and take the magnitude
 
+  // The high half is added with a carry-in of 0 and of 1 at once, and the
+  // registered carries out of the low half pick the two sums.
+  logic [HIGH_W-1:0] high_half_sum;
+  logic [HIGH_W-1:0] high_plain;
+  logic [HIGH_W-1:0] high_plus_one;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  prefix_groups_t high_groups;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign high_groups = prefix_carries(PREFIX_W'(s2_high_sum_r), PREFIX_W'(s2_high_carry_r));
+  assign high_half_sum = s2_high_sum_r ^ s2_high_carry_r;
+  assign high_plain = high_half_sum ^ {high_groups.group_generate[HIGH_W-2:0], 1'b0};
+  assign high_plus_one = high_half_sum ^ {
+    high_groups.group_generate[HIGH_W-2:0] | high_groups.group_propagate[HIGH_W-2:0], 1'b1
+  };
+
   // When the difference is negative its magnitude is the inverted sum
   logic [SUM_W-1:0] sum_plain;
   logic [SUM_W-1:0] sum_plus_one;
@@ -341,12 +386,12 @@ module fnp_vpu_fma
   logic [WINDOW_W-1:0] magnitude;
   logic result_sign;
 
-  assign sum_plain[LOW_W-1:0] = s2_low_plain_r[LOW_W-1:0];
-  assign sum_plus_one[LOW_W-1:0] = s2_low_plus_one_r[LOW_W-1:0];
-  assign sum_plain[SUM_W-1:LOW_W] = s2_high_sum_r + s2_high_carry_r
-      + (SUM_W - LOW_W)'(s2_low_plain_r[LOW_W]);
-  assign sum_plus_one[SUM_W-1:LOW_W] = s2_high_sum_r + s2_high_carry_r
-      + (SUM_W - LOW_W)'(s2_low_plus_one_r[LOW_W]);
+  assign sum_plain = {
+    s2_low_plain_r[LOW_W] ? high_plus_one : high_plain, s2_low_plain_r[LOW_W-1:0]
+  };
+  assign sum_plus_one = {
+    s2_low_plus_one_r[LOW_W] ? high_plus_one : high_plain, s2_low_plus_one_r[LOW_W-1:0]
+  };
   assign negative = s2_sub_r && sum_plus_one[SUM_W-1];
   assign result_sign = s2_prod_sign_r ^ negative;
 
@@ -403,18 +448,59 @@ module fnp_vpu_fma
   end
 
   // -----------------------------------------------------------------------
-  // Stage 4: count leading zeros
+  // Stage 4: count leading zeros and normalize
 
-  logic [LZC_W-1:0] lead_zeros;
+  logic [LZC_W-1:0] norm_shift;
+  logic exact_zero;
 
-  assign lead_zeros = leading_zeros(
+  assign norm_shift = leading_zeros(
       {s3_magnitude_r | s3_marker_r, 1'b1, (LZC_IN_W - WINDOW_W - 1)'(0)}
   );
+  assign exact_zero = s3_magnitude_r == '0;
+
+  // Normalize, largest step first. The top bits of the count settle first in
+  // the tree, so each step starts as soon as its own bit is known.
+  logic [SIG_W:0] normalized;
+  logic [ANCHOR_W-1:0] exp_base;
+  logic [SIG_W-1:0] sig;
+  logic guard;
+  logic sticky;
+
+  always_comb begin
+    logic [WINDOW_W-1:0] value;
+    value = s3_magnitude_r;
+    for (int step = LZC_W - 1; step >= 0; step--) begin
+      if (norm_shift[step]) begin
+        value = value << (1 << step);
+      end
+    end
+    normalized = value[WINDOW_W-1-:SIG_W+1];
+  end
+
+  assign exp_base = s3_anchor_r - ANCHOR_W'(norm_shift);
+  assign {sig, guard} = normalized;
+
+  // A bit lands below the guard bit when its trailing-zero count plus the
+  // shift stays under GUARD_BIT. The trailing zeros are counted beside the
+  // leading zeros, so only a short compare follows the count.
+  logic [GUARD_BIT-1:0] low_reversed;
+  logic [LZC_W-1:0] low_trailing_zeros;
+
+  always_comb begin
+    for (int bit_index = 0; bit_index < GUARD_BIT; bit_index++) begin
+      low_reversed[bit_index] = s3_magnitude_r[GUARD_BIT-1-bit_index];
+    end
+  end
+
+  assign low_trailing_zeros = leading_zeros({low_reversed, 1'b1, (LZC_IN_W - GUARD_BIT - 1)'(0)});
+  assign sticky = ({1'b0, low_trailing_zeros} + {1'b0, norm_shift}) < (LZC_W + 1)'(GUARD_BIT);
 
   logic s4_valid_r;
-  logic [WINDOW_W-1:0] s4_magnitude_r;
-  logic [LZC_W-1:0] s4_shift_r;
-  logic [ANCHOR_W-1:0] s4_anchor_r;
+  logic [SIG_W-1:0] s4_sig_r;
+  logic s4_guard_r;
+  logic s4_sticky_r;
+  logic [ANCHOR_W-1:0] s4_exp_base_r;
+  logic s4_zero_r;
   logic s4_sign_r;
   logic s4_zero_sign_r;
   logic s4_nan_r;
@@ -429,9 +515,11 @@ module fnp_vpu_fma
   end
 
   always_ff @(posedge i_clk) begin
-    s4_magnitude_r <= s3_magnitude_r;
-    s4_shift_r     <= lead_zeros;
-    s4_anchor_r    <= s3_anchor_r;
+    s4_sig_r       <= sig;
+    s4_guard_r     <= guard;
+    s4_sticky_r    <= sticky;
+    s4_exp_base_r  <= exp_base;
+    s4_zero_r      <= exact_zero;
     s4_sign_r      <= s3_sign_r;
     s4_zero_sign_r <= s3_zero_sign_r;
     s4_nan_r       <= s3_nan_r;
@@ -439,62 +527,59 @@ module fnp_vpu_fma
   end
 
   // -----------------------------------------------------------------------
-  // Stage 5: normalize, round and pack
+  // Stage 5: round and pack
 
-  logic [LZC_W-1:0] norm_shift;
-  logic exact_zero;
-
-  assign norm_shift = s4_shift_r;
-  assign exact_zero = s4_magnitude_r == '0;
-
-  // Normalize, largest step first, so that each step only keeps the bits
-  // that can still reach the significand or the guard bit. The bits that land
-  // below the guard bit are found with a mask instead.
-  logic [SIG_W:0] normalized;
-  logic [GUARD_BIT-1:0] sticky_mask;
-  logic [ANCHOR_W-1:0] exp_base;
-  logic [SIG_W-1:0] sig;
-  logic guard;
-  logic sticky;
   logic round_up;
 
-  always_comb begin
-    logic [WINDOW_W-1:0] value;
-    value = s4_magnitude_r;
-    for (int step = LZC_W - 1; step >= 0; step--) begin
-      if (norm_shift[step]) begin
-        value = value << (1 << step);
-      end
-    end
-    normalized = value[WINDOW_W-1-:SIG_W+1];
-  end
+  assign round_up = s4_guard_r && (s4_sticky_r || s4_sig_r[0]);
 
-  assign sticky_mask = (norm_shift > LZC_W'(GUARD_BIT)) ? '0 :
-      ~({GUARD_BIT{1'b1}} << (LZC_W'(GUARD_BIT) - norm_shift));
-  assign exp_base = s4_anchor_r - ANCHOR_W'(norm_shift);
-  assign {sig, guard} = normalized;
-  assign sticky = |(s4_magnitude_r[GUARD_BIT-1:0] & sticky_mask);
-  assign round_up = guard && (sticky || sig[0]);
+  // Compound increment. The significand and its successor are both ready
+  // before the rounding decision, which only selects between them.
+  logic [SIG_W:0] sig_plus_one;
+  logic [SIG_W:0] sig_rounded;
 
-  // The significand's leading one adds one to the exponent field, so a
-  // subnormal that rounds up to 2^-126 and a significand that carries out both
-  // land on the right exponent without a separate adjust.
-  logic [PACK_W-1:0] packed_result;
+  /* verilator lint_off UNUSEDSIGNAL */
+  prefix_t sig_increment;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign sig_increment = prefix_add(PREFIX_W'(s4_sig_r), PREFIX_W'(1));
+  assign sig_plus_one  = sig_increment[SIG_W:0];
+  assign sig_rounded   = round_up ? sig_plus_one : {1'b0, s4_sig_r};
+
+  // The significand's leading one adds one to the exponent field and a carry
+  // out of it adds two, so a subnormal that rounds up to 2^-126 and a
+  // significand that carries out both land on the right exponent. All three
+  // fields and their overflow checks are ready before the selection.
+  logic [ANCHOR_W-1:0] exp_plus_one;
+  logic [ANCHOR_W-1:0] exp_plus_two;
+  logic [ANCHOR_W-1:0] exp_field;
   logic overflow;
   logic [FP32_W-1:0] result;
 
-  assign packed_result = {exp_base, MAN_W'(0)} + PACK_W'(sig) + PACK_W'(round_up);
-  assign overflow = packed_result[PACK_W-1:MAN_W] >= ANCHOR_W'(EXP_ONES);
+  assign exp_plus_one = s4_exp_base_r + ANCHOR_W'(1);
+  assign exp_plus_two = s4_exp_base_r + ANCHOR_W'(2);
+
+  always_comb begin
+    if (sig_rounded[SIG_W]) begin
+      exp_field = exp_plus_two;
+    end else if (sig_rounded[SIG_W-1]) begin
+      exp_field = exp_plus_one;
+    end else begin
+      exp_field = s4_exp_base_r;
+    end
+  end
+
+  assign overflow = exp_field >= ANCHOR_W'(EXP_ONES);
 
   always_comb begin
     if (s4_nan_r) begin
       result = FP32_CANONICAL_NAN;
     end else if (s4_inf_r || overflow) begin
       result = {s4_sign_r, EXP_ONES, MAN_W'(0)};
-    end else if (exact_zero) begin
+    end else if (s4_zero_r) begin
       result = {s4_zero_sign_r, (FP32_W - 1)'(0)};
     end else begin
-      result = {s4_sign_r, packed_result[FP32_W-2:0]};
+      result = {s4_sign_r, exp_field[EXP_W-1:0], sig_rounded[MAN_W-1:0]};
     end
   end
 
@@ -560,6 +645,24 @@ module fnp_vpu_fma
       s1_valid_r |-> merged_sum + merged_carry == prod_row + carry_row + addend_row)
   else $error("fnp_vpu_fma: merged rows differ from the product and addend rows");
 
+  // The compound adders against plain sums
+  a_low_sums :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s1_valid_r |-> low_plain == {1'b0, merged_sum[LOW_W-1:0]} + {1'b0, merged_carry[LOW_W-1:0]}
+      && low_plus_one == {1'b0, merged_sum[LOW_W-1:0]} + {1'b0, merged_carry[LOW_W-1:0]} + 1'b1)
+  else $error("fnp_vpu_fma: low-half sums differ from the plain sums");
+
+  a_high_sums :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_valid_r |-> high_plain == s2_high_sum_r + s2_high_carry_r
+      && high_plus_one == s2_high_sum_r + s2_high_carry_r + 1'b1)
+  else $error("fnp_vpu_fma: high-half sums differ from the plain sums");
+
+  a_increment :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s4_valid_r |-> sig_plus_one == {1'b0, s4_sig_r} + 1'b1)
+  else $error("fnp_vpu_fma: significand increment differs from the plain sum");
+
   a_canonical_nan :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_valid && (o_result[FP32_W-2-:EXP_W] == EXP_ONES) && (o_result[MAN_W-1:0] != '0)
@@ -568,7 +671,7 @@ module fnp_vpu_fma
 
   // An exact zero has its anchor below 255 + WINDOW_W, so it cannot look like an overflow
   a_zero_not_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s4_valid_r && exact_zero |-> !overflow)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s4_valid_r && s4_zero_r |-> !overflow)
   else $error("fnp_vpu_fma: exact zero with an overflowing exponent");
 
   a_magnitude_fits :
