@@ -68,6 +68,19 @@ module fnp_vpu_amax
     maximum = upper[0];
   end
 
+  // The small-group flag is taken from the partials beside the tree, because
+  // the maximum is nonzero when any partial is and below the limit when all
+  // are, and a compare behind the tree's last level left too little slack.
+  logic [PARTIALS-1:0] partial_nonzero;
+  logic [PARTIALS-1:0] partial_below;
+
+  always_comb begin
+    for (int part = 0; part < PARTIALS; part++) begin
+      partial_nonzero[part] = partial_r[part] != '0;
+      partial_below[part]   = partial_r[part] < TINY_LIMIT;
+    end
+  end
+
   logic fire_r;
 
   always_ff @(posedge i_clk) begin
@@ -81,11 +94,19 @@ module fnp_vpu_amax
   always_ff @(posedge i_clk) begin
     if (fire_r) begin
       amax_r <= maximum;
-      tiny_r <= maximum != '0 && maximum < TINY_LIMIT;
+      tiny_r <= (partial_nonzero != '0) && (&partial_below);
     end
   end
 
   assign o_amax = {1'b0, amax_r};
   assign o_tiny = tiny_r;
+
+`ifndef SYNTHESIS
+  // Checks
+  a_tiny_from_maximum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fire_r |=> tiny_r == (amax_r != '0 && amax_r < TINY_LIMIT))
+  else $error("fnp_vpu_amax: small-group flag differs from the maximum");
+`endif
 
 endmodule
