@@ -141,13 +141,17 @@ module fnp_umem #(
   // Write buffers, each word with its bank
   typedef logic [BANK_W-1:0] bank_t;
 
-  localparam int WB_BUFFER_W = WB_WORDS_P * (UMEM_ADDR_W + BANK_W + 1 + UMEM_WORD_W);
-  localparam int DW_BUFFER_W = DMA_PORT_WORDS * (UMEM_ADDR_W + BANK_W + 1 + UMEM_WORD_W);
-  localparam int VP_BUFFER_W = 1 + VPU_PORT_WORDS * (UMEM_ADDR_W + BANK_W + 1 + UMEM_WORD_W);
+  localparam int WB_HEAD_W = WB_WORDS_P * (BANK_W + 1);
+  localparam int WB_BUFFER_W = WB_WORDS_P * (UMEM_ADDR_W + UMEM_WORD_W);
+  localparam int DW_HEAD_W = DMA_PORT_WORDS * (BANK_W + 1);
+  localparam int DW_BUFFER_W = DMA_PORT_WORDS * (UMEM_ADDR_W + UMEM_WORD_W);
+  localparam int VP_HEAD_W = 1 + VPU_PORT_WORDS * (UMEM_ADDR_W + BANK_W + 1);
+  localparam int VP_BUFFER_W = VPU_PORT_WORDS * UMEM_WORD_W;
 
   bank_t [WB_WORDS_P-1:0] wb_bank;
   logic wb_out_valid;
   logic wb_buffer_ready;
+  logic [WB_HEAD_W-1:0] wb_head;
   logic [WB_BUFFER_W-1:0] wb_out;
   logic [WB_WORDS_P-1:0][UMEM_ADDR_W-1:0] wb_buffer_addr;
   bank_t [WB_WORDS_P-1:0] wb_buffer_bank;
@@ -157,6 +161,7 @@ module fnp_umem #(
   bank_t [DMA_PORT_WORDS-1:0] dw_bank;
   logic dw_buffer_valid;
   logic dw_buffer_ready;
+  logic [DW_HEAD_W-1:0] dw_head;
   logic [DW_BUFFER_W-1:0] dw_buffer;
   logic [DMA_PORT_WORDS-1:0][UMEM_ADDR_W-1:0] dw_buffer_addr;
   bank_t [DMA_PORT_WORDS-1:0] dw_buffer_bank;
@@ -166,6 +171,7 @@ module fnp_umem #(
   bank_t [VPU_PORT_WORDS-1:0] vp_bank;
   logic vp_buffer_valid;
   logic vp_buffer_ready;
+  logic [VP_HEAD_W-1:0] vp_head;
   logic [VP_BUFFER_W-1:0] vp_buffer;
   logic vp_buffer_write;
   logic [VPU_PORT_WORDS-1:0][UMEM_ADDR_W-1:0] vp_buffer_addr;
@@ -294,27 +300,24 @@ module fnp_umem #(
 
   // Writeback buffer. Words of one request can share a bank, and the port
   // writes them one after another.
-  // The fill level is not needed beside valid and ready
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [1:0] wb_buffer_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  fnp_fifo #(
-      .DEPTH(2),
-      .WIDTH(WB_BUFFER_W)
+  fnp_umem_write_buffer #(
+      .HEAD_W   (WB_HEAD_W),
+      .PAYLOAD_W(WB_BUFFER_W)
   ) u_wb_buffer (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_wb_valid),
-      .o_ready(o_wb_ready),
-      .i_data ({i_wb_addr, wb_bank, i_wb_en, i_wb_data}),
-      .o_valid(wb_out_valid),
-      .i_ready(wb_buffer_ready),
-      .o_data (wb_out),
-      .o_count(wb_buffer_count)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (i_wb_valid),
+      .o_ready  (o_wb_ready),
+      .i_head   ({wb_bank, i_wb_en}),
+      .i_payload({i_wb_addr, i_wb_data}),
+      .o_valid  (wb_out_valid),
+      .i_ready  (wb_buffer_ready),
+      .o_head   (wb_head),
+      .o_payload(wb_out)
   );
 
-  assign {wb_buffer_addr, wb_buffer_bank, wb_buffer_en, wb_buffer_data} = wb_out;
+  assign {wb_buffer_bank, wb_buffer_en}   = wb_head;
+  assign {wb_buffer_addr, wb_buffer_data} = wb_out;
 
   fnp_umem_write_port #(
       .NUM_BANKS (NUM_BANKS),
@@ -381,27 +384,24 @@ module fnp_umem #(
   assign port_wdata[PORT_DR] = '0;
 
   // DMA write buffer
-  // The fill level is not needed beside valid and ready
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [1:0] dw_buffer_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  fnp_fifo #(
-      .DEPTH(2),
-      .WIDTH(DW_BUFFER_W)
+  fnp_umem_write_buffer #(
+      .HEAD_W   (DW_HEAD_W),
+      .PAYLOAD_W(DW_BUFFER_W)
   ) u_dw_buffer (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_dw_valid),
-      .o_ready(o_dw_ready),
-      .i_data ({i_dw_addr, dw_bank, i_dw_en, i_dw_data}),
-      .o_valid(dw_buffer_valid),
-      .i_ready(dw_buffer_ready),
-      .o_data (dw_buffer),
-      .o_count(dw_buffer_count)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (i_dw_valid),
+      .o_ready  (o_dw_ready),
+      .i_head   ({dw_bank, i_dw_en}),
+      .i_payload({i_dw_addr, i_dw_data}),
+      .o_valid  (dw_buffer_valid),
+      .i_ready  (dw_buffer_ready),
+      .o_head   (dw_head),
+      .o_payload(dw_buffer)
   );
 
-  assign {dw_buffer_addr, dw_buffer_bank, dw_buffer_en, dw_buffer_data} = dw_buffer;
+  assign {dw_buffer_bank, dw_buffer_en}   = dw_head;
+  assign {dw_buffer_addr, dw_buffer_data} = dw_buffer;
 
   fnp_umem_write_port #(
       .NUM_BANKS (NUM_BANKS),
@@ -428,28 +428,26 @@ module fnp_umem #(
 
   // Vector unit buffer. Reads and writes share one tag ring, and a write word
   // waits while a read of this port for the same bank row is pending or
-  // queued.
-  // The fill level is not needed beside valid and ready
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [1:0] vp_buffer_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  fnp_fifo #(
-      .DEPTH(2),
-      .WIDTH(VP_BUFFER_W)
+  // queued. The addresses ride with the head fields, since the row check
+  // and the read side both start from them.
+  fnp_umem_write_buffer #(
+      .HEAD_W   (VP_HEAD_W),
+      .PAYLOAD_W(VP_BUFFER_W)
   ) u_vp_buffer (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_vp_valid),
-      .o_ready(o_vp_ready),
-      .i_data ({i_vp_write, i_vp_addr, vp_bank, i_vp_en, i_vp_data}),
-      .o_valid(vp_buffer_valid),
-      .i_ready(vp_buffer_ready),
-      .o_data (vp_buffer),
-      .o_count(vp_buffer_count)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (i_vp_valid),
+      .o_ready  (o_vp_ready),
+      .i_head   ({i_vp_write, i_vp_addr, vp_bank, i_vp_en}),
+      .i_payload(i_vp_data),
+      .o_valid  (vp_buffer_valid),
+      .i_ready  (vp_buffer_ready),
+      .o_head   (vp_head),
+      .o_payload(vp_buffer)
   );
 
-  assign {vp_buffer_write, vp_buffer_addr, vp_buffer_bank, vp_buffer_en, vp_buffer_data} = vp_buffer;
+  assign {vp_buffer_write, vp_buffer_addr, vp_buffer_bank, vp_buffer_en} = vp_head;
+  assign vp_buffer_data = vp_buffer;
 
   assign vp_read_valid = vp_buffer_valid && !vp_buffer_write;
   assign vp_write_valid = vp_buffer_valid && vp_buffer_write && vp_write_allowed;

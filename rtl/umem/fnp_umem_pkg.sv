@@ -4,9 +4,9 @@ package fnp_umem_pkg;
   localparam int unsigned HASH_BANK_BITS = 5;
   localparam int unsigned HASH_ROW_BITS = 11;
 
-  // Row bits that each bank bit folds in, bank bit 0 first. The matrix comes
-  // from a stride sweep, described in the architecture document under
-  // "Unified-memory bank map".
+  // Row bits that each bank bit folds in, bank bit 0 first. Generated table:
+  // make umem-hash (dv/umem/choose_hash.py) rewrites the entries below, and the
+  // document "Unified-memory bank map" describes the choice.
   localparam logic [HASH_ROW_BITS-1:0] HASH_MATRIX[HASH_BANK_BITS] = '{
       11'h7de,
       11'h572,

@@ -60,23 +60,43 @@ module fnp_umem_write_port #(
 
   assign open_word = i_valid ? (i_en & ~granted_r) : '0;
 
+  // Bit w set where any bit below w is set. Written as a prefix OR of
+  // log2(WORDS) steps, because synthesis built the same pick from an
+  // increment as a ripple chain that dominated the accept path.
+  function automatic logic [WORDS-1:0] any_below(input logic [WORDS-1:0] bits);
+    logic [WORDS-1:0] result;
+    result = bits << 1;
+    for (int span = 1; span < WORDS; span = span * 2) begin
+      result = result | (result << span);
+    end
+    return result;
+  endfunction
+
   // First open word of each bank. A bank with a second open word, or whose
   // first word must wait, keeps the request from finishing in this cycle.
+  // The bank request and the left-over flag are formed beside the first-word
+  // pick rather than from it.
   always_comb begin
     for (int bank_index = 0; bank_index < NUM_BANKS; bank_index++) begin
       logic [WORDS-1:0] here;
+      logic [WORDS-1:0] below;
+      logic [WORDS-1:0] first;
+      logic first_held;
       for (int word = 0; word < WORDS; word++) begin
         here[word] = open_word[word] && bank[word] == bank_t'(bank_index);
       end
-      candidate[bank_index] = here & (~here + 1'b1) & ~i_word_hold;
-      left_over[bank_index] = (here & ~candidate[bank_index]) != '0;
+      below = any_below(here);
+      first = here & ~below;
+      first_held = (first & i_word_hold) != '0;
+      candidate[bank_index] = first & ~i_word_hold;
+      left_over[bank_index] = (here & below) != '0 || first_held;
+      o_bank_req[bank_index] = here != '0 && !first_held;
     end
   end
 
   // Row and data of each candidate, an AND-OR of the one-hot choice
   always_comb begin
     for (int bank_index = 0; bank_index < NUM_BANKS; bank_index++) begin
-      o_bank_req[bank_index]   = candidate[bank_index] != '0;
       o_bank_row[bank_index]   = '0;
       o_bank_wdata[bank_index] = '0;
       for (int word = 0; word < WORDS; word++) begin
