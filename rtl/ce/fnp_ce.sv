@@ -41,7 +41,6 @@ module fnp_ce
   localparam int SLOT_IDX_W = $clog2(SLOTS);
   localparam int ROW_IDX_W = $clog2(PE_DIM);
   localparam int HISTORY = PE_DIM * MAC_LATENCY;
-  localparam int HISTORY_IDX_W = $clog2(HISTORY);
   localparam int DRAIN_DEPTH = SLOTS;
   localparam int DRAIN_IDX_W = $clog2(DRAIN_DEPTH);
   localparam int DRAIN_COUNT_W = $clog2(DRAIN_DEPTH + 1);
@@ -50,11 +49,12 @@ module fnp_ce
   // -----------------------------------------------------------------------
   // Step history
 
-  // The entry written in cycle t is read in cycle t + k at ptr - k, so tap i
-  // holds the step issued i * MAC_LATENCY cycles ago and tap 0 the current one.
+  // Entry k holds the step issued k + 1 cycles ago, so tap i is entry
+  // i * MAC_LATENCY - 1 and tap 0 the current step. A shift line rather than
+  // a ring keeps every tap a fixed wire, because a ring read through its
+  // pointer was the engine's worst path into the update output.
   logic [HISTORY-1:0] history_valid_r;
-  ce_ctl_t history_step_r[HISTORY];
-  logic [HISTORY_IDX_W-1:0] history_ptr_r;
+  ce_ctl_t [HISTORY-1:0] history_step_r;
 
   logic tap_valid[PE_DIM+1];
   ce_ctl_t tap_step[PE_DIM+1];
@@ -63,25 +63,21 @@ module fnp_ce
   assign tap_step[0]  = i_ctl;
 
   for (genvar tap = 1; tap <= PE_DIM; tap++) begin : g_tap
-    localparam logic [HISTORY_IDX_W-1:0] DISTANCE = HISTORY_IDX_W'(tap * MAC_LATENCY);
-    logic [HISTORY_IDX_W-1:0] index;
-    assign index = history_ptr_r - DISTANCE;
-    assign tap_valid[tap] = history_valid_r[index];
-    assign tap_step[tap] = history_step_r[index];
+    localparam int ENTRY = tap * MAC_LATENCY - 1;
+    assign tap_valid[tap] = history_valid_r[ENTRY];
+    assign tap_step[tap]  = history_step_r[ENTRY];
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       history_valid_r <= '0;
-      history_ptr_r   <= '0;
     end else begin
-      history_valid_r[history_ptr_r] <= i_ctl_valid;
-      history_ptr_r <= history_ptr_r + 1'b1;
+      history_valid_r <= {history_valid_r[HISTORY-2:0], i_ctl_valid};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    history_step_r[history_ptr_r] <= tap_step[0];
+    history_step_r <= {history_step_r[HISTORY-2:0], tap_step[0]};
   end
 
   // Stages that use each tap
@@ -389,13 +385,10 @@ module fnp_ce
   function automatic logic recent_use(input int cycles, input mode_e mode,
                                       input logic [SLOT_IDX_W-1:0] slot, input logic any_slot);
     logic found;
-    logic [HISTORY_IDX_W-1:0] index;
     found = 1'b0;
-    for (int back = 1; back <= cycles; back++) begin
-      index = history_ptr_r - HISTORY_IDX_W'(back);
-      if (back <= HISTORY && history_valid_r[index] &&
-          history_step_r[index].mode == mode &&
-          (any_slot || history_step_r[index].slot == slot)) begin
+    for (int back = 1; back <= cycles && back <= HISTORY; back++) begin
+      if (history_valid_r[back-1] && history_step_r[back-1].mode == mode &&
+          (any_slot || history_step_r[back-1].slot == slot)) begin
         found = 1'b1;
       end
     end
