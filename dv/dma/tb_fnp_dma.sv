@@ -682,44 +682,32 @@ module tb_fnp_dma;
     burst_mismatches++;
   endtask
 
+  // One address phase against the head of its queue
+  task automatic check_burst(input string channel, ref burst_t expected[$], input dram_addr_t addr,
+                             input logic [AXI_LEN_W-1:0] len);
+    burst_t head;
+    bursts_checked++;
+    if (expected.size() == 0) begin
+      burst_mismatch($sformatf("%s at %h len %0d, none expected", channel, addr, len));
+    end else begin
+      head = expected.pop_front();
+      if (addr != head.addr || int'(len) + 1 != head.beats) begin
+        burst_mismatch($sformatf(
+                       "%s at %h of %0d beats, expected %h of %0d",
+                       channel,
+                       addr,
+                       int'(len) + 1,
+                       head.addr,
+                       head.beats
+                       ));
+      end
+    end
+  endtask
+
   always @(posedge clk) begin
     if (check_bursts && rst_n) begin
-      if (arvalid && arready) begin
-        bursts_checked++;
-        if (ar_expected.size() == 0) begin
-          burst_mismatch($sformatf("AR at %h len %0d, none expected", araddr, arlen));
-        end else begin
-          burst_t head;
-          head = ar_expected.pop_front();
-          if (araddr != head.addr || int'(arlen) + 1 != head.beats) begin
-            burst_mismatch($sformatf(
-                           "AR at %h of %0d beats, expected %h of %0d",
-                           araddr,
-                           int'(arlen) + 1,
-                           head.addr,
-                           head.beats
-                           ));
-          end
-        end
-      end
-      if (awvalid && awready) begin
-        bursts_checked++;
-        if (aw_expected.size() == 0) begin
-          burst_mismatch($sformatf("AW at %h len %0d, none expected", awaddr, awlen));
-        end else begin
-          burst_t head;
-          head = aw_expected.pop_front();
-          if (awaddr != head.addr || int'(awlen) + 1 != head.beats) begin
-            burst_mismatch($sformatf(
-                           "AW at %h of %0d beats, expected %h of %0d",
-                           awaddr,
-                           int'(awlen) + 1,
-                           head.addr,
-                           head.beats
-                           ));
-          end
-        end
-      end
+      if (arvalid && arready) check_burst("AR", ar_expected, araddr, arlen);
+      if (awvalid && awready) check_burst("AW", aw_expected, awaddr, awlen);
       if (wvalid && wready) begin
         if (strobes_expected.size() == 0) begin
           burst_mismatch($sformatf("W beat with strobes %h, none expected", wstrb));

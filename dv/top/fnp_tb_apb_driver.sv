@@ -119,10 +119,32 @@ module fnp_tb_apb_driver
     o_rst_n <= 1'b1;
   endtask
 
+  // Both halves of a 64-bit counter, LO and then HI
+  task automatic read_counter(input logic [APB_ADDR_W-1:0] offset, input string label,
+                              output logic [63:0] value);
+    logic [APB_DATA_W-1:0] rdata;
+    logic error;
+    logic error_seen;
+    apb_access(1'b0, offset, '0, rdata, error);
+    value[31:0] = rdata;
+    error_seen  = error || $isunknown(rdata);
+    apb_access(1'b0, offset + APB_ADDR_W'(4), '0, rdata, error);
+    value[63:32] = rdata;
+    if (error_seen || error || $isunknown(rdata)) begin
+      fnp_tb_pkg::tb_error(
+          $sformatf(
+          "%s: 64-bit read at %03h for %s gave %016h with an error", where(), offset, label, value
+          ));
+    end
+  endtask
+
   // Abort from an observed state. The AXI counts can fall by one a cycle each, and
   // the abort write takes effect two edges after the decision, so the wait asks for
-  // ABORT_MARGIN more bursts than the testbench checks at the write.
+  // ABORT_MARGIN more bursts than the testbench checks at the write. A stamp (a
+  // counter read and printed just before the abort write) takes STAMP_CYCLES more,
+  // so the counts are looked at again after it and the wait goes on if they fell.
   localparam int unsigned ABORT_MARGIN = 2;
+  localparam longint unsigned STAMP_CYCLES = 4;
 
   function automatic int unsigned with_margin(input int unsigned count);
     return (count == 0) ? 0 : count + ABORT_MARGIN;
@@ -130,11 +152,13 @@ module fnp_tb_apb_driver
 
   task automatic abort_when(input int unsigned reads, input int unsigned writes,
                             input logic [APB_ADDR_W-1:0] counter,
-                            input logic [APB_DATA_W-1:0] minimum, input longint unsigned timeout);
+                            input logic [APB_DATA_W-1:0] minimum, input longint unsigned timeout,
+                            input logic [APB_ADDR_W-1:0] stamp, input string label);
     longint unsigned cycles;
     logic [APB_DATA_W-1:0] value;
     logic [APB_DATA_W-1:0] previous;
     logic [APB_DATA_W-1:0] rdata;
+    logic [63:0] stamp_value;
     logic have_previous;
     logic error;
     bit seen;
@@ -162,6 +186,12 @@ module fnp_tb_apb_driver
       end
       seen = seen && sample.i_reads_outstanding >= with_margin(reads) &&
           sample.i_writes_outstanding >= with_margin(writes);
+      if (seen && stamp != '0) begin
+        read_counter(stamp, label, stamp_value);
+        cycles += STAMP_CYCLES;
+        seen = sample.i_reads_outstanding >= with_margin(reads) &&
+            sample.i_writes_outstanding >= with_margin(writes);
+      end
     end
     if (!seen) begin
       fnp_tb_pkg::tb_error($sformatf(
@@ -173,6 +203,8 @@ module fnp_tb_apb_driver
                            minimum,
                            timeout
                            ));
+    end else if (stamp != '0) begin
+      $display("METRIC %s %0d", label, stamp_value);
     end
     apb_access(1'b1, CTRL_OFFSET, APB_DATA_W'((1 << CTRL_ENABLE) | (1 << CTRL_ABORT)), rdata,
                error);
@@ -190,13 +222,13 @@ module fnp_tb_apb_driver
     logic [63:0] arg2;
     logic [63:0] arg3;
     logic [63:0] arg4;
+    logic [63:0] arg5;
     string direction;
     int fields;
     logic [APB_DATA_W-1:0] rdata;
     logic error;
     longint unsigned cycles;
     logic [63:0] counter;
-    logic error_seen;
     bit stop;
 
     file = $fopen(script, "r");
@@ -324,20 +356,7 @@ module fnp_tb_apb_driver
             fnp_tb_pkg::tb_error($sformatf("%s: bad line '%s'", where(), line));
             continue;
           end
-          apb_access(1'b0, arg0[APB_ADDR_W-1:0], '0, rdata, error);
-          counter[31:0] = rdata;
-          error_seen = error || $isunknown(rdata);
-          apb_access(1'b0, arg0[APB_ADDR_W-1:0] + APB_ADDR_W'(4), '0, rdata, error);
-          counter[63:32] = rdata;
-          if (error_seen || error || $isunknown(rdata)) begin
-            fnp_tb_pkg::tb_error($sformatf(
-                                 "%s: 64-bit read at %03h for %s gave %016h with an error",
-                                 where(),
-                                 arg0[APB_ADDR_W-1:0],
-                                 text,
-                                 counter
-                                 ));
-          end
+          read_counter(arg0[APB_ADDR_W-1:0], text, counter);
           $display("METRIC %s %0d", text, counter);
         end
 
@@ -402,7 +421,21 @@ module fnp_tb_apb_driver
             fnp_tb_pkg::tb_error($sformatf("%s: bad line '%s'", where(), line));
             continue;
           end
-          abort_when(int'(arg0), int'(arg1), arg2[APB_ADDR_W-1:0], arg3[APB_DATA_W-1:0], arg4);
+          abort_when(int'(arg0), int'(arg1), arg2[APB_ADDR_W-1:0], arg3[APB_DATA_W-1:0], arg4, '0,
+                     "");
+        end
+
+        // The stamp needs a state at the ports alone, because a watched counter
+        // must be read right before the abort write
+        "ABORTSTAMP": begin
+          fields = $sscanf(line, "%s %h %h %h %h %h %h %s", keyword, arg0, arg1, arg2, arg3, arg4,
+                           arg5, text);
+          if (fields != 8 || arg4 == 0 || arg5 == 0 || arg2 != 0) begin
+            fnp_tb_pkg::tb_error($sformatf("%s: bad line '%s'", where(), line));
+            continue;
+          end
+          abort_when(int'(arg0), int'(arg1), arg2[APB_ADDR_W-1:0], arg3[APB_DATA_W-1:0], arg4,
+                     arg5[APB_ADDR_W-1:0], text);
         end
 
         "MARK": begin

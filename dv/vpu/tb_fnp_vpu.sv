@@ -194,10 +194,36 @@ module tb_fnp_vpu;
     rst_n <= 1'b1;
   endtask
 
+  // Abort, wait for quiet and release. At most the one write that the port
+  // held when abort rose may be taken while abort is high.
+  task automatic abort_until_quiet(output longint quiet_cycles);
+    abort_cycle = cycle;
+    writes_in_abort = 0;
+    abort <= 1'b1;
+    @(posedge clk);
+    while (!quiet) begin
+      @(posedge clk);
+      if (cycle - abort_cycle > QUIET_LIMIT) begin
+        $error("not quiet %0d cycles after abort", QUIET_LIMIT);
+        errors++;
+        break;
+      end
+    end
+    quiet_cycles = cycle - abort_cycle;
+    if (writes_in_abort > 1) begin
+      $error("%0d writes accepted during abort", writes_in_abort);
+      errors++;
+    end
+    wait_cycles(3);
+    abort <= 1'b0;
+    wait_cycles(2);
+  endtask
+
   // One command. Returns the cycles from acceptance to done.
   task automatic run_command(input vpu_cmd_t command, input int accesses, input bit expect_nan,
                              input int abort_after, input int reset_after, output longint taken);
     longint start;
+    longint quiet_cycles;
     int done_before;
     int nan_before;
     bit finished;
@@ -223,27 +249,9 @@ module tb_fnp_vpu;
         finished = 1'b1;
         taken = cycle - start;
       end else if (abort_after != 0 && cycle - start == longint'(abort_after)) begin
-        abort_cycle = cycle;
-        writes_in_abort = 0;
-        abort <= 1'b1;
-        @(posedge clk);
-        while (!quiet) begin
-          @(posedge clk);
-          if (cycle - abort_cycle > QUIET_LIMIT) begin
-            $error("not quiet %0d cycles after abort", QUIET_LIMIT);
-            errors++;
-            break;
-          end
-        end
-        $display("abort: quiet %0d cycles after the request, %0d held write dropped",
-                 cycle - abort_cycle, writes_in_abort);
-        if (writes_in_abort > 1) begin
-          $error("%0d writes accepted during abort", writes_in_abort);
-          errors++;
-        end
-        wait_cycles(3);
-        abort <= 1'b0;
-        wait_cycles(2);
+        abort_until_quiet(quiet_cycles);
+        $display("abort: quiet %0d cycles after the request, %0d held write dropped", quiet_cycles,
+                 writes_in_abort);
         finished = 1'b1;
       end else if (reset_after != 0 && cycle - start == longint'(reset_after)) begin
         reset_dut();
@@ -312,6 +320,7 @@ module tb_fnp_vpu;
     longint first_taken;
     longint finish_cycle;
     longint interrupt_cycle;
+    longint quiet_cycles;
     int sent;
     int done_before;
     int sum;
@@ -352,27 +361,9 @@ module tb_fnp_vpu;
         cmd_valid <= 1'b0;
         interrupted = 1'b1;
         if (abort_after != 0) begin
-          abort_cycle = cycle;
-          writes_in_abort = 0;
-          abort <= 1'b1;
-          @(posedge clk);
-          while (!quiet) begin
-            @(posedge clk);
-            if (cycle - abort_cycle > QUIET_LIMIT) begin
-              $error("not quiet %0d cycles after abort", QUIET_LIMIT);
-              errors++;
-              break;
-            end
-          end
+          abort_until_quiet(quiet_cycles);
           $display("abort: batch quiet %0d cycles after the request, %0d of %0d commands done",
-                   cycle - abort_cycle, done_count - done_before, members.size());
-          if (writes_in_abort > 1) begin
-            $error("%0d writes accepted during abort", writes_in_abort);
-            errors++;
-          end
-          wait_cycles(3);
-          abort <= 1'b0;
-          wait_cycles(2);
+                   quiet_cycles, done_count - done_before, members.size());
         end else begin
           reset_dut();
           wait_cycles(2);
