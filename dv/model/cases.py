@@ -487,10 +487,14 @@ def big_job(s, lay, kib):
     return [fm.dma_load(src, word, length)] + load_a + load_c, plan.commands, store
 
 
-@case
-def abort_traffic(seed):
-    """Abort with reads and writes in flight, then recovery and a clean run."""
-    s = Session("abort_traffic", seed)
+def traffic_to_abort(name, seed):
+    """A session that runs a short copy, then starts DMA and contraction traffic that an
+    abort within 3,000 cycles cuts short. Returns the session and its layout.
+
+    The late store waits for a contraction that waits for a 128 KiB load, which takes
+    more than 4,000 cycles, so it cannot have started when the abort arrives.
+    """
+    s = Session(name, seed)
     lay = fp.Layout(s, 0x0100_0000)
     load, store, _ = copy_job(s, lay, 300, rows=4)
     start(s, fm.IRQ_BARRIER | fm.IRQ_ABORT_DONE)
@@ -498,8 +502,6 @@ def abort_traffic(seed):
 
     loads, work, late_store = big_job(s, lay, 128)
     early_load, early_store, _ = copy_job(s, lay, 4096)
-    # The late store waits for a contraction that waits for a 128 KiB load, which takes
-    # more than 4,000 cycles, so it cannot have started when the abort arrives.
     batch = [early_load, early_store] + loads + work + [late_store]
     s.mark("abort in traffic")
     s.kick_unfinished(batch)
@@ -508,6 +510,13 @@ def abort_traffic(seed):
             s.forget_writes(words)
     s.model.dram_suspect.append(((late_store[14] | (late_store[15] & 0xFF) << 32),
                                  fm.field(late_store[15], 29, 8) * 16))
+    return s, lay
+
+
+@case
+def abort_traffic(seed):
+    """Abort with reads and writes in flight, then recovery and a clean run."""
+    s, lay = traffic_to_abort("abort_traffic", seed)
     # Abort with reads and writes outstanding, within 3,000 cycles of the start
     s.abort_when(reads=2, writes=1, timeout=3000)
     s.poll("STATUS", fm.STATUS_ABORT_DONE, fm.STATUS_ABORT_DONE, 2500)

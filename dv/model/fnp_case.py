@@ -91,14 +91,24 @@ class Session:
         self.line("IDLE %X" % cycles)
         self.cycles += cycles
 
-    def abort_when(self, reads=0, writes=0, counter=None, minimum=0, timeout=20000):
+    def abort_when(self, reads=0, writes=0, counter=None, minimum=0, timeout=20000,
+                   stamp=None, label=None):
         """Write CTRL with ENABLE and ABORT as soon as the ports show the state: at least
         reads and writes AXI bursts outstanding and, with a counter, its LO register
         grown between two reads in a row and at least at minimum. The testbench checks
         that the state held at the abort write, and a state not seen within the timeout
-        fails the case."""
+        fails the case.
+
+        With a stamp, the 64-bit counter of that name is read right before the abort
+        write and printed as METRIC label. A stamp goes only with a state of bursts,
+        because a watched counter must be read right before the write."""
         offset = REG[counter + "_LO"] if counter else 0
-        self.line("ABORTWHEN %X %X %03X %X %X" % (reads, writes, offset, minimum, timeout))
+        text = "%X %X %03X %X %X" % (reads, writes, offset, minimum, timeout)
+        if stamp:
+            assert label and not counter and (reads or writes)
+            self.line("ABORTSTAMP %s %03X %s" % (text, REG[stamp + "_LO"], label))
+        else:
+            self.line("ABORTWHEN " + text)
         self.cycles += timeout
 
     def wait_irq(self, cycles):

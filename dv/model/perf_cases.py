@@ -7,7 +7,8 @@ import fnp_plan as fp
 import fnp_tiling as ft
 import fnp_vector as fv
 import vector_cases as vc
-from cases import IS, OS, WS, big_job, build_contraction, case, copy_job, finish, start
+from cases import IS, OS, WS, build_contraction, case, copy_job, finish, start
+from cases import traffic_to_abort
 from fnp_case import Session
 
 CTRL_ENABLE = 1 << 0
@@ -398,36 +399,24 @@ def perf_b2b_is(seed):
 
 # Abort
 
+# Bursts outstanding at the abort write
+ABORT_READS = 8
+ABORT_WRITES = 2
+
 
 @case
 def perf_abort(seed):
     """Abort with a long load, a contraction and stores in flight, timed by CYCLES.
 
-    The testbench prints the cycles from the abort write to a quiet AXI port. The script
-    reads CYCLES just before the abort write and again once ABORT_DONE reads as set, so
-    that difference is an upper bound that includes the APB accesses and the polling.
+    The abort waits for read and write bursts outstanding at the AXI port, and the
+    testbench checks that they still are at the abort write. The testbench prints the
+    cycles from the abort write to a quiet AXI port. The script reads CYCLES just
+    before the abort write and again once ABORT_DONE reads as set, so that difference
+    is an upper bound that includes the APB accesses and the polling.
     """
-    s = Session("perf_abort", seed)
-    lay = fp.Layout(s, 0x0100_0000)
-    load, store, _ = copy_job(s, lay, 300, rows=4)
-    start(s, fm.IRQ_BARRIER | fm.IRQ_ABORT_DONE)
-    s.run([load, store])
-
-    loads, work, late_store = big_job(s, lay, 128)
-    early_load, early_store, _ = copy_job(s, lay, 4096)
-    # The late store waits for a contraction that waits for a 128 KiB load, so it cannot
-    # have started when the abort arrives
-    batch = [early_load, early_store] + loads + work + [late_store]
-    s.mark("abort in traffic")
-    s.kick_unfinished(batch)
-    for words in batch[:-1]:
-        if words[0] & 0xF in (fm.OP_CONTRACT, fm.OP_DMA_LOAD, fm.OP_DMA_STORE):
-            s.forget_writes(words)
-    s.model.dram_suspect.append(((late_store[14] | (late_store[15] & 0xFF) << 32),
-                                 fm.field(late_store[15], 29, 8) * 16))
-    s.idle(600)
-    s.print_counter("CYCLES", "abort_request_cycles")
-    s.write("CTRL", 3)
+    s, lay = traffic_to_abort("perf_abort", seed)
+    s.abort_when(reads=ABORT_READS, writes=ABORT_WRITES, timeout=3000, stamp="CYCLES",
+                 label="abort_request_cycles")
     s.poll("STATUS", fm.STATUS_ABORT_DONE, fm.STATUS_ABORT_DONE, 2500)
     s.print_counter("CYCLES", "abort_done_cycles")
     s.read("IRQ_STATUS", fm.IRQ_ABORT_DONE, fm.IRQ_ABORT_DONE)

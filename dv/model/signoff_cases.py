@@ -410,6 +410,23 @@ def dram_on_boundary(lay, length, offset):
     return ((address + 4095) & ~4095) + offset
 
 
+def row_transfers(s, lay, row_bytes, rows, source_offset=0):
+    """A load of rows that follow each other in DRAM, from source_offset bytes past a
+    4 KiB boundary, and a store of the same rows to a boundary. Returns the source,
+    the target, the load and the store."""
+    length = rows * row_bytes
+    words = lay.take_umem(length // 16)
+    source = dram_on_boundary(lay, length, source_offset)
+    s.place(source, s.random_bytes(length))
+    shape = dict(counts=(rows, 1, 1), umem_strides=(row_bytes // 16, 0, 0),
+                 dram_strides=(row_bytes, 0, 0))
+    load = fm.dma_load(source, words, row_bytes, **shape)
+    target = dram_on_boundary(lay, length, 0)
+    prefill(s, target, length)
+    store = fm.dma_store(target, words, row_bytes, **shape)
+    return source, target, load, store
+
+
 def merge_commands(s, lay, pattern):
     """A load of a row pattern from DRAM, a store of the same pattern back, and a plain
     store of the loaded words, which shows the load on its own."""
@@ -498,15 +515,7 @@ def dma_merge_slverr(seed):
     # Sixteen 128-byte rows from a 1 KiB boundary, two write bursts of eight rows each.
     # The error hits row 5 alone, inside the first burst.
     row_bytes, rows = 128, 16
-    words = lay.take_umem(rows * row_bytes // 16)
-    source = dram_on_boundary(lay, rows * row_bytes, 0)
-    s.place(source, s.random_bytes(rows * row_bytes))
-    shape = dict(counts=(rows, 1, 1), umem_strides=(row_bytes // 16, 0, 0),
-                 dram_strides=(row_bytes, 0, 0))
-    load = fm.dma_load(source, words, row_bytes, **shape)
-    target = dram_on_boundary(lay, rows * row_bytes, 0)
-    prefill(s, target, rows * row_bytes)
-    store = fm.dma_store(target, words, row_bytes, **shape)
+    _, target, load, store = row_transfers(s, lay, row_bytes, rows)
     # The reload reads the store's DRAM, so it waits for the store and never issues
     reload = fm.dma_load(target, lay.take_umem(rows * row_bytes // 16), rows * row_bytes)
     s.errinj(target + 5 * row_bytes + 40, target + 5 * row_bytes + 60, 2, "W")
@@ -525,15 +534,7 @@ def dma_merge_slverr(seed):
     # Thirty-two 64-byte rows 32 bytes past a 512-byte boundary: read bursts of eight
     # and of sixteen rows. The error hits row 11, inside the second burst.
     row_bytes, rows = 64, 32
-    words = lay.take_umem(rows * row_bytes // 16)
-    source = dram_on_boundary(lay, rows * row_bytes, 32)
-    s.place(source, s.random_bytes(rows * row_bytes))
-    shape = dict(counts=(rows, 1, 1), umem_strides=(row_bytes // 16, 0, 0),
-                 dram_strides=(row_bytes, 0, 0))
-    load = fm.dma_load(source, words, row_bytes, **shape)
-    target = dram_on_boundary(lay, rows * row_bytes, 0)
-    prefill(s, target, rows * row_bytes)
-    store = fm.dma_store(target, words, row_bytes, **shape)
+    source, _, load, store = row_transfers(s, lay, row_bytes, rows, source_offset=32)
     s.errinj(source + 11 * row_bytes + 8, source + 11 * row_bytes + 8, 2, "R")
     start(s, fm.IRQ_ERROR, tail=s.head)
     s.mark("SLVERR inside a read burst of sixteen rows")
@@ -599,15 +600,7 @@ def dma_merge_two_errors(seed):
     s.meta["ooo"] = 2
     lay = fp.Layout(s, 0x0100_0000, umem_base=0x0100)
     row_bytes, rows = 64, 64
-    words = lay.take_umem(rows * row_bytes // 16)
-    source = dram_on_boundary(lay, rows * row_bytes, 0)
-    s.place(source, s.random_bytes(rows * row_bytes))
-    shape = dict(counts=(rows, 1, 1), umem_strides=(row_bytes // 16, 0, 0),
-                 dram_strides=(row_bytes, 0, 0))
-    load = fm.dma_load(source, words, row_bytes, **shape)
-    target = dram_on_boundary(lay, rows * row_bytes, 0)
-    prefill(s, target, rows * row_bytes)
-    store = fm.dma_store(target, words, row_bytes, **shape)
+    source, _, load, store = row_transfers(s, lay, row_bytes, rows)
     # The landing buffer lets only a few bursts out at a time, so the DECERR sits in
     # the burst after the first one, rows 8 to 15 when rows are joined
     s.errinj(source + 20, source + 30, 2, "R")
