@@ -34,15 +34,23 @@ with row bit ``j`` now ``W[b + j]``, and the address bits above ``b + 10`` are
 ignored, which gives the aliasing of the interface specification. The layout
 build (four banks) uses the rows of bank bits 0 and 1 and row ``W[12:2]``.
 
-The matrix is the constant ``HASH_MATRIX`` in ``fnp_umem_pkg``. It was picked
-by ``dv/umem/choose_hash.py`` (``make umem-hash``), which climbs from random
-matrices and scores each one over every stride from 1 to 64 words, every
-block shape of ``R`` = 1, 2, 4, 8 and 16 rows of ``16 / R`` words (row ``r``
-at ``base + r * stride``), and every base modulo 1024. The score is the worst
-bank load of a block, then the mean load. A stride below the row length names
-some words twice, and such a word counts once because the memory reads it
-once. Only row bits 0 to 5 change inside the sweep, so columns 6 to 10 are
-filled afterwards with values distinct from the others.
+The matrix is the constant ``HASH_MATRIX`` in ``fnp_umem_pkg``, which
+``make umem-hash`` (``dv/umem/choose_hash.py``) writes. The script picks it
+by single blocks. It climbs from random matrices and scores each one over
+every stride from 1 to 64 words, every block shape of ``R`` = 1, 2, 4, 8 and
+16 rows of ``16 / R`` words (row ``r`` at ``base + r * stride``), and every
+base modulo 1024. The score is the worst bank load of a block, then the mean
+load. A stride below the row length names some words twice, and such a word
+counts once here. Only row bits 0 to 5 change inside this sweep, so columns 6
+to 10 are filled afterwards with values distinct from the others. This search
+takes far longer than the rest of the script, so the script keeps its result
+and runs it again only with ``--search-blocks``. The search was not run again
+when the walk scoring below was added.
+
+The script then scores the matrix on the block walks of planned contractions
+and of the stride sweeps, and climbs from it on those walks (section "Walks
+of planned contractions"). The climb's matrix is printed as a candidate and
+goes into the package only with ``--take-climb``.
 
 Worst cases
 -----------
@@ -69,75 +77,208 @@ chosen matrix as the script prints it (columns are ``R`` = 1, 2, 4, 8, 16):
 
 ::
 
-    chosen: columns (row bit 0 first) ['04', '03', '01', '05', '07', '02', '1f', '19', '17', '11', '0f']
-    chosen: rows of H (bank bit 0 first) ['7de', '572', '559', '4c0', '3c0']
+    single-block: columns (row bit 0 first) ['04', '03', '01', '05', '07', '02', '1f', '19', '17', '11', '0f']
+    single-block: rows of H (bank bit 0 first) ['7de', '572', '559', '4c0', '3c0']
     stride  worst load R=1,2,4,8,16   aligned worst   mean load   A+B worst/mean
-         1   1  1  1  1  1           1  1  1  1  1       1.000    2 / 1.754
-         2   1  1  1  1  2           1  1  1  1  2       1.103    4 / 1.968
-         3   1  1  1  1  2           1  1  1  1  2       1.192    4 / 2.100
-         4   1  1  1  2  2           1  1  1  2  2       1.277    4 / 2.196
-         5   1  1  1  2  2           1  1  1  2  2       1.315    4 / 2.273
-         6   1  1  1  2  3           1  1  1  2  3       1.440    6 / 2.407
-         7   1  1  1  2  4           1  1  1  2  4       1.505    7 / 2.564
-         8   1  1  2  2  2           1  1  1  1  2       1.130    4 / 2.134
-         9   1  1  2  3  4           1  1  2  3  4       1.723    7 / 2.775
-        10   1  1  2  2  2           1  1  2  2  2       1.369    4 / 2.348
-        11   1  1  2  2  4           1  1  2  2  4       1.561    6 / 2.577
-        12   1  1  2  3  3           1  1  2  2  3       1.656    6 / 2.660
-        13   1  1  2  3  3           1  1  2  3  3       1.673    6 / 2.648
-        14   1  1  2  3  2           1  1  2  3  2       1.580    5 / 2.689
+         1   1  1  1  1  1           1  1  1  1  1       1.000    2 / 1.756
+         2   1  1  1  1  2           1  1  1  1  2       1.103    4 / 1.971
+         3   1  1  1  1  2           1  1  1  1  2       1.192    4 / 2.105
+         4   1  1  1  2  2           1  1  1  2  2       1.277    4 / 2.193
+         5   1  1  1  2  2           1  1  1  2  2       1.315    4 / 2.268
+         6   1  1  1  2  3           1  1  1  2  3       1.440    6 / 2.402
+         7   1  1  1  2  4           1  1  1  2  4       1.505    7 / 2.573
+         8   1  1  2  2  2           1  1  1  1  2       1.130    4 / 2.120
+         9   1  1  2  3  4           1  1  2  3  4       1.723    7 / 2.772
+        10   1  1  2  2  2           1  1  2  2  2       1.369    4 / 2.340
+        11   1  1  2  2  4           1  1  2  2  4       1.561    6 / 2.563
+        12   1  1  2  3  3           1  1  2  2  3       1.656    6 / 2.661
+        13   1  1  2  3  3           1  1  2  3  3       1.673    6 / 2.665
+        14   1  1  2  3  2           1  1  2  3  2       1.580    5 / 2.696
         15   1  1  2  3  3           1  1  2  3  3       1.504    5 / 2.502
-        16   1  1  2  3  2           1  1  2  2  2       1.324    6 / 2.265
-        17   1  1  2  3  2           1  1  2  3  2       1.442    5 / 2.435
-        18   1  2  2  3  3           1  1  2  3  3       1.696    6 / 2.779
-        19   1  2  2  3  3           1  1  2  3  3       1.597    6 / 2.601
-        20   1  2  2  2  2           1  1  2  2  2       1.465    4 / 2.473
-        21   1  2  2  3  2           1  1  2  3  2       1.690    5 / 2.701
-        22   1  2  2  3  4           1  1  2  3  4       1.838    7 / 2.849
-        23   1  2  2  3  2           1  1  2  3  2       1.596    5 / 2.564
-        24   1  2  2  3  2           1  1  1  2  2       1.519    6 / 2.494
-        25   1  2  2  3  4           1  2  2  3  4       1.777    5 / 2.705
-        26   1  2  2  4  2           1  2  2  3  2       1.757    5 / 2.683
-        27   1  2  3  3  3           1  2  3  3  3       1.847    6 / 2.870
+        16   1  1  2  3  2           1  1  2  2  2       1.324    6 / 2.280
+        17   1  1  2  3  2           1  1  2  3  2       1.442    5 / 2.445
+        18   1  2  2  3  3           1  1  2  3  3       1.696    6 / 2.782
+        19   1  2  2  3  3           1  1  2  3  3       1.597    6 / 2.613
+        20   1  2  2  2  2           1  1  2  2  2       1.465    4 / 2.470
+        21   1  2  2  3  2           1  1  2  3  2       1.690    5 / 2.700
+        22   1  2  2  3  4           1  1  2  3  4       1.838    7 / 2.853
+        23   1  2  2  3  2           1  1  2  3  2       1.596    5 / 2.555
+        24   1  2  2  3  2           1  1  1  2  2       1.519    5 / 2.515
+        25   1  2  2  3  4           1  2  2  3  4       1.777    5 / 2.718
+        26   1  2  2  4  2           1  2  2  3  2       1.757    5 / 2.696
+        27   1  2  3  3  3           1  2  3  3  3       1.847    6 / 2.860
         28   1  2  3  3  2           1  2  2  2  2       1.815    5 / 2.891
-        29   1  2  3  3  3           1  2  3  3  3       1.900    6 / 2.890
-        30   1  2  4  3  2           1  2  3  2  2       1.830    6 / 2.801
-        31   1  2  4  4  4           1  2  4  4  4       2.293    8 / 3.285
-        32   1  2  3  4  3           1  2  3  3  3       2.069    8 / 2.956
-        33   1  2  4  4  4           1  2  4  4  4       2.290    8 / 3.264
-        34   1  2  4  3  2           1  2  3  2  2       1.827    7 / 2.816
-        35   1  2  3  3  3           1  2  3  3  3       1.874    6 / 2.882
-        36   1  2  3  3  2           1  2  2  2  2       1.820    5 / 2.934
-        37   1  2  3  4  4           1  2  3  4  4       1.991    7 / 3.032
-        38   1  2  2  3  4           1  2  2  3  4       1.985    8 / 2.962
-        39   1  2  2  3  3           1  2  2  3  3       1.803    6 / 2.723
-        40   1  2  2  3  3           1  1  1  2  3       1.596    6 / 2.557
-        41   1  2  2  3  3           1  1  2  3  3       1.645    5 / 2.636
-        42   1  2  2  3  2           1  1  2  2  2       1.610    6 / 2.612
-        43   1  2  2  3  4           1  1  2  3  4       1.839    7 / 2.950
-        44   1  2  2  3  3           1  1  2  2  3       1.659    6 / 2.697
-        45   1  2  2  3  4           1  1  2  3  4       1.671    6 / 2.682
-        46   1  2  2  3  3           1  1  2  3  3       1.573    6 / 2.613
-        47   1  1  2  3  3           1  1  2  3  3       1.523    5 / 2.544
+        29   1  2  3  3  3           1  2  3  3  3       1.900    6 / 2.896
+        30   1  2  4  3  2           1  2  3  2  2       1.830    6 / 2.792
+        31   1  2  4  4  4           1  2  4  4  4       2.293    8 / 3.288
+        32   1  2  3  4  3           1  2  3  3  3       2.069    7 / 2.941
+        33   1  2  4  4  4           1  2  4  4  4       2.290    8 / 3.268
+        34   1  2  4  3  2           1  2  3  2  2       1.827    7 / 2.810
+        35   1  2  3  3  3           1  2  3  3  3       1.874    5 / 2.860
+        36   1  2  3  3  2           1  2  2  2  2       1.820    5 / 2.928
+        37   1  2  3  4  4           1  2  3  4  4       1.991    7 / 3.027
+        38   1  2  2  3  4           1  2  2  3  4       1.985    8 / 2.957
+        39   1  2  2  3  3           1  2  2  3  3       1.803    6 / 2.725
+        40   1  2  2  3  3           1  1  1  2  3       1.596    6 / 2.540
+        41   1  2  2  3  3           1  1  2  3  3       1.645    6 / 2.635
+        42   1  2  2  3  2           1  1  2  2  2       1.610    5 / 2.594
+        43   1  2  2  3  4           1  1  2  3  4       1.839    7 / 2.955
+        44   1  2  2  3  3           1  1  2  2  3       1.659    6 / 2.694
+        45   1  2  2  3  4           1  1  2  3  4       1.671    6 / 2.683
+        46   1  2  2  3  3           1  1  2  3  3       1.573    6 / 2.609
+        47   1  1  2  3  3           1  1  2  3  3       1.523    6 / 2.541
         48   1  1  2  3  3           1  1  2  3  3       1.560    6 / 2.564
-        49   1  1  2  3  3           1  1  2  3  3       1.476    5 / 2.483
+        49   1  1  2  3  3           1  1  2  3  3       1.476    5 / 2.480
         50   1  2  2  3  3           1  1  2  2  3       1.525    6 / 2.546
-        51   1  2  2  4  2           1  1  2  4  2       1.542    6 / 2.572
-        52   1  2  2  2  3           1  1  2  2  3       1.546    6 / 2.558
-        53   1  2  2  3  3           1  1  2  3  3       1.591    6 / 2.592
-        54   1  2  2  3  3           1  1  2  3  3       1.565    6 / 2.555
-        55   1  2  2  3  3           1  1  2  3  3       1.672    6 / 2.681
-        56   1  2  2  2  2           1  1  1  2  2       1.498    4 / 2.437
-        57   1  2  2  3  3           1  2  2  3  3       1.642    6 / 2.588
-        58   1  2  2  2  3           1  2  2  2  3       1.651    6 / 2.631
-        59   1  2  2  3  3           1  2  2  3  3       1.780    5 / 2.731
-        60   1  2  2  3  2           1  2  2  2  2       1.562    4 / 2.618
-        61   1  2  4  2  4           1  2  3  2  4       1.926    6 / 3.006
-        62   1  2  4  4  3           1  2  4  4  3       2.133    8 / 3.187
-        63   1  2  4  4  3           1  2  4  4  3       2.342    8 / 3.345
-        64   1  2  4  4  3           1  2  4  4  3       2.345    8 / 3.276
-    chosen: worst block load 4, aligned worst 4, (stride, shape) cases above 1: 225 of 320
+        51   1  2  2  4  2           1  1  2  4  2       1.542    5 / 2.560
+        52   1  2  2  2  3           1  1  2  2  3       1.546    6 / 2.571
+        53   1  2  2  3  3           1  1  2  3  3       1.591    6 / 2.601
+        54   1  2  2  3  3           1  1  2  3  3       1.565    5 / 2.557
+        55   1  2  2  3  3           1  1  2  3  3       1.672    6 / 2.686
+        56   1  2  2  2  2           1  1  1  2  2       1.498    4 / 2.438
+        57   1  2  2  3  3           1  2  2  3  3       1.642    6 / 2.585
+        58   1  2  2  2  3           1  2  2  2  3       1.651    6 / 2.638
+        59   1  2  2  3  3           1  2  2  3  3       1.780    5 / 2.729
+        60   1  2  2  3  2           1  2  2  2  2       1.562    4 / 2.613
+        61   1  2  4  2  4           1  2  3  2  4       1.926    6 / 3.018
+        62   1  2  4  4  3           1  2  4  4  3       2.133    8 / 3.195
+        63   1  2  4  4  3           1  2  4  4  3       2.342    8 / 3.317
+        64   1  2  4  4  3           1  2  4  4  3       2.345    8 / 3.281
+    single-block: worst block load 4, aligned worst 4, (stride, shape) cases above 1: 225 of 320
     SystemVerilog: '{11'h7de, 11'h572, 11'h559, 11'h4c0, 11'h3c0} (bank bit 0 first)
+
+Walks of planned contractions
+-----------------------------
+
+A planned contraction fetches a sequence of blocks on each port, and the
+bank map has to spread the sequence, not only each block. The script rebuilds
+the windows of ``make test-top_perf_stride_plan`` from the planning model. For
+every stride from 1 to 64 and each of the four planned shapes, it places A and
+B as the case does, expands the commands of one copy step by step with the
+hold entries of the interface specification, and lists the words that each
+port reads. A word that a block names twice is read twice, because the read
+port does not merge them. A block of consecutive words takes the words it
+shares with the previous one from that block.
+
+We score a walk by its bank lag. If every word could be fetched from the
+first step on, the lag is the most words that one bank still owes when a step
+issues (the largest count of words of one bank in steps 0 to ``t``, less
+``t + 1``). A bank serves one word a cycle, so a copy takes at least that many
+cycles more than it has steps. For the dense plain shape the lag is close to
+the stall cycles that ``make test-top_perf_stride_plan`` measures per copy
+(40 against 37 at stride 32, 20 against 21 at 31, 12 against 12 at 33).
+
+The walks are scored at the planned bases and with A and B moved by (0, 16)
+and (16, 48) words, and the climb adds the lags above 3 cycles. It also
+scores the walks of the two full-rate sweeps below (A at word 0 and B at
+0x2000 over 256 steps, and the unit sweep with B at word 16384 and 16387).
+Those must get no worse than with the single-block matrix, but the lag model
+leaves out their queues, so the climb only adds a penalty for a sweep walk
+that gets worse.
+
+The dense plain plan (4 x 256 x 16) counts 16 A blocks and 32 B blocks in a
+32-step copy, but its commands fetch 32 of each. The commands split K over
+two slots in the innermost loop level and keep both halves of A in one hold
+entry, so the halves replace each other and every A block is fetched twice.
+Both ports then take a new block of 16 words in every step, which is all that
+32 banks can give, and a copy runs without a stall only if every bank gets
+its 32 words of the copy in step order. No XOR matrix we found does that at
+more than a few strides. Six climbs over all eleven columns from random
+starts, scored on this walk alone and without the single-block limit, ended
+with a lag above 3 at 59 of the 64 strides and a worst lag of 21 or more (at
+best 467 cycles of lag above 3 over the 64 strides at the planned bases,
+against 694 with the matrix in use). With A fetched once, as the plan counts
+it, the lags are far lower (table below).
+
+The dense transposed plan misses at stride 1 for another reason. Its 16-row
+blocks at a pitch of one word name the same words several times, and the
+repeated reads of one word give a lag of 8 in a 16-step copy with any matrix
+(7 stall cycles a copy were measured).
+
+The climb on the walks, which keeps every single-block worst load, changes
+only column 7, from 0x19 to 0x0d (rows ``7de``, ``572``, ``5d9``, ``4c0``,
+``340``). Bits 0 and 1 of that column stay as they were, so the four-bank
+build would keep its map, and row bit 7 lies outside the single-block sweep.
+Lag in cycles at the planned bases, with the matrix in use and with the
+candidate:
+
+====== ================= ================= =================
+Stride Dense plain,      Dense plain,      Dense transposed
+       commands          as the plan
+====== ================= ================= =================
+1      1, 1              0, 0              8, 8
+2      2, 2              1, 1              2, 2
+3      10, 10            5, 5              3, 3
+4      3, 3              1, 1              1, 1
+7      12, 12            5, 5              1, 1
+8      2, 2              1, 1              1, 1
+16     1, 1              1, 1              2, 2
+17     9, 7              2, 3              3, 3
+31     20, 15            8, 5              2, 2
+32     40, 24            24, 16            4, 4
+33     12, 9             5, 5              6, 6
+64     20, 12            12, 8             6, 6
+====== ================= ================= =================
+
+Over the 64 strides and the three base offsets, the lag above 3 cycles of
+the dense plain commands falls from 2,045 to 1,834 cycles, and that of the
+walk as the plan counts it from 407 to 359. The strides with a lag above 3 at
+some offset stay at 60 for the commands and go from 52 to 51 for the plan's
+walk. The candidate is worse at some strides (26 against 16 at stride 59, 22
+against 19 at 18). The dense transposed walks and the top-level sweep walks
+do not reach row bit 7, so their lags are the same with both matrices. Step
+B4 of the reference layer has a lag above 3 at 15 strides plain (16 with the
+candidate) and at 19 transposed, at most 5 and 12 cycles, which its low
+fetch rate hides.
+
+Trial of the candidate
+~~~~~~~~~~~~~~~~~~~~~~
+
+We built the candidate into ``fnp_umem_pkg`` and ran the sweeps that it can
+change. ``make test-umem_sim`` and ``make test-umem4_sim`` still passed
+(``umem_sim`` worst 5 stall cycles, at ``R`` = 16). ``make
+test-umem_offset_sim`` moved its misses from strides 33 and 63 to 61 and 63
+(at ``R`` = 16, 8 and 11 stall cycles against 7 allowed, where the matrix in
+use gives 4 and 11, and stride 33 fell from 8 to 5). ``make
+test-top_perf_stride`` gave the same figure at every stride as the matrix in
+use, as the walks predict. ``CONFLICT`` over ``CYCLES`` from ``make
+test-top_perf_stride_plan``, matrix in use and candidate:
+
+====== ============ ============= ============== ================
+Stride B4 plain     B4 transposed Dense plain    Dense transposed
+====== ============ ============= ============== ================
+1      0.07%, 0.07% 0.20%, 0.20%  0.72%, 0.72%   5.20%, 5.20%
+2      0.07%, 0.07% 0.07%, 0.07%  1.44%, 1.44%   0.37%, 0.37%
+3      0.13%, 0.13% 0.07%, 0.07%  7.56%, 7.56%   1.48%, 1.48%
+4      0.13%, 0.13% 0.07%, 0.07%  2.52%, 2.52%   0, 0
+7      0.33%, 0.33% 0.13%, 0.13%  6.84%, 6.84%   0.74%, 0.74%
+8      0.07%, 0.07% 0.07%, 0.07%  1.08%, 0.72%   0, 0
+16     0.13%, 0.13% 0, 0          0, 0.36%       0.37%, 0.37%
+17     0.07%, 0.13% 0.13%, 0.13%  5.76%, 4.32%   1.11%, 1.11%
+31     0.27%, 0.53% 0.13%, 0.13%  15.12%, 10.08% 2.97%, 2.97%
+32     0.33%, 0.20% 0.73%, 0.73%  26.64%, 9.36%  1.11%, 1.11%
+33     0.27%, 0.33% 0.40%, 0.40%  8.64%, 6.80%   3.34%, 3.34%
+64     0.20%, 0.20% 0.33%, 0.33%  8.64%, 8.64%   3.71%, 3.71%
+====== ============ ============= ============== ================
+
+The candidate takes dense plain stride 32 from 26.6% to 9.4% and stride 31
+from 15.1% to 10.1%, but every miss stays a miss, and dense plain stride 16,
+B4 plain at strides 17, 31 and 33 and the offset sweep at stride 61 get
+worse. We did not keep it, and ``make umem-hash`` writes the single-block
+matrix unless it is given ``--take-climb``. ``make perf-sweep`` was started
+with the candidate and stopped before it finished, so it gave no figures.
+The misses of the dense plain plan need its A blocks fetched once (the plan's
+own count), which is a change to the commands, not to the bank map.
+
+In a trial that is not in this tree, the commands of the K split got hold
+increments in their K levels (``hold=True`` for the ``k_levels`` of
+``TiledStep.tile``), so that each half of A keeps its own hold entry. With
+the matrix in use, ``make test-top_perf_stride_plan`` then measured the dense
+plain plan at 0, 0, 2.5%, 1.1%, 3.2%, 0.7%, 0.7%, 1.8%, 7.9%, 19.8%, 5.4% and
+5.4% at strides 1, 2, 3, 4, 7, 8, 16, 17, 31, 32, 33 and 64, every result
+bit-exact. Strides 3 and 17 then meet the figure, and 7, 31, 32, 33 and 64
+still miss. At stride 32 the A and B blocks of a step still fall on the same
+8 banks, because columns 0 to 3 of the matrix span only bank bits 0 to 2.
 
 Two streams at full rate
 ------------------------
@@ -231,24 +372,25 @@ sweep therefore stays a test of the memory's worst case, and
 At the top level every step of an output-stationary contraction fetches a
 new A and a new B block, A at word 0 and B at word 0x2000, and ``CONFLICT``
 is counted over the whole command (``make test-top_perf_stride``, 2,048
-steps a stride):
+steps a stride). The first two columns were measured with the first fetch
+path, the last two on this tree:
 
-====== ======== ===========
-Stride Plain    Transposed
-====== ======== ===========
-1      0        0
-2      0        4.6%
-3      0        1.5%
-4      0        0.3%
-7      0        3.5%
-8      0        0.2%
-16     0        12.0%
-17     2.7%     5.0%
-31     3.9%     4.1%
-32     0        7.1%
-33     7.4%     4.7%
-64     0        6.9%
-====== ======== ===========
+====== ======== =========== =========== ================
+Stride Plain    Transposed  Plain, now  Transposed, now
+====== ======== =========== =========== ================
+1      0        0           0           0
+2      0        4.6%        0           4.0%
+3      0        1.5%        0           1.4%
+4      0        0.3%        0           0.1%
+7      0        3.5%        0           2.8%
+8      0        0.2%        0           0.04%
+16     0        12.0%       0           1.1%
+17     2.7%     5.0%        2.6%        3.8%
+31     3.9%     4.1%        3.8%        3.9%
+32     0        7.1%        0           0.5%
+33     7.4%     4.7%        7.3%        4.0%
+64     0        6.9%        0           0.3%
+====== ======== =========== =========== ================
 
 Over all 64 strides (``make perf-sweep-stress``), 30 plain and 9 transposed
 strides meet the figure. The plain ones are every stride from 1 to 18 and
@@ -320,17 +462,21 @@ transposed. The dense plain plan meets the figure only at strides 1, 2, 4, 8
 and 16, and its worst stride is 32 at 26.6%. The dense transposed plan meets
 it at 60 strides and misses at 1, 33, 63 and 64, the worst at 5.2%.
 
-B4 stays far below the figure. The dense plain plan reads blocks of 16 rows
-of one word from both operands, and where it misses, most of its copies need
-more cycles in one bank than they have steps. Counting every word of every
-block that one 32-step copy fetches, one bank gets 64 at stride 32 (and 16
-banks get none), 52 at 31, 44 at 33, 42 at 7, 41 at 3 and 40 at 17. The stall
-cycles measured per copy (37, 21, 12, 9.5, 10.5 and 8) are close to that
-excess, so no setting of the queues can remove them. At stride 64 no bank
-gets more than 32 words, yet 12 cycles a copy are lost. The dense transposed
-misses at 1, 33 and 64 lose 4.5 to 7 cycles in a 16-step copy, where the
-busiest bank gets 19, 14 and 12 words. The bank loads do not explain these
-four.
+B4 stays far below the figure. The dense plain plan misses because its
+commands fetch every A block twice (section "Walks of planned contractions"),
+so both ports take a new block in every step, and a copy stalls whenever one
+bank gets more than its share of the copy or gets it early. The stall cycles
+measured per copy follow the bank lag of the walk: 37 against a lag of 40 at
+stride 32, 21 against 20 at 31, 12 against 12 at 33, 9.5 against 12 at 7, 10.5
+against 10 at 3 and 8 against 9 at 17. At stride 64 every bank gets exactly 32
+words of a copy, but the A and B blocks of each step fall on the same 8 banks,
+which gives a lag of 20 and 12 measured stall cycles a copy. B starts 16,400
+words after A there, and the row part of that offset adds bank pattern 0x11,
+which cancels the 16 of the word part and leaves bank bit 0, a bit that the
+banks of an A block already span. The dense transposed misses at 33 and 64
+have lags of 6 in a 16-step copy (4.5 and 5 stall cycles a copy measured), and
+the miss at stride 1 comes from repeated reads of the same words, a lag of 8
+(7 measured) with any matrix.
 
 The dense copies are also bound by the command fetch rather than the
 engines. A copy has four commands, and 32 copies take about 4,400 cycles for

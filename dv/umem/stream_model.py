@@ -10,11 +10,21 @@ built. It leaves out the writeback, DMA and vector ports.
 """
 
 import argparse
+import re
 from collections import deque
+from pathlib import Path
 
 BANKS = 32
 WORDS = 16
-HASH_ROWS = [0x7DE, 0x572, 0x559, 0x4C0, 0x3C0]
+PACKAGE = Path(__file__).resolve().parents[2] / "rtl" / "umem" / "fnp_umem_pkg.sv"
+
+
+def package_rows(path=PACKAGE):
+    """Rows of HASH_MATRIX as the package gives them, bank bit 0 first."""
+    table = re.search(r"HASH_MATRIX\[HASH_BANK_BITS\] = '\{(.*?)\};", path.read_text(), re.S)
+    if table is None:
+        raise SystemExit(f"{path}: no HASH_MATRIX table found")
+    return [int(value, 16) for value in re.findall(r"11'h([0-9a-fA-F]+)", table.group(1))]
 
 
 def bank_table(rows):
@@ -181,8 +191,10 @@ def main():
     parser.add_argument("--steps", type=int, default=512)
     parser.add_argument("--offset", type=int, default=0)
     parser.add_argument("--strides", default="1,2,3,4,7,8,16,17,31,32,33,64")
+    parser.add_argument("--matrix", help="rows of H in hex, bank bit 0 first (default: the package's)")
     args = parser.parse_args()
-    table = bank_table(HASH_ROWS)
+    rows = [int(r, 16) for r in args.matrix.split(",")] if args.matrix else package_rows()
+    table = bank_table(rows)
     strides = [int(s) for s in args.strides.split(",")]
     total = 0
     worst = 0
