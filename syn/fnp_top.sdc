@@ -51,7 +51,10 @@ set_clock_uncertainty -hold 10 [get_clocks core_clock]
 #   margin: the register block is done by 0.33 (237 ps of its own logic),
 #   the sequencer by 0.43 (116 ps), and the DMA, accumulation memory and
 #   vector unit by 0.56 (at most 193 ps). Each receiver sees the step before
-#   it 0.02 of the period later.
+#   it 0.02 of the period later. The sequencer's two block-fetch valids pass
+#   the abort through about 180 ps of logic and port buffers once laid out,
+#   so they are given until 0.45 and the unified memory takes them at 0.47,
+#   where its own logic has ample room.
 # - The accumulation memory's quiet flag follows its input valid through
 #   207 ps of logic, so it is given until 0.52.
 # - The ring registers and the enable of the register block come straight
@@ -63,14 +66,28 @@ set_clock_uncertainty -hold 10 [get_clocks core_clock]
 # - The synchronous reset leaves the top's port at 0.20 and is given 0.05 to
 #   reach each unit.
 #
-# Every minimum delay is 0. A unit promises nothing of its outputs beyond
-# the clock edge, and every receiver assumes its inputs may change right at
-# the edge, so hold is checked in full at the receiving unit. The SoC has
-# given no hold budget for the top's ports, so they are treated the same.
+# Minimum delays share hold between the two sides of a cut in the same way.
+# Every unit holds its outputs to other units until 0.01 of the period after
+# the clock (output delay -0.01), and every receiver assumes its inputs from
+# other units may change from 0.005 on (input delay 0.005). The 0.005 left
+# between the two covers the skew between the units' reference registers
+# once the top's tree balances them. With both minimum delays at 0 the
+# driver's clock-to-output time was thrown away at the cut, and a receiver
+# whose capturing registers sit late on its own tree had to pad every input
+# path by that lateness. A register straight to an output already holds for
+# about 34 ps at BC, so the promise costs a driver little.
+#
+# The SoC has given no hold budget for the top's ports, so a port wired to
+# the top keeps 0 on both sides and hold is checked in full inside the unit.
+# The top's own cells have no register and pass the driver's promise on
+# unchanged, so their inputs take the driver's 0.01 and their outputs give
+# 0.01 again.
 set top_input 0.20
 set top_output 0.20
 set unit_input 0.40
 set unit_output 0.65
+set unit_hold_output 0.01
+set unit_hold_input 0.005
 
 set apb_ports {i_psel i_penable i_pwrite i_paddr i_pwdata i_pstrb i_pprot o_prdata o_pready o_pslverr o_irq}
 set axi_ports {o_aw* i_awready o_w* i_wready i_b* o_bready o_ar* i_arready i_r* o_rready}
@@ -87,7 +104,8 @@ set port_budgets [dict create \
     {i_abort_set i_ctrl_clear i_prec_write i_tail_write} 0.35 \
     {i_ring_base i_ring_size i_ring_head i_enable} 0.20 \
     {o_abort_done o_stopped} 0.80 \
-    {o_abort o_load_valid o_store_valid o_fetch_valid o_fetch_a_valid o_fetch_b_valid o_vpu_valid} 0.57 \
+    {o_abort o_load_valid o_store_valid o_fetch_valid o_vpu_valid} 0.57 \
+    {o_fetch_a_valid o_fetch_b_valid} 0.55 \
     {i_load_ready i_store_ready i_fetch_ready i_fetch_data_valid i_vpu_ready i_wb_credit i_nan} 0.58 \
     {i_datapath_quiet} 0.62] \
   fnp_dma [list \
@@ -95,7 +113,8 @@ set port_budgets [dict create \
     {i_abort i_load_valid i_store_valid i_fetch_valid} 0.45 \
     {o_load_ready o_store_ready o_fetch_ready o_fetch_data_valid o_ur_valid o_uw_valid} 0.44] \
   fnp_umem [list \
-    {i_abort i_fa_valid i_fb_valid} 0.45 \
+    {i_abort} 0.45 \
+    {i_fa_valid i_fb_valid} 0.47 \
     {i_dr_valid i_dw_valid i_wb_valid} 0.58] \
   fnp_dnet [list {i_abort} 0.45] \
   fnp_ce [list {i_lanes_valid} 0.62] \
@@ -121,6 +140,12 @@ set port_budgets [dict create \
 # flops.
 set glue_output 0.38
 
+# Ports wired straight to a top port, which keep a minimum delay of 0
+set top_wired [dict create \
+  fnp_top [list *] \
+  fnp_csr [list $apb_ports] \
+  fnp_dma [list $axi_ports]]
+
 if {![dict exists $port_budgets $design]} {
   error "no port budgets for $design"
 }
@@ -139,6 +164,25 @@ proc port_fraction { port_name default } {
     }
   }
   return $fraction
+}
+
+proc top_wired_port { port_name } {
+  global top_wired design reset_port
+  regsub {\[[0-9]+\]$} $port_name {} port_name
+  if {$port_name == $reset_port} {
+    return 1
+  }
+  if {![dict exists $top_wired $design]} {
+    return 0
+  }
+  foreach patterns [dict get $top_wired $design] {
+    foreach pattern $patterns {
+      if {[string match $pattern $port_name]} {
+        return 1
+      }
+    }
+  }
+  return 0
 }
 
 # Port delays count from the clock at the registers outside, which a tree
@@ -184,6 +228,11 @@ if {$design == "fnp_top"} {
   set default_input $unit_input
   set default_output $unit_output
 }
+set hold_input [expr {$unit_hold_input * $clock_period}]
+set hold_output [expr {$unit_hold_output * $clock_period}]
+if {$design == "fnp_top_glue"} {
+  set hold_input $hold_output
+}
 foreach port [all_inputs -no_clocks] {
   set name [get_full_name $port]
   if {$name == $reset_port && $design != "fnp_top"} {
@@ -193,7 +242,11 @@ foreach port [all_inputs -no_clocks] {
   }
   set delay [expr {$fraction * $clock_period}]
   set_input_delay -clock core_clock {*}$reference_options -max $delay $port
-  set_input_delay -clock core_clock {*}$reference_options -min 0 $port
+  set minimum 0
+  if {![top_wired_port $name]} {
+    set minimum $hold_input
+  }
+  set_input_delay -clock core_clock {*}$reference_options -min $minimum $port
 }
 foreach port [all_outputs] {
   set name [get_full_name $port]
@@ -204,7 +257,11 @@ foreach port [all_outputs] {
   }
   set delay [expr {$fraction * $clock_period}]
   set_output_delay -clock core_clock {*}$reference_options -max $delay $port
-  set_output_delay -clock core_clock {*}$reference_options -min 0 $port
+  set minimum 0
+  if {![top_wired_port $name]} {
+    set minimum [expr {-$hold_output}]
+  }
+  set_output_delay -clock core_clock {*}$reference_options -min $minimum $port
 }
 
 # Before placement the reset net has no buffer tree yet, so its fan-out to

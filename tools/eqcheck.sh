@@ -18,6 +18,9 @@ clocks=${EQCHECK_CLOCKS:-i_clk}
 units=${EQCHECK_UNITS:-}
 only=${EQCHECK_ONLY:-}
 parallel=${EQCHECK_PARALLEL:-1}
+# Units proved from a reset (i_rst_n low for two cycles) rather than from any
+# power-up state, a weaker claim that the pass line states
+reset_units=" ${EQCHECK_RESET_UNITS:-} "
 platform=${FLOW_HOME:?FLOW_HOME must name the layout flow}/platforms/asap7
 libs=$(realpath "$platform/lib/NLDM")
 for tool in gatesyn eqcheck; do
@@ -82,6 +85,11 @@ reference() {
 # below a real working folder, and the stages are hard links.
 prove() {
   local folder=$1 name=$2 ref_top=$3 net_top=$4 status=0 start seconds verdict
+  local claim="hints: ['in/stages']" equivalent="PASSED, equivalent"
+  if [[ $reset_units == *" $net_top "* ]]; then
+    claim=$'reset: {i_rst_n: 0}\nreset_cycles: 2'
+    equivalent="PASSED, equivalent from a reset of 2 cycles"
+  fi
   cp -rl "$stages" "$folder/in/stages"
   local quoted_libs quoted_clocks
   quoted_libs=$(printf "'%s', " "${lib_files[@]}")
@@ -97,7 +105,7 @@ mode: replace
 golden_x: free
 coarse_cells: true
 clock: [${quoted_clocks%, }]
-hints: ['in/stages']
+$claim
 budget_wall_s: $budget_wall_s
 budget_rss_gb: $budget_rss_gb
 threads: $threads
@@ -109,7 +117,7 @@ EOF
   seconds=$(($(date +%s) - start))
   rm -rf "$folder/in/stages"
   case $status in
-    0) verdict="PASSED, equivalent" ;;
+    0) verdict=$equivalent ;;
     1) verdict="FAILED, not equivalent" ;;
     2) verdict="FAILED, no answer within the budget" ;;
     124) verdict="FAILED, stopped" ;;
