@@ -216,20 +216,26 @@ Cycle  Step
 Writes
 ~~~~~~
 
-Writeback, DMA write and vector requests enter a two-entry buffer. Ready is
-the buffer not being full, so a requester hands over one request a cycle
-while the buffer drains and sees nothing of the banks. The bank of every
-word is computed from its address on the way into the buffer and stored
-beside it, so the buffered request reaches the bank requests through a 5-bit
-compare instead of the hash. For each bank the buffered request offers its
-lowest-numbered enabled word that has not been granted yet, and the bank
-takes the data from the buffer in the cycle it grants the word. The buffer
-moves to its next request in the cycle the last enabled word is granted. The
-done pulse follows two cycles after that grant, three cycles after the
-requester's handshake when nothing else asks for the banks. Words granted
-before the last one are already in their RAMs, so another port can see part
-of a write before its done pulse. While abort is high, a write in the access
-register is dropped at the RAM.
+Writeback, DMA write and vector requests enter a two-entry buffer
+(``fnp_umem_write_buffer``). Ready is the buffer not being full, so a
+requester hands over one request a cycle while the buffer drains and sees
+nothing of the banks. The bank of every word is computed from its address on
+the way into the buffer and stored beside it. The banks and word enables (for
+the vector port also the write flag and the addresses, which the row check
+reads) sit in two slots of their own, read through a copy of the data's
+pointer, so the select that lies on the bank requests drives only these fields
+and not the wide data. The accept, which comes late from the grants, loads
+only the pointers and valid flags. A bank request then leaves the buffer
+through that select, a 5-bit compare and a wide OR. The buffer behaves exactly
+as a two-entry FIFO. For each bank the buffered request offers its
+lowest-numbered enabled word that has not been granted yet, and the bank takes
+the data from the buffer in the cycle it grants the word. The buffer moves to
+its next request in the cycle the last enabled word is granted. The done pulse
+follows two cycles after that grant, three cycles after the requester's
+handshake when nothing else asks for the banks. Words granted before the last
+one are already in their RAMs, so another port can see part of a write before
+its done pulse. While abort is high, a write in the access register is dropped
+at the RAM.
 
 A vector request, read or write, passes the same buffer, so vector reads
 take one cycle more than the other read ports. A buffered vector write is
@@ -340,10 +346,33 @@ a buffer's count or a queue head is the same as before. The next path then
 ran from the fetch stage's row count through the decode of each word's row
 and column and the address adders into a fetch port's dispatch register, so
 the fetch stage now decodes the row shift as a request enters it, into
-one-hot flops of its own for every word. The unit alone now meets the clock
+one-hot flops of its own for every word. The unit alone then met the clock
 by 29 ps on the path report and by 8 ps on the layout estimate, where the
 latest path runs from the vector buffer through the bank arbitration into
 the DMA write buffer's count (``make synth SYNTH_TOPS=fnp_umem``).
+
+The full-size run still missed the clock by 62 ps from the writeback
+buffer's read pointer through the write port and the bank arbitration into a
+fetch queue head. That pointer selected every bit of the buffered request,
+data included (4,800 bits), and the write port picked the first open word
+of each bank with an increment that synthesis built as a ripple chain, which
+also lay on the accept. The write buffers now keep the request fields apart
+from the data (see Writes), and the pick is a prefix OR with the bank
+request and the left-over flag formed beside it. With the unit alone, the
+writeback buffer no longer starts any of the 1,000 worst endpoints except its
+own write port's granted flags (+55 ps), the vector buffer's pointer reaches
+a fetch queue head with 25 ps to spare, and the layout estimate is met by
+20 ps, from that pointer through a bank's row select into its access
+register. A head register for the vector buffer's fields was tried and
+dropped, because the path from a fetch port's head age through the bank
+arbitration into it missed by 58 ps. The unit's worst paths are now in the
+fetch path: 118 ps short from the fetch stage's request register into a
+fetch port's pending flags, and 86 ps short inside the vector read port,
+from its oldest pointer into its head ages. The first of them, whose logic
+did not change, measured +22, -34 and -118 ps in three runs of the same
+target (``make synth SYNTH_TOPS=fnp_umem``). In the full-size run
+(``make synth``) the unit's worst path is the vector buffer's read pointer
+into a vector read queue's head, 72.9 ps short.
 
 Distribution networks
 ---------------------
@@ -374,6 +403,18 @@ cycle while the next tile runs. In weight- and input-stationary modes the
 streaming operand of PE row (or column) ``i`` is delayed by ``4i`` cycles so
 that it meets the partial sum from the previous PE, and each engine emits four
 chained sums a step.
+
+Every delayed stage takes its control from the engine's step history, which
+holds the last 16 steps in a shift line. The stage of PE row (or column)
+``i`` reads entry ``4i - 1`` (the step issued ``4i`` cycles earlier), so each
+tap is a fixed wire. The history was a ring with a write pointer before, and
+the read of the drain step through that pointer, with its fan-out over every
+tap, was the engine's worst path into the update output in the full-size
+run, 21 ps short of the clock. With the engine alone, no path into the update
+output is now among the 1,000 worst endpoints, which all have more than
+597 ps of slack, and the worst path is in the MAC's last stage at +259 ps
+(``make synth SYNTH_TOPS=fnp_ce``). In the full-size run (``make synth``)
+the engine's worst path is that MAC stage at +24.2 ps.
 
 The MAC's four stages are operand capture, decode with multiply and addend
 alignment, add and leading-zero count, and normalize and round. The first
@@ -814,6 +855,94 @@ that needs a new transposed block each step. The steps of the reference
 layer fetch far less than that (see Budgets), and the planning model can
 add a stall term for them.
 
+Where planned contractions wait
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We traced the planned windows that miss (``make test-top_perf_stride_plan``
+and ``make test-top_perf_transpose_contract`` at strides 1, 32, 33 and 64)
+with a monitor of the issue stage, the operand stage and both fetch ports.
+Four things set their figures.
+
+Command fetch. The fetch buffer holds eight commands, and the fetcher never
+asks for more than the buffer can take, so at 250 cycles of memory latency
+it brings about one command every 31 cycles. A dense copy has four commands,
+so a plain copy of 32 steps takes 139 cycles (4,444 for the window) and a
+transposed copy of 16 steps about 135 (8,620). Every copy therefore starts
+on idle engines, behind the idle-start floor, with no blocks fetched ahead.
+
+Idle starts. In such a start the first blocks of both ports are requested
+together. Once a word of a port has lost a bank, its own collisions
+included, every cycle that the head step then waits for that port counts as
+a conflict until a block arrives. The transposed misses are made of these
+starts. At stride 1 the rows overlap, so a transposed A block names 7
+distinct words 16 times (one word 4 times) and a B block 9 words 16 times,
+and every naming is a read of its own. The B port takes a request a cycle,
+but its blocks leave about one every 5 cycles, and the steps follow them.
+At stride 64 a B block of 8 rows puts 2 words in each of 8 banks, and the B
+port again delivers a block every 2 to 5 cycles until the step queue has
+filled. The copies lose 7, 4.5 and 5 conflict cycles each at strides 1, 33
+and 64.
+
+Plain stride 64. The A and B blocks of the first steps of each copy fall
+into the same 8 banks, 2 words a bank each, so those steps issue about one
+every 4 cycles. Later blocks spread over the other banks and arrive one a
+cycle. That start costs 12 conflict cycles a copy, 384 in the window.
+
+Fetch-ahead depth. A block is requested when its step passes the operand
+stage, so the fetch runs ahead of issue by the steps in the step queue. The
+expander makes one step a cycle, as fast as steps issue, so the queue holds
+only the steps gained while the first step waited (about 10, the idle-start
+floor) plus one for every later stall, not the 32 that the queue and the
+staging credits allow. In the planned 64 x 128 x 128 at stride 32 every wait
+of the K-last run is on A, at steps 1 to 3, around step 578 and around step
+1,090. Each is a step that needs a new transposed A block (16 rows at stride
+32, 2 words a bank) while the queue holds 10 to 23 steps and the operand
+stage has 1 or 2 A blocks outstanding. Those 14 cycles, against 4 waits in the
+M-last run, make its 11-cycle loss. Deeper queues do not change this. A
+deeper fetch-ahead needs block requests that run ahead of the step
+expansion, for example a second expander that walks only the steps that
+install a block.
+
+Trial of a deeper command buffer. With 64 commands in the buffer (a trial
+that was not kept) the dense copies run back to back. A plain window then
+takes 1,413 to 3,123 cycles instead of 4,444, and a transposed one 1,594 to
+1,664 instead of 8,620, so the first command fetch is a sixth of the window
+and the steps meet the banks at full rate. ``make
+test-top_perf_stride_plan`` measured these conflict cycles, as a count and
+over the window's cycles:
+
+====== ================ ================ ================ ================
+Stride Dense plain      Dense plain      Dense transposed Dense transposed
+       8 commands       64 commands      8 commands       64 commands
+====== ================ ================ ================ ================
+1      32 (0.72%)       49 (3.44%)       448 (5.20%)      269 (16.17%)
+2      64 (1.44%)       38 (2.69%)       32 (0.37%)       52 (3.25%)
+3      336 (7.56%)      309 (18.35%)     128 (1.48%)      64 (4.00%)
+4      112 (2.52%)      85 (5.82%)       0                33 (2.06%)
+7      304 (6.84%)      319 (18.81%)     64 (0.74%)       33 (2.07%)
+8      48 (1.08%)       64 (4.45%)       0                36 (2.26%)
+16     0                61 (4.25%)       32 (0.37%)       41 (2.57%)
+17     256 (5.76%)      259 (15.83%)     96 (1.11%)       59 (3.69%)
+31     672 (15.12%)     642 (31.88%)     256 (2.97%)      96 (5.97%)
+32     1,184 (26.64%)   1,745 (55.88%)   96 (1.11%)       81 (5.08%)
+33     384 (8.64%)      383 (21.75%)     288 (3.34%)      83 (5.18%)
+64     384 (8.64%)      77 (5.30%)       320 (3.71%)      105 (6.51%)
+====== ================ ================ ================ ================
+
+The counts before the trial are those percentages of 4,444 and 8,620
+cycles. The trial cuts the conflict cycles of every transposed miss and of
+plain stride 64, but the figure rises wherever the window shrank more, and
+plain strides 1, 4, 8 and 16 and transposed strides 2, 3, 17, 31 and 32
+now miss it, so the change was not kept. Reference-layer step B4 stays
+under 0.8% in the trial.
+
+In the same trial the drains of earlier copies overlap compute. Because any
+granted write turns block reuse off, B at plain stride 1 then reused its
+previous block in 133 of the 224 blocks that could have, against all 224
+before. A reuse that only stops for writes into the two bank rows of the
+previous block needs the granted write rows of every bank from the unified
+memory's top level, which the fetch stage does not have today.
+
 Command fields
 ~~~~~~~~~~~~~~
 
@@ -1149,8 +1278,7 @@ Compute schedule
 The lanes (``fnp_vpu_lane``) run in lockstep. Each lane has one FMA
 (``fnp_vpu_fma``), one divide and square-root unit (``fnp_vpu_divsqrt``), a
 min/max comparator and nine result registers. The FMA takes five stages
-(multiply and align, the low half of the add, the high half with the sign
-select, the leading-zero count, then normalize, round and pack). The divider
+(``VPU_FMA_LATENCY``), shown in the table below. The divider
 is a radix-2 SRT recurrence with a carry-save remainder in 28 stages
 (``VPU_DIVSQRT_LATENCY``): the operand set-up, 25 stages of one digit each,
 then the remainder sign with the normalization and, last, the round and
@@ -1164,6 +1292,55 @@ enters the lanes at least ``II`` cycles after the previous beat of its
 command, only when the store side has room for all its records and only
 when the reservation table below has its resources free, so nothing after
 the entry point ever stalls.
+
+The FMA's five stages divide the work as follows.
+
+===== =====================================================================
+Stage Work
+===== =====================================================================
+1     Booth product in carry-save form. Beside it, from the exponents alone,
+      the addend's shift amount, its range flags, the anchor exponent and
+      the count of addend bits that fall out of the window.
+2     Addend shift and sticky bit from the registered amount and count, 3:2
+      merge of the product and addend rows, and the low 39 bits added with
+      and without a carry-in.
+3     The high 39 bits added with and without a carry-in, picked by the
+      low half's carries, then the magnitude, the sign and the subnormal
+      marker.
+4     Leading-zero count, normalizing shift, guard bit, sticky bit from a
+      trailing-zero count taken beside the leading-zero count, and the
+      exponent before rounding.
+5     Rounding increment, exponent field, overflow, special values and
+      packing.
+===== =====================================================================
+
+The variable shift is kept out of stage 1, because there it followed the
+exponent adders in series and was the vector unit's worst path in the
+full-size run. Every wide add is written as a prefix network
+(``prefix_carries`` of ``fnp_pkg``), because synthesis builds a plain ``+``
+as a ripple chain whenever that chain just meets the clock, and such a chain
+loses its margin once the full-size top adds wire. Each adder gives its sum
+and its sum plus one from the same network, so the low half's carry only
+selects between the high half's two sums, and the rounding only selects
+between the significand and its successor.
+
+The table gives the worst setup slack of each stage with the unit
+synthesized alone at 32 lanes (``make synth SYNTH_TOPS=fnp_vpu``, with each
+stage's registers named in ``SYNTH_PATTERNS``, such as
+``g_lane*.u_lane.u_fma.s1_*``). The figures come from the path report. By
+the layout estimate of the same run no FMA path is among the unit's four
+worst, which start at 140 ps (input buffer into the maximum tree). In the
+full-size run (``make synth``) the unit's worst path has +93.2 ps.
+
+===== ======================
+Stage Worst setup slack (ps)
+===== ======================
+1     512
+2     462
+3     1,248
+4     877
+5     820
+===== ======================
 
 The entered beat is a token that moves down a shift register in
 ``fnp_vpu_sched`` one stage a cycle, carrying its operation, its command

@@ -117,7 +117,12 @@ because one hierarchical run of the whole build reached only global
 placement after hours, while the largest unit alone (the vector unit,
 153,278 cells) takes about 40 minutes. Every unit port has a minimum and a
 maximum delay, given in the SDC as a share of the 2.78 ns period. The wiring
-between units is budgeted there but not laid out.
+between units is budgeted there but not laid out. Hold is shared at each cut
+in the same way. A unit keeps its outputs to other units steady until 0.01 of
+the period after its clock, and the receiver assumes they may change from
+0.005 on, which leaves 0.005 (14 ps) for the skew between the two units'
+clock trees. Ports wired to the top's ports and the reset keep a minimum
+delay of 0, because the SoC has given no hold budget.
 
 ## Layout
 
@@ -166,35 +171,37 @@ figures.
 | DMA read and write bandwidth at 250-cycle latency, concurrent | long rows 29.6 and 31.9 B a cycle; contiguous 512-byte rows 28.8 and 31.9; contiguous 512-byte rows from byte 5 29.5 and 30.0; 512-byte rows at a 1 KiB pitch 28.8 and 16.2; contiguous 32-byte rows 3.5 and 27.0 | 30.8 and 32 B a cycle (plan budget) | `make test-dma_bandwidth_sim` |
 | DMA-caused compute stalls, 1.125 MiB streamed through ping-pong halves, 250-cycle latency with random backpressure | 4.23% | at most 5% | `make test-top_perf_stream` |
 | Abort with 16 reads and 8 writes outstanding until quiet | 371 cycles, 433 with joined bursts in flight | within 2,000 | `make test-dma_abort_sim`, `test-dma_merge_abort_sim` |
-| Full-size synthesis in one run at 2.78 ns, slow corner, units kept apart (the tree before the DMA's bursts across rows, the shared prefix adder and the layout flow) | 4,682,381 cells, 1,683 s, 16.7 GB; worst setup -263 ps in the vector unit (FMA alignment, from the B operand register into the aligned addend), unified memory -62 ps (from the writeback buffer's read pointer into a fetch queue head), engine -21 ps (from the step history pointer into the update output); accumulation memory +168 ps, sequencer +212 ps, DMA +248 ps, reduction network +276 ps, networks +725 ps, register block +1,033 ps | no negative slack | `make synth` |
-| Unified memory alone | 639,763 cells (57,445 registers); +29 ps on the path report (from the fetch stage's request register into a fetch port's dispatch register), +8 ps on the layout estimate | well under 500,000 cells (plan aim), no negative slack | `make synth SYNTH_TOPS=fnp_umem` |
-| Vector unit alone, eight command contexts and one divider digit a stage | 586,497 cells; -62 ps on the path report (the FMA's last stage, from the registered shift amount into the result register), +212 ps on the layout estimate; no divider endpoint among the 1,000 worst. The FMA has measured between -87 and +21 ps in earlier runs of this unit, and two rewrites of its last stage that were tried and not kept moved other FMA stages by up to 300 ps | no negative slack | `make synth SYNTH_TOPS=fnp_vpu` |
+| Abort at the top level, written once at least 8 read and 2 write bursts are outstanding (16 and 5 at the write), with a 128 KiB load, a contraction and a store queued | 541 cycles to a quiet AXI port, 778 from the CYCLES read before the abort write to the ABORT_DONE read | within 2,000 | `make test-top_perf_abort` |
+| Full-size synthesis in one run at 2.78 ns, slow corner, units kept apart (this tree) | 4,617,839 cells, 1,111 s, 16.6 GB; on the path report worst setup -72.9 ps in the unified memory (the vector write buffer's read pointer into a vector read queue's head); every other unit meets: engine +24.2 ps (the MAC's normalizing shift into its sum), vector unit +93.2, accumulation memory +177.1, sequencer +187.6, reduction network +276.4, DMA +306.6, networks +720.5, register block +1,033.0. On the layout estimate 23 paths miss, worst -69.6 ps from the accumulation memory's quiet flag through the top's AND gate into the sequencer, then register-to-port paths of the unified memory (-28.9), accumulation memory (-22.7), sequencer (-10.5) and reduction network (-8.8) | no negative slack | `make synth` |
+| Unified memory alone, write buffers with the request fields apart from the data | 629,591 cells (57,448 registers); -118 ps on the path report (from the fetch generator's request register through its word-address adder into a fetch port's pending flags) and -86 ps inside the vector read port (from its oldest pointer into its head ages); the write buffers' own paths at +214 ps and more, except the vector buffer's pointer into a fetch queue head (+25 ps); +20 ps on the layout estimate | well under 500,000 cells (plan aim), no negative slack | `make synth SYNTH_TOPS=fnp_umem` |
+| Vector unit alone, FMA stages rebalanced on prefix adders | 601,327 cells (144,475 registers); +65.6 ps on the path report (from the store side's pack register into the store RAM), +140 ps on the layout estimate (from the input buffer into the maximum tree); the FMA's five stages at +512, +462, +1,248, +877 and +820 ps | no negative slack | `make synth SYNTH_TOPS=fnp_vpu` |
 | Sequencer alone, with the preload path | 118,201 cells, +119 ps | no negative slack | `make synth SYNTH_TOPS=fnp_cmd` |
 | DMA alone, with bursts across rows | 63,524 cells, +334 ps on the path report, +362 ps on the layout estimate | no negative slack | `make synth SYNTH_TOPS=fnp_dma` |
-| Engine alone, MAC on the shared prefix adder (before the preload port) | 71,025 cells, +207 ps (+213 ps), the same netlist as before the shared adder | no negative slack | `make synth SYNTH_TOPS=fnp_ce` |
+| Engine alone, step history as a shift line | 68,331 cells, +259 ps (the MAC's last stage); no path into the update output among the 1,000 worst endpoints (all above +597 ps) | no negative slack | `make synth SYNTH_TOPS=fnp_ce` |
 | Other units alone, unchanged since their last run | accumulation memory 366,360 cells, +110 ps (layout estimate +7 ps); reduction network 536,039 cells, +239 ps (+124 ps); one distribution network 63,514 cells, +949 ps (+816 ps) | no negative slack | `make synth SYNTH_TOPS=fnp_acc`, `fnp_rnet`, `fnp_dnet` |
-| Layout of the four-engine, four-bank build with eight vector lanes, unit by unit (the RTL before this tree's changes to the sequencer, engine, DMA, unified memory and vector unit; 752,150 cells, synthesis 367 s) | every net routed and 0 router DRC violations in every part; WC and BC setup and hold met in nine of ten parts: register block +61/+47 and +117/+14 ps, sequencer +6/+45 and +78/+14, DMA +95/+53 and +171/+6, networks +785/+51 and +852/+13, engine +759/+36 and +846/+13, reduction network +774/+34 and +853/+11, accumulation memory +114/+33 and +187/+11, vector unit +131/+27 and +193/+8, top cells +93/+58 and +136/+24 (setup/hold at WC and BC); the unified memory misses hold by 2.3 ps at WC and 1.2 ps at BC (setup +421 and +575 ps); the largest part took 2,380 s, all parts about 1 h 50 min two at a time | every net routed, no DRC, no negative slack | `make pnr`, `make pnr-unit-UNIT` |
-| Equivalence of each routed part with its RTL (the same RTL as the layout) | top level with its routed cells, register block, sequencer, DMA, unified memory, networks, engine, reduction network and accumulation memory equivalent (engine the longest, 576 s); the vector unit gave no answer, because that RTL kept an input-buffer register file that its eight-lane netlist drops; the buffer is now sized by the lane count, and the run has not been repeated | every job equivalent | `make eqcheck`, `make eqcheck-unit-UNIT` |
-| Gate-level tests of the four-engine netlist with eight vector lanes (the same RTL as the layout) | DMA smoke case bit-exact (1,668 DRAM bytes in 900 cycles); from X, 8 control outputs known from reset for 212 cycles | pass | `make gate` |
+| Layout of the four-engine, four-bank build with eight vector lanes, unit by unit, with matched minimum port delays (this tree; 802,493 cells, synthesis 384 s and 4.1 GB) | every net routed, 0 router DRC violations and WC and BC setup and hold met in all ten parts (setup/hold at WC, then at BC): register block +33.2/+36.4 and +118.1/+14.0 ps, sequencer +16.9/+36.1 and +94.1/+14.8, DMA +79.9/+26.1 and +167.8/+7.6, unified memory +481.8/+17.3 and +578.7/+11.4, networks +762.5/+37.5 and +846.8/+14.9, engine +742.2/+25.7 and +839.9/+13.5, reduction network +747.6/+31.8 and +838.5/+11.3, accumulation memory +73.1/+13.9 and +166.3/+12.0, vector unit +53.1/+28.9 and +154.1/+9.1, top cells +94.0/+57.8 and +135.8/+24.5; make pnr took 71 min with two parts side by side (the vector unit the longest, 1,551 s, 2.8 GB). In that run the sequencer missed WC setup by 27.2 ps on the abort's path into its two block-fetch valids; their budget was then moved by 0.02 of the period in the SDC and the sequencer laid out again (1,508 s), with the unified memory, laid out later in the same run, taking the new budget | every net routed, no DRC, no negative slack | `make pnr`, `make pnr-unit-fnp_cmd` |
+| Four-engine synthesis of this tree, path report before layout | worst setup -213 ps in the unified memory (the vector write buffer's pointer into a fetch queue head), -164 ps in the vector unit (its input buffer's RAM into the maximum tree), -30 ps in the engine (the MAC's normalizing shift into its sum); sequencer +183 ps, DMA +232 ps, reduction network +273 ps, accumulation memory +145 ps, networks +1,411 ps, register block +1,033 ps | no negative slack | `make synth-engines` |
+| Equivalence of each routed part of the layout above with its RTL | top level with the units as black boxes (2 s), register block (1 s), sequencer (464 s, the netlist of its second layout), DMA (35 s), unified memory (79 s), networks (3 s), engine (166 s), reduction network (27 s) and accumulation memory (33 s) equivalent from any power-up state; the vector unit equivalent from a reset of two cycles (706 s), after its job from any power-up state gave no answer (2,237 s) | every job equivalent | `make eqcheck`, `make eqcheck-unit-UNIT` |
+| Gate-level tests of this tree's four-engine netlist with eight vector lanes (the netlist of the layout) | DMA smoke case bit-exact (1,668 DRAM bytes in 900 cycles); from X, 8 control outputs known from reset for 212 cycles | pass | `make gate` |
 | Line and branch coverage over the Verilator tests (unit builds and the four-engine top), and the test plan's cover points | 99.0% of lines (4,282 of 4,325), 99.5% of branches (2,963 of 2,979), 101 of 101 cover points, no exclusions, over 68 Verilator tests | 90% each, every cover point | `make coverage` (with `make test` in one run) |
 | Aborts with bursts and accumulations in flight, each started from a state seen at the ports (AXI bursts outstanding, MAC_BUSY growing) and checked at the abort write, every word a cut command may write checked as old or new, the registers defined after an abort, and a run afterwards, also the same contraction again without a reset; abort with a compute and a preload in flight; ABORT cleared at once while a fetch loses banks | pass | pass | `make test-top_abort_bursts`, `_accumulate`, `_rerun`, `_traffic`, `test-top_preload_abort`, `test-top_abort_conflict`, and the `top_vlt_` variants |
 | Counters of known command streams | MAC_BUSY equal to the compute steps in OS, WS and IS windows, CONFLICT 0 on held blocks, DMA_STALL 0 with operands resident, CYCLES grows by exactly the cycles between two reads | exact | `make test-top_counters_exact` |
 | Proofs | every proof passes, see below | every proof decided | `make formal` |
 
 The proofs, from the CI run on this tree, in which the proofs ran beside the
-tests and the longest took 1,216 s:
+tests and the longest took 1,852 s:
 
 | Proof | Kind | Time |
 |---|---|---|
 | `fifo`, `rr_arb` | unbounded | 3 s and 2 s |
 | `dma_read_ids` | unbounded, full size | 7 s |
-| `dma_read_return` | unbounded, 4 IDs and 8 landing slots | 63 s |
-| `dnet_route` | unbounded, 16 lanes, every pattern including band and grid | 221 s |
-| `rnet_lanes` | bounded, 20 cycles, every legal group position and PAIR | 214 s |
-| `acc_requests` | bounded, 19 cycles | 281 s |
-| `umem_requests` | the banks' and the write ports' wait bounds unbounded; the request accounting bounded at 23 cycles, two banks | 1,216 s |
-| `vpu_port` | the request register's read and write wait bounds unbounded; the whole unit bounded at 21 cycles, 8 lanes | 288 s |
-| `vpu_load` | bounded, 11 cycles, 4 slots | 70 s |
+| `dma_read_return` | unbounded, 4 IDs and 8 landing slots | 58 s |
+| `dnet_route` | unbounded, 16 lanes, every pattern including band and grid | 474 s |
+| `rnet_lanes` | bounded, 20 cycles, every legal group position and PAIR | 386 s |
+| `acc_requests` | bounded, 19 cycles | 527 s |
+| `umem_requests` | every port's wait bound unbounded: the banks' and the write ports' by property-directed search, each read port's by 1-induction (the fetch port with queues of 4 entries); the request accounting bounded at 23 cycles, two banks | 1,852 s |
+| `vpu_port` | the read path (load side with the request register) and the request register's write wait bound unbounded; the whole unit bounded at 21 cycles, 8 lanes | 272 s |
+| `vpu_load` | bounded, 11 cycles, 4 slots | 63 s |
 
 ## Known issues
 
@@ -212,26 +219,41 @@ Tests that fail for a known reason are listed with their cause in
   and, in WS, bank load. Every result is bit-exact.
 - `top_perf_modes`: OS to WS to IS to OS back to back adds 57 idle cycles
   against 24 at the top level (38 and 20 against 12 with one stationary
-  mode). The mode changes take their 24 cycles, as the unit test shows; the
-  rest are the same writeback-credit waits and a few block waits, which the
+  mode). In a trace of the issue stage the mode changes take their 24, 12
+  and 12 cycles, as the unit test shows, compute steps wait 32, 25 and 9
+  cycles for writeback credits, and one or two more for blocks, which the
   specification's figure assumes ready.
 - `top_perf_stride_plan`: the densest planned shape (4 x 256 x 16 plain and
-  4 x 256 x 8 transposed, blocks of 16 rows of one word from both operands,
-  1.5 blocks a step) misses 3% at plain strides 3, 7, 17, 31, 32, 33 and 64
-  (5.8% to 26.6%) and transposed strides 1, 33 and 64 (3.3% to 5.2%).
-  Counting every word of every block of a 32-step copy, one bank gets more
-  words than the copy has steps at most of the plain misses (64 at stride
-  32, where 16 banks get none), so these are set by the bank map; plain 64
-  and the transposed misses are not explained by the bank loads. A new
-  matrix has not been tried, because it means re-running every sweep. The
-  reference-layer step with the highest fetch rate stays under 0.8% at every
-  stride (document "Unified-memory bank map", section "Planned
-  contractions").
+  4 x 256 x 8 transposed, blocks of 16 rows of one word from both operands)
+  misses 3% at plain strides 3, 7, 17, 31, 32, 33 and 64 (5.8% to 26.6%) and
+  transposed strides 1, 33 and 64 (3.3% to 5.2%). The plan's commands keep
+  both K halves of A in one hold entry, so every A block is fetched twice and
+  both ports need a new block every step; each copy then stalls for about
+  the bank lag of its block walk (the most words one bank still owes when a
+  step issues), which tracks the measured stalls within a few cycles.
+  Transposed stride 1 reads a word named twice in a block twice. Two fixes
+  were tried and not kept, because each made cases worse that had passed: a
+  bank matrix climbed on the planned walks (plain 32 from 26.6% to 9.4%, but
+  dense plain 16, three B4 strides and a unit stride got worse, and no XOR
+  matrix found keeps the lag under 3 cycles at most strides), and a 64-command
+  fetch buffer (the dense windows three times shorter, so the same stalls
+  became 5% to 56% of them). The figures above are of the matrix in use. In
+  a trial of the planning model with its own hold entry for each K half,
+  plain strides 3 and 17 pass and the other plain misses shrink; that plan
+  change is not in this tree. The reference-layer step with the highest
+  fetch rate stays under 0.8% at every stride (document "Unified-memory bank
+  map", sections "Planned contractions" and "Walks of planned contractions",
+  and the architecture document, "Where planned contractions wait").
 - `top_perf_transpose_contract`: in the planned 64 x 128 x 128 contraction
   the K-last run takes 1 to 11 more cycles from decode to retirement at
   strides 7, 16, 31, 32 and 64 (worst 2,153 against 2,142 at 32), and 1 to
   10 more over its compute steps at strides 16, 17, 31, 32 and 64. The
   unplanned 64 x 128 x 128 of `top_perf_transpose` takes 2,123 against 2,124.
+  At stride 32 every K-last wait is for a transposed A block with 2 words in
+  a bank. A block is requested only when its step passes the operand stage,
+  and the expander makes steps no faster than they issue, so the fetch runs
+  only 10 to 23 steps ahead; deeper queues do not change that, and block
+  requests that run ahead of the step expansion were not built.
 - `top_perf_transpose`: over a whole window, command fetch included, a
   transposed fetch costs one cycle more (2,401 against 2,400). Its plan has
   one more `LOOP` ahead of the `CONTRACT`, whose two beats delay the
@@ -246,71 +268,87 @@ Tests that fail for a known reason are listed with their cause in
 
 Other open points:
 
-- Timing: the full-size run has negative setup slack at the slow corner in
-  three units. The vector unit misses by 263 ps in the FMA's alignment
-  stage. Alone, the unit misses by 62 ps in the FMA's last stage, and the
-  FMA has measured between -87 and +21 ps from run to run, so it has no
-  margin. Two rewrites of the last stage (a parallel-prefix rounding
-  increment, and with it one adder for the stage-3 carries and a second
-  copy of the shift register) passed every FMA case but moved other FMA
-  stages by up to 300 ps, so neither was kept. The unified memory
-  misses by 62 ps from the writeback buffer's read pointer into a fetch
-  queue head, where the unit alone meets the clock by 29 ps. The engine
-  misses by 21 ps from the step history pointer into its update output,
-  after its preload port was added. The divider, now one digit a stage, and
-  the earlier unified-memory path through the vector write permission no
-  longer appear. Every other unit meets the clock.
-- The unified memory is 639,763 cells, above the aim of well under 500,000.
+- This tree is not release 1.0: `make synth` of the full-size top misses
+  the clock in the unified memory and on the layout estimate (below), and
+  the layout needed a second run of the sequencer after an SDC change.
+- Equivalence: the routed vector unit is proved equal to its RTL only from
+  a reset of two cycles (`EQ_RESET_UNITS` in the Makefile), which covers
+  every run that starts with a reset; from any power-up state its job found
+  no relation between the registers of the two designs and gave no answer
+  after 2,237 s. Every other routed part is proved from any power-up state.
+- Timing: the full-size `make synth` of this tree misses on the path report
+  only in the unified memory, by 72.9 ps from the vector write buffer's read
+  pointer into a vector read queue's head, and on the layout estimate by up
+  to 69.6 ps on 23 paths, the worst from the accumulation memory's quiet
+  flag through the top's AND gate into the sequencer and the others from
+  unit registers to unit ports (at most 28.9 ps). The vector unit (+93.2 ps)
+  and the engine (+24.2 ps) now meet in the full run, after the FMA was
+  rebalanced on prefix adders and the step history became a shift line. The
+  unified memory alone misses by 118 ps from the fetch generator's request
+  register through its word-address adder, which synthesis builds as a
+  ripple chain, into a fetch port's pending flags, and by 86 ps inside the
+  vector read port; that path has measured +29, +22, -34 and -118 ps in runs
+  of the unit, so it has no margin. A rewrite of both (the address as
+  carry-save terms into a prefix adder, the head ages formed for both values
+  of the late release) gave each at least +82 ps, but the unit's worst path
+  then moved to the vector write buffer's pointer into a fetch queue head at
+  -167 ps, so it is not in this tree. In the four-engine synthesis the same
+  pointer path misses by 213 ps, the vector unit's input buffer into its
+  maximum tree by 164 ps and the engine's MAC by 30 ps, all of which the
+  layout then meets.
+- The unified memory is 629,591 cells, above the aim of well under 500,000.
   About a third are the multiplexers that bring a bank's word to an assembly
   lane, and the changes that would cut them each cost fetch throughput in the
   cycle model.
-- Layout: the figures above are of the RTL before this tree's changes to the
-  sequencer, engine, DMA, unified memory and vector unit, and `make pnr` has
-  not been run on this tree. The unified memory misses hold by 2.3 ps at WC
-  after two settings of the hold margin (15 ps, kept, and 30 ps, which left
-  4.2 ps). Its failing paths run from the input ports into the write-buffer
-  slots, whose clock arrives about 38 ps after the register that the port
-  delays count from. A minimum output time at the drivers, taken as the
-  receivers' minimum input delay, would close it. The routed vector unit
-  gave no answer in the equivalence check on that RTL. The wires between
-  units and the skew between unit clock trees are budgeted in the SDC, not
-  laid out. The abort chain crosses four units in one cycle, and registering
-  the abort in the sequencer would free those budgets.
+- Layout: every part of the four-engine build meets setup and hold at WC and
+  BC. In the run of `make pnr` on this tree the sequencer, laid out before
+  the last SDC change, missed WC setup by 27.2 ps on the abort's path into
+  its block-fetch valids; with the committed SDC it was laid out again alone
+  and passes, so one `make pnr` with the committed SDC has not been run from
+  start to end. The matched minimum port delays cost the register block
+  setup (+61 to +33 ps at WC), because hold buffers pad its APB-to-abort
+  path, which runs from a top port (minimum 0) to a unit output that must
+  hold for 0.01 of the period. The wires between units and the skew between
+  unit clock trees are budgeted in the SDC, not laid out. The abort chain
+  crosses four units in one cycle, and registering the abort in the
+  sequencer would free those budgets.
 - Coverage covers the unit builds and the four-engine top. The full-size top
   does not compile in Verilator within the time limit.
 - Proofs: `dma_read_return` is proved on a build with 4 IDs and 8 landing
-  slots, and the full size is checked only by the simulation assertions. The
-  vector unit's whole-unit proof is bounded at 21 cycles, which reaches a
-  one-beat command's first writes but not a read waiting behind writes or
-  long commands; its request register's read and write wait bounds are
-  proved without a bound. `umem_requests` proves the banks' and the write
-  ports' wait bounds without a bound, which give the writeback and DMA write
-  bounds and the vector write bound from the cycle the write is the port's
-  oldest request. The read ports' bounds (fetch 16, DMA read 22 and vector
-  58 cycles) are proved only to 23 cycles from reset, which covers the fetch
-  bound alone, and otherwise by the simulation assertions
-  (`dv/umem/formal/README.rst`).
+  slots, and the full size is checked only by the simulation assertions.
+  `umem_requests` proves every port's wait bound without a bound: the banks'
+  and the write ports' by property-directed search, and each read port's
+  (the oldest request released within 6 x WORDS + 8 cycles of becoming the
+  oldest) by 1-induction with strengthening invariants, each read port alone
+  against banks that grant a waiting head within the bank bound that the
+  `bank` task proves. The DMA and vector read ports are proved at their full
+  size; the fetch port is proved with its 32 tags but with queues of 4
+  entries instead of 16, because the induction step at 16 was not decided
+  within 30 minutes (it also closes at 8). The wait before a request takes
+  a tag (the DMA's skid register, the fetch generator, a vector read behind
+  a vector write) is covered by the request accounting, which is bounded at
+  23 cycles from reset, and by the simulation assertions. `vpu_port` proves
+  the read path (the load side at full size with the request register, at
+  most 14 cycles, and the bound is exact) and the request register's write
+  wait bound without a bound; the whole unit is bounded at 21 cycles, and
+  the write bound relies on the store side holding its head record, which
+  only that bounded task and the simulation check
+  (`dv/umem/formal/README.rst`, `dv/vpu/formal/README.rst`).
 - Mutants: of the three survivors, M027 is proved equivalent by eqy and
   M045 and M036 are waived. M036 was proved by a sequential proof before the
   vector unit took eight command contexts. That proof no longer closes by
   induction, and the property-directed search reached a store action in the
   first cycle after reset, which the store's environment never gives.
-- `top_perf_abort` still writes its abort a fixed 600 cycles after the work
-  is released, because its figure starts from a CYCLES read just before the
-  abort write. Every other abort case starts from an observed state.
-- CI (`.ci/run`, the test command above) ran in a fresh clone of this tree
-  before the model self-test fix, on eight cores with other work on the
-  machine at its start. Lint was clean on every build, 228 tests passed, 8
-  failed for their listed reasons, and all 10 proofs passed (`umem_requests`
-  the longest at 1,216 s). `model_selftest` failed there on a harness fault
-  of the case table, which is fixed and passes with `make
-  test-model_selftest`. Because make stopped at the test goal, the synthesis
-  read, the mutants and the coverage report were then run in the same clone:
-  the read was clean, the mutant table gave 36 kills and the 3 survivors
-  above, and coverage is as in the results table. The pool of lint, tests,
-  proofs and coverage took 3,870 s, over the half-hour aim, mostly in the
-  planned stride and transposed-contraction cases, which each simulate for
-  about 25 minutes.
+- CI (`.ci/run`, the test command above) ran in a fresh clone of this tree,
+  before the last SDC budget and the README, on eight cores with the layout
+  running beside it: lint clean on every build, 229 tests passed and 8
+  failed for their listed reasons, the synthesis read clean, the mutant
+  table gave 36 kills and the 3 survivors above, all 10 proofs passed
+  (`umem_requests` the longest at 1,852 s), and coverage is as in the
+  results table. The whole run took 91 minutes and its pool of lint, tests,
+  proofs and coverage 5,303 s, over the half-hour aim, mostly in the planned
+  stride and transposed-contraction cases, which each simulate for about 25
+  minutes alone.
 - The counters are checked exactly where the specification fixes them
   (`top_counters_exact`). CYCLES of a whole command stream, CONFLICT beside
   drains, DMA or vector traffic, and DMA_STALL while a contraction waits on a
