@@ -86,6 +86,29 @@ package fnp_pkg;
     return augend ^ addend ^ (groups.group_generate << 1);
   endfunction
 
+  // Compound adder, the sum with a carry-in of 0 and of 1 from one network.
+  // The carry-in of 1 reaches bit i when bits [i-1:0] generate or propagate.
+  typedef struct packed {
+    prefix_t plain;
+    prefix_t plus_one;
+  } prefix_sums_t;
+
+  function automatic prefix_sums_t prefix_compound_add(input prefix_t augend,
+                                                       input prefix_t addend);
+    /* verilator lint_off UNUSEDSIGNAL */
+    prefix_groups_t groups;
+    /* verilator lint_on UNUSEDSIGNAL */
+    prefix_t half_sum;
+    prefix_sums_t sums;
+    groups = prefix_carries(augend, addend);
+    half_sum = augend ^ addend;
+    sums.plain = half_sum ^ {groups.group_generate[PREFIX_W-2:0], 1'b0};
+    sums.plus_one = half_sum ^ {
+      groups.group_generate[PREFIX_W-2:0] | groups.group_propagate[PREFIX_W-2:0], 1'b1
+    };
+    return sums;
+  endfunction
+
   // AXI and APB
   localparam int unsigned AXI_ADDR_W = 40;
   localparam int unsigned AXI_DATA_W = 256;

@@ -304,27 +304,18 @@ module fnp_vpu_fma
   // one. Both sums come from one prefix network as a compound adder, the +1
   // taking the group propagate as its carry. The merged carry row's bit 0 is
   // always clear, so its last bit is left out of the network.
-  logic [LOW_W-1:0] low_half_sum;
   logic [LOW_W:0] low_plain;
   logic [LOW_W:0] low_plus_one;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  prefix_groups_t low_groups;
+  prefix_sums_t low_sums;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign low_groups = prefix_carries(
+  assign low_sums = prefix_compound_add(
       PREFIX_W'(merged_sum[LOW_W-1:0]), PREFIX_W'({merged_carry[LOW_W-1:1], 1'b0})
   );
-  assign low_half_sum = merged_sum[LOW_W-1:0] ^ {merged_carry[LOW_W-1:1], 1'b0};
-  assign low_plain = {
-    low_groups.group_generate[LOW_W-1], low_half_sum ^ {low_groups.group_generate[LOW_W-2:0], 1'b0}
-  };
-  assign low_plus_one = {
-    low_groups.group_generate[LOW_W-1] | low_groups.group_propagate[LOW_W-1],
-    low_half_sum ^ {
-      low_groups.group_generate[LOW_W-2:0] | low_groups.group_propagate[LOW_W-2:0], 1'b1
-    }
-  };
+  assign low_plain = low_sums.plain[LOW_W:0];
+  assign low_plus_one = low_sums.plus_one[LOW_W:0];
 
   logic s2_valid_r;
   logic [LOW_W:0] s2_low_plain_r;
@@ -364,20 +355,16 @@ module fnp_vpu_fma
 
   // The high half is added with a carry-in of 0 and of 1 at once, and the
   // registered carries out of the low half pick the two sums.
-  logic [HIGH_W-1:0] high_half_sum;
   logic [HIGH_W-1:0] high_plain;
   logic [HIGH_W-1:0] high_plus_one;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  prefix_groups_t high_groups;
+  prefix_sums_t high_sums;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign high_groups = prefix_carries(PREFIX_W'(s2_high_sum_r), PREFIX_W'(s2_high_carry_r));
-  assign high_half_sum = s2_high_sum_r ^ s2_high_carry_r;
-  assign high_plain = high_half_sum ^ {high_groups.group_generate[HIGH_W-2:0], 1'b0};
-  assign high_plus_one = high_half_sum ^ {
-    high_groups.group_generate[HIGH_W-2:0] | high_groups.group_propagate[HIGH_W-2:0], 1'b1
-  };
+  assign high_sums = prefix_compound_add(PREFIX_W'(s2_high_sum_r), PREFIX_W'(s2_high_carry_r));
+  assign high_plain = high_sums.plain[HIGH_W-1:0];
+  assign high_plus_one = high_sums.plus_one[HIGH_W-1:0];
 
   // When the difference is negative its magnitude is the inverted sum
   logic [SUM_W-1:0] sum_plain;
