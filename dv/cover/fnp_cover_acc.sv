@@ -2,14 +2,8 @@
 module fnp_cover_acc #(
     parameter int LANES = 128,
     parameter int WB_WORDS = LANES / 4,
-    parameter int BANK_BITS = 5,
-    parameter int ROW_BITS = 11,
-    // Row bits folded into each bank bit, bank bit 0 in the low ROW_BITS. The
-    // default is the matrix of the full-size bank map, because these modules
-    // import no package.
-    parameter logic [BANK_BITS*ROW_BITS-1:0] BANK_HASH = {
-      11'h3c0, 11'h4c0, 11'h559, 11'h572, 11'h7de
-    }
+    parameter int BANK_BITS = fnp_umem_pkg::HASH_BANK_BITS,
+    parameter int ROW_BITS = fnp_umem_pkg::HASH_ROW_BITS
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -83,11 +77,7 @@ module fnp_cover_acc #(
 
   // Two enabled words of one accepted writeback on one unified-memory bank
   function automatic logic [BANK_BITS-1:0] bank_of(input logic [15:0] addr);
-    logic [ROW_BITS-1:0] row;
-    row = ROW_BITS'(addr >> BANK_BITS);
-    for (int bit_index = 0; bit_index < BANK_BITS; bit_index++) begin
-      bank_of[bit_index] = addr[bit_index] ^ (^(row & BANK_HASH[bit_index*ROW_BITS+:ROW_BITS]));
-    end
+    return BANK_BITS'(fnp_umem_pkg::bank_of(addr, BANK_BITS, ROW_BITS));
   endfunction
 
   logic wb_same_bank;
