@@ -34,7 +34,7 @@ module fnp_vpu_port_formal
   localparam int HEAD_WAIT_MAX = 2 * (PORT_WAIT + 1) - 1;
   localparam int READ_WAIT_MAX = (READ_TURN + 1) * (PORT_WAIT + 1) - 1;
 
-  // Design under proof
+  // Request register and its environment
   logic head_take;
   logic read_take;
   logic vp_valid;
@@ -43,121 +43,81 @@ module fnp_vpu_port_formal
   umem_addr_t [VPU_PORT_WORDS-1:0] vp_addr;
   logic [VPU_PORT_WORDS-1:0] vp_en;
   logic [VPU_PORT_WORDS-1:0][UMEM_WORD_W-1:0] vp_data;
+  logic started;
+  logic read_held;
+  umem_addr_t held_read_addr;
+  logic [VPU_PORT_WORDS-1:0] held_read_en;
+  logic [WAIT_W-1:0] port_wait;
+  logic [WAIT_W-1:0] head_wait;
+  logic [WAIT_W-1:0] read_wait;
 
-  fnp_vpu_port #(
-      .READ_TURN(READ_TURN)
-  ) u_port (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_abort       (i_abort),
-      .i_head_valid  (i_head_valid),
-      .i_head_context(i_head_context),
-      .i_head_addr   (i_head_addr),
-      .i_head_en     (i_head_en),
-      .i_head_data   (i_head_data),
-      .o_head_take   (head_take),
-      .i_read_valid  (i_read_valid),
-      .i_read_addr   (i_read_addr),
-      .i_read_en     (i_read_en),
-      .o_read_take   (read_take),
-      .o_vp_valid    (vp_valid),
-      .o_vp_write    (vp_write),
-      .o_vp_context  (vp_context),
-      .o_vp_addr     (vp_addr),
-      .o_vp_en       (vp_en),
-      .o_vp_data     (vp_data),
-      .i_vp_ready    (i_vp_ready)
+  fnp_vpu_port_env #(
+      .PORT_WAIT(PORT_WAIT),
+      .READ_TURN(READ_TURN),
+      .WAIT_W   (WAIT_W)
+  ) u_env (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_abort         (i_abort),
+      .i_head_valid    (i_head_valid),
+      .i_head_context  (i_head_context),
+      .i_head_addr     (i_head_addr),
+      .i_head_en       (i_head_en),
+      .i_head_data     (i_head_data),
+      .o_head_take     (head_take),
+      .i_read_valid    (i_read_valid),
+      .i_read_addr     (i_read_addr),
+      .i_read_en       (i_read_en),
+      .o_read_take     (read_take),
+      .o_vp_valid      (vp_valid),
+      .o_vp_write      (vp_write),
+      .o_vp_context    (vp_context),
+      .o_vp_addr       (vp_addr),
+      .o_vp_en         (vp_en),
+      .o_vp_data       (vp_data),
+      .i_vp_ready      (i_vp_ready),
+      .o_started       (started),
+      .o_read_held     (read_held),
+      .o_held_read_addr(held_read_addr),
+      .o_held_read_en  (held_read_en),
+      .o_port_wait     (port_wait),
+      .o_head_wait     (head_wait),
+      .o_read_wait     (read_wait)
   );
 
-  // Start in reset
-  logic started_r = 1'b0;
-
-  always_ff @(posedge i_clk) begin
-    started_r <= 1'b1;
-  end
-
-  // Last cycle's offers and request
-  logic head_held_r;
-  logic read_held_r;
+  // Last cycle's request
   logic request_held_r;
-  vpu_context_t head_context_r;
-  umem_addr_t head_addr_r;
-  logic [VPU_PORT_WORDS-1:0] head_en_r;
-  umem_addr_t read_addr_r;
-  logic [VPU_PORT_WORDS-1:0] read_en_r;
   logic request_write_r;
   umem_addr_t request_addr_r;
   logic [VPU_PORT_WORDS-1:0] request_en_r;
-  logic [WAIT_W-1:0] port_wait_r;
-  logic [WAIT_W-1:0] head_wait_r;
-  logic [WAIT_W-1:0] read_wait_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      head_held_r <= 1'b0;
-      read_held_r <= 1'b0;
       request_held_r <= 1'b0;
     end else begin
-      head_held_r <= i_head_valid && !head_take && !i_abort;
-      read_held_r <= i_read_valid && !read_take && !i_abort;
       request_held_r <= vp_valid && !i_vp_ready;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    head_context_r <= i_head_context;
-    head_addr_r <= i_head_addr;
-    head_en_r <= i_head_en;
-    read_addr_r <= i_read_addr;
-    read_en_r <= i_read_en;
     request_write_r <= vp_write;
     request_addr_r <= vp_addr[0];
     request_en_r <= vp_en;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !vp_valid || i_vp_ready) begin
-      port_wait_r <= '0;
-    end else begin
-      port_wait_r <= port_wait_r + 1'b1;
-    end
-    if (!i_rst_n || i_abort || !i_head_valid || head_take) begin
-      head_wait_r <= '0;
-    end else begin
-      head_wait_r <= head_wait_r + 1'b1;
-    end
-    if (!i_rst_n || i_abort || !i_read_valid || read_take) begin
-      read_wait_r <= '0;
-    end else begin
-      read_wait_r <= read_wait_r + 1'b1;
-    end
-  end
-
-  // What the store side, the load side and the port promise
+  // What the load side promises
   always_comb begin
-    if (!started_r) begin
-      assume (!i_rst_n);
-    end else begin
-      assume (i_rst_n);
-    end
-    if (head_held_r && !i_abort) begin
-      assume (i_head_valid && i_head_context == head_context_r && i_head_addr == head_addr_r &&
-              i_head_en == head_en_r);
-    end
-    if (read_held_r && !i_abort) begin
-      assume (i_read_valid && i_read_addr == read_addr_r && i_read_en == read_en_r);
-    end
-    if (vp_valid && int'(port_wait_r) == PORT_WAIT) begin
-      assume (i_vp_ready);
+    if (read_held && !i_abort) begin
+      assume (i_read_valid && i_read_addr == held_read_addr && i_read_en == held_read_en);
     end
   end
 
   // Properties
   always_ff @(posedge i_clk) begin
-    if (started_r && i_rst_n) begin
+    if (started && i_rst_n) begin
       assert (!(head_take && read_take));
-      assert (int'(head_wait_r) <= HEAD_WAIT_MAX);
-      assert (int'(read_wait_r) <= READ_WAIT_MAX);
+      assert (int'(head_wait) <= HEAD_WAIT_MAX);
+      assert (int'(read_wait) <= READ_WAIT_MAX);
       if (request_held_r) begin
         assert (vp_valid && vp_write == request_write_r && vp_addr[0] == request_addr_r &&
                 vp_en == request_en_r);
@@ -166,6 +126,6 @@ module fnp_vpu_port_formal
   end
 
   logic unused_ok;
-  assign unused_ok = ^{vp_context, vp_addr[VPU_PORT_WORDS-1:1], vp_data};
+  assign unused_ok = ^{vp_context, vp_addr[VPU_PORT_WORDS-1:1], vp_data, port_wait};
 
 endmodule

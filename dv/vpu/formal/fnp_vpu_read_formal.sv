@@ -5,10 +5,9 @@
 // The load side and the register are connected as in fnp_vpu, and the load
 // side starts a command only when it is ready and abort is low, which is how
 // fnp_vpu gates the start. Everything else the load side sees is free. The
-// store head holds until taken unless an abort drops it, as the store
-// checker checks in the unit. A read of the walker then holds until it is
-// taken, and waits less than READ_TURN + 1 request slots of PORT_WAIT + 1
-// cycles.
+// store head and the port are those of the arbiter proof (fnp_vpu_port_env).
+// A read of the walker then holds until it is taken, and waits less than
+// READ_TURN + 1 request slots of PORT_WAIT + 1 cycles.
 module fnp_vpu_read_formal
   import fnp_pkg::*;
 #(
@@ -89,7 +88,7 @@ module fnp_vpu_read_formal
       .o_start_ready   (load_ready)
   );
 
-  // Request register
+  // Request register and its environment
   logic head_take;
   logic vp_valid;
   logic vp_write;
@@ -97,123 +96,78 @@ module fnp_vpu_read_formal
   umem_addr_t [VPU_PORT_WORDS-1:0] vp_addr;
   logic [VPU_PORT_WORDS-1:0] vp_en;
   logic [VPU_PORT_WORDS-1:0][UMEM_WORD_W-1:0] vp_data;
+  logic started;
+  logic read_held;
+  umem_addr_t held_read_addr;
+  logic [VPU_PORT_WORDS-1:0] held_read_en;
+  logic [WAIT_W-1:0] port_wait;
+  logic [WAIT_W-1:0] head_wait;
+  logic [WAIT_W-1:0] read_wait;
 
-  fnp_vpu_port #(
-      .READ_TURN(READ_TURN)
-  ) u_port (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_abort       (i_abort),
-      .i_head_valid  (i_head_valid),
-      .i_head_context(i_head_context),
-      .i_head_addr   (i_head_addr),
-      .i_head_en     (i_head_en),
-      .i_head_data   (i_head_data),
-      .o_head_take   (head_take),
-      .i_read_valid  (read_valid),
-      .i_read_addr   (read_addr),
-      .i_read_en     (read_en),
-      .o_read_take   (read_take),
-      .o_vp_valid    (vp_valid),
-      .o_vp_write    (vp_write),
-      .o_vp_context  (vp_context),
-      .o_vp_addr     (vp_addr),
-      .o_vp_en       (vp_en),
-      .o_vp_data     (vp_data),
-      .i_vp_ready    (i_vp_ready)
+  fnp_vpu_port_env #(
+      .PORT_WAIT(PORT_WAIT),
+      .READ_TURN(READ_TURN),
+      .WAIT_W   (WAIT_W)
+  ) u_env (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_abort         (i_abort),
+      .i_head_valid    (i_head_valid),
+      .i_head_context  (i_head_context),
+      .i_head_addr     (i_head_addr),
+      .i_head_en       (i_head_en),
+      .i_head_data     (i_head_data),
+      .o_head_take     (head_take),
+      .i_read_valid    (read_valid),
+      .i_read_addr     (read_addr),
+      .i_read_en       (read_en),
+      .o_read_take     (read_take),
+      .o_vp_valid      (vp_valid),
+      .o_vp_write      (vp_write),
+      .o_vp_context    (vp_context),
+      .o_vp_addr       (vp_addr),
+      .o_vp_en         (vp_en),
+      .o_vp_data       (vp_data),
+      .i_vp_ready      (i_vp_ready),
+      .o_started       (started),
+      .o_read_held     (read_held),
+      .o_held_read_addr(held_read_addr),
+      .o_held_read_en  (held_read_en),
+      .o_port_wait     (port_wait),
+      .o_head_wait     (head_wait),
+      .o_read_wait     (read_wait)
   );
 
-  // Start in reset
-  logic started_r = 1'b0;
-
-  always_ff @(posedge i_clk) begin
-    started_r <= 1'b1;
-  end
-
-  // Last cycle's offers
-  logic head_held_r;
-  logic read_held_r;
-  vpu_context_t head_context_r;
-  umem_addr_t head_addr_r;
-  logic [VPU_PORT_WORDS-1:0] head_en_r;
-  umem_addr_t read_addr_r;
-  logic [VPU_PORT_WORDS-1:0] read_en_r;
-  logic [WAIT_W-1:0] port_wait_r;
-  logic [WAIT_W-1:0] read_wait_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      head_held_r <= 1'b0;
-      read_held_r <= 1'b0;
-    end else begin
-      head_held_r <= i_head_valid && !head_take && !i_abort;
-      read_held_r <= read_valid && !read_take && !i_abort;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    head_context_r <= i_head_context;
-    head_addr_r <= i_head_addr;
-    head_en_r <= i_head_en;
-    read_addr_r <= read_addr;
-    read_en_r <= read_en;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !vp_valid || i_vp_ready) begin
-      port_wait_r <= '0;
-    end else begin
-      port_wait_r <= port_wait_r + 1'b1;
-    end
-    if (!i_rst_n || i_abort || !read_valid || read_take) begin
-      read_wait_r <= '0;
-    end else begin
-      read_wait_r <= read_wait_r + 1'b1;
-    end
-  end
-
-  // What fnp_vpu, the store side and the port promise
+  // What fnp_vpu promises
   always_comb begin
-    if (!started_r) begin
-      assume (!i_rst_n);
-    end else begin
-      assume (i_rst_n);
-    end
     if (i_start) begin
       assume (load_ready && !i_abort);
-    end
-    if (head_held_r && !i_abort) begin
-      assume (i_head_valid && i_head_context == head_context_r && i_head_addr == head_addr_r &&
-              i_head_en == head_en_r);
-    end
-    if (vp_valid && int'(port_wait_r) == PORT_WAIT) begin
-      assume (i_vp_ready);
     end
   end
 
   // Properties. The tracking FIFO's count bound is its own proved invariant,
   // stated here so that induction need not find it.
   always_ff @(posedge i_clk) begin
-    if (started_r && i_rst_n) begin
+    if (started && i_rst_n) begin
       assert (int'(u_load.u_track.count_r) <= VPU_TRACK_DEPTH);
-      if (read_held_r && !i_abort) begin
-        assert (read_valid && read_addr == read_addr_r && read_en == read_en_r);
+      if (read_held && !i_abort) begin
+        assert (read_valid && read_addr == held_read_addr && read_en == held_read_en);
       end
-      assert (int'(read_wait_r) <= READ_WAIT_MAX);
+      assert (int'(read_wait) <= READ_WAIT_MAX);
 
       // The register's turn count and the port's wait, which make the bound
       // inductive: a waiting read has seen one request slot for every write
       // taken ahead of it, and the slot now in the register
-      assert (int'(port_wait_r) <= PORT_WAIT);
-      assert (int'(u_port.writes_in_row_r) <= READ_TURN);
-      assert (int'(read_wait_r) <= int'(u_port.writes_in_row_r) * (PORT_WAIT + 1) +
-              int'(port_wait_r));
+      assert (int'(port_wait) <= PORT_WAIT);
+      assert (int'(u_env.u_port.writes_in_row_r) <= READ_TURN);
+      assert (int'(read_wait) <= int'(u_env.u_port.writes_in_row_r) * (PORT_WAIT + 1) +
+              int'(port_wait));
     end
   end
 
   logic unused_ok;
   assign unused_ok = ^{buffer_we, buffer_slot, buffer_data, loaded, enter_slot, enter_cols_m1,
                        enter_group, enter_row_last, enter_last, vp_write, vp_context, vp_addr,
-                       vp_en, vp_data};
+                       vp_en, vp_data, head_take, vp_valid, head_wait};
 
 endmodule

@@ -35,9 +35,9 @@ unit: read_slang -D SYNTHESIS -D FNP_RAM_GENERIC --unroll-limit=100000 --blackbo
 unit: prep -top fnp_vpu_formal
 unit: chformal -assert -remove a:src=fnp_vpu_load_check.sv*
 unit: cutpoint -blackbox
-arbiter: read_slang -D SYNTHESIS --top fnp_vpu_port_formal -F common/common.f vpu/fnp_vpu_port.sv fnp_vpu_port_formal.sv
+arbiter: read_slang -D SYNTHESIS --top fnp_vpu_port_formal -F common/common.f vpu/fnp_vpu_port.sv fnp_vpu_port_env.sv fnp_vpu_port_formal.sv
 arbiter: prep -top fnp_vpu_port_formal
-read: read_slang -D SYNTHESIS -D FNP_RAM_GENERIC --top fnp_vpu_read_formal -F common/common.f vpu/fnp_vpu_load.sv vpu/fnp_vpu_port.sv fnp_vpu_read_formal.sv
+read: read_slang -D SYNTHESIS -D FNP_RAM_GENERIC --top fnp_vpu_read_formal -F common/common.f vpu/fnp_vpu_load.sv vpu/fnp_vpu_port.sv fnp_vpu_port_env.sv fnp_vpu_read_formal.sv
 read: prep -top fnp_vpu_read_formal
 flatten
 memory_map
@@ -52,5 +52,6 @@ fnp_vpu_load_check.sv
 fnp_vpu_store_check.sv
 fnp_vpu_bind.sv
 fnp_vpu_formal.sv
+fnp_vpu_port_env.sv
 fnp_vpu_port_formal.sv
 fnp_vpu_read_formal.sv
