@@ -9,6 +9,9 @@ from fnp_case import Session
 
 CASES = {}
 
+CTRL_ENABLE = 1 << 0
+CTRL_ABORT = 1 << 1
+
 
 def case(function):
     CASES[function.__name__] = function
@@ -32,6 +35,45 @@ def finish(session, status=fm.STATUS_IDLE, mask=0x1F):
     session.poll("STATUS", mask, status, 5000)
     session.end()
     return session
+
+
+def recover_from_abort(s, done_within, nan=False):
+    """Wait for ABORT_DONE after an abort, check the registers that the specification
+    defines then, clear CTRL and the interrupt, and enable the ring again at its head.
+
+    nan tells whether NAN_SEEN and the NaN interrupt are set beside ABORT_DONE. None
+    leaves them and NAN_INDEX unchecked, for a cut command that may have stored a NaN
+    that the model does not know of, and clears the interrupt either way."""
+    nan_status = fm.STATUS_NAN_SEEN if nan else 0
+    nan_irq = fm.IRQ_NAN if nan else 0
+    status_mask = 0xF if nan is None else 0x1F
+    irq_mask = 0xF & ~fm.IRQ_NAN if nan is None else 0xF
+    clear = fm.IRQ_ABORT_DONE | (fm.IRQ_NAN if nan is not False else 0)
+
+    s.poll("STATUS", fm.STATUS_ABORT_DONE, fm.STATUS_ABORT_DONE, done_within)
+    s.read("STATUS", fm.STATUS_ABORT_DONE | nan_status,
+           (fm.STATUS_ABORT_DONE | fm.STATUS_ABORTING | fm.STATUS_NAN_SEEN) & status_mask)
+    s.read("IRQ_STATUS", fm.IRQ_ABORT_DONE | nan_irq, irq_mask)
+    s.read("CTRL", CTRL_ENABLE | CTRL_ABORT, 0x7)
+    s.read("RING_TAIL", s.head)
+    s.read("RING_HEAD", s.head)
+    s.read("ERR_CODE", 0)
+    names = ["BARRIER_COUNT", "RING_BASE_LO", "RING_BASE_HI", "RING_SIZE", "IRQ_ENABLE", "PREC",
+             "BARRIER_INDEX", "ERR_INDEX", "ERR_NEXT"]
+    if nan is not None:
+        names.append("NAN_INDEX")
+    for name in names:
+        s.read(name)
+
+    s.write("CTRL", 0)
+    s.model.reg["CTRL"] = 0
+    s.read("CTRL", 0, 0x7)
+    s.read("STATUS", fm.STATUS_IDLE | nan_status, status_mask)
+    s.write("IRQ_STATUS", clear)
+    s.model.reg["IRQ_STATUS"] = 0
+    s.read("IRQ_STATUS", 0)
+    s.ring_setup(tail=s.head)
+    s.enable()
 
 
 # DMA
@@ -519,19 +561,9 @@ def abort_traffic(seed):
     s, lay = traffic_to_abort("abort_traffic", seed)
     # Abort with reads and writes outstanding, within 3,000 cycles of the start
     s.abort_when(reads=2, writes=1, timeout=3000)
-    s.poll("STATUS", fm.STATUS_ABORT_DONE, fm.STATUS_ABORT_DONE, 2500)
-    s.read("STATUS", fm.STATUS_ABORT_DONE, fm.STATUS_ABORT_DONE | fm.STATUS_ABORTING)
-    s.read("IRQ_STATUS", fm.IRQ_ABORT_DONE, fm.IRQ_ABORT_DONE)
-    s.write("CTRL", 0)
-    s.read("STATUS", fm.STATUS_IDLE, 0xF)
-    s.write("IRQ_STATUS", fm.IRQ_ABORT_DONE)
-    s.model.reg["IRQ_STATUS"] = 0
-    s.read("IRQ_STATUS", 0, fm.IRQ_ABORT_DONE)
+    recover_from_abort(s, 2500)
 
     s.mark("run after abort")
-    s.ring_setup(tail=s.head)
-    s.model.reg["BARRIER_COUNT"] = s.model.reg["BARRIER_COUNT"]
-    s.enable()
     load, store, _ = copy_job(s, lay, 500, rows=2)
     plan, loads2, stores2 = build_contraction(s, lay, (OS, "mk", "nk", 9, 7, 19, 0, False), 0)
     s.run([load, store] + loads2 + plan.commands + stores2)

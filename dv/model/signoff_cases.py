@@ -6,11 +6,9 @@ import fnp_model as fm
 import fnp_plan as fp
 import fnp_watch as fw
 from cases import IS, OS, WS, build_contraction, case, copy_job, finish, padded, prefill, start
-from cases import wait_stop
+from cases import CTRL_ENABLE, recover_from_abort, wait_stop
 from fnp_case import Session
-from perf_cases import CTRL_COUNTER_CLEAR, CTRL_ENABLE, resident_session
-
-CTRL_ABORT = 1 << 1
+from perf_cases import CTRL_COUNTER_CLEAR, resident_session
 
 # The abort cases also run in the four-engine build, whose unified memory has
 # 4 x 2048 words. Addresses above it alias, so every word they use stays below.
@@ -82,30 +80,10 @@ def cut_short(s, commands, **state):
 
 
 def abort(s, **state):
-    """Abort, check what the specification defines afterwards, and return to idle."""
-    barriers = s.model.reg["BARRIER_COUNT"]
+    """Abort once the ports show the state, check what the specification defines
+    afterwards, and return to idle."""
     s.abort_when(**state)
-    s.poll("STATUS", fm.STATUS_ABORT_DONE, fm.STATUS_ABORT_DONE, 2100)
-    s.read("STATUS", fm.STATUS_ABORT_DONE, fm.STATUS_ABORT_DONE | fm.STATUS_ABORTING
-           | fm.STATUS_NAN_SEEN)
-    s.read("IRQ_STATUS", fm.IRQ_ABORT_DONE, 0xF)
-    s.read("CTRL", CTRL_ENABLE | CTRL_ABORT, 0x7)
-    s.read("RING_TAIL", s.head)
-    s.read("RING_HEAD", s.head)
-    s.read("ERR_CODE", 0)
-    s.read("BARRIER_COUNT", barriers)
-    for name in ("RING_BASE_LO", "RING_BASE_HI", "RING_SIZE", "IRQ_ENABLE", "PREC",
-                 "BARRIER_INDEX", "ERR_INDEX", "ERR_NEXT", "NAN_INDEX"):
-        s.read(name)
-    s.write("CTRL", 0)
-    s.model.reg["CTRL"] = 0
-    s.read("CTRL", 0, 0x7)
-    s.read("STATUS", fm.STATUS_IDLE, 0x1F)
-    s.write("IRQ_STATUS", fm.IRQ_ABORT_DONE)
-    s.model.reg["IRQ_STATUS"] = 0
-    s.read("IRQ_STATUS", 0)
-    s.ring_setup(tail=s.head)
-    s.enable()
+    recover_from_abort(s, 2100)
 
 
 def either_area(s, scratch, base, words, dram):

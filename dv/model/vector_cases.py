@@ -8,7 +8,7 @@ import fnp_model as fm
 import fnp_numerics as fn
 import fnp_plan as fp
 import fnp_vector as fv
-from cases import OS, case, copy_job, finish, prefill, start, wait_stop
+from cases import OS, case, copy_job, finish, prefill, recover_from_abort, start, wait_stop
 from fnp_case import Session
 
 BF16, FP32, INT8 = fm.FMT_BF16, fm.FMT_FP32, fm.FMT_INT8
@@ -885,17 +885,9 @@ def vector_abort(seed):
     # The store of the copy starts once its load has landed. The VECTOR's 8,192 port
     # accesses take longer than the timeout, so the abort lands inside the VECTOR.
     s.abort_when(writes=2, timeout=4000)
-    s.poll("STATUS", fm.STATUS_ABORT_DONE, fm.STATUS_ABORT_DONE, 2000)
-    s.read("STATUS", fm.STATUS_ABORT_DONE, fm.STATUS_ABORT_DONE | fm.STATUS_ABORTING)
-    s.read("IRQ_STATUS", fm.IRQ_ABORT_DONE, fm.IRQ_ABORT_DONE)
-    s.write("CTRL", 0)
-    s.read("STATUS", fm.STATUS_IDLE, 0xF)
-    s.write("IRQ_STATUS", fm.IRQ_ABORT_DONE)
-    s.model.reg["IRQ_STATUS"] = 0
+    recover_from_abort(s, 2000, nan=None)
 
     s.mark("run after abort")
-    s.ring_setup(tail=s.head)
-    s.enable()
     store = arena.store(lay)
     s.run([after, store])
     either_in_store(s, arena, cut)
@@ -1334,19 +1326,9 @@ def vector_abort_pair(seed):
     s.poll("STATUS", fm.STATUS_NAN_SEEN, fm.STATUS_NAN_SEEN, 6000)
     s.idle(ABORT_PAIR_DELAY)
     s.abort_when(writes=1, timeout=100)
-    s.poll("STATUS", fm.STATUS_ABORT_DONE, fm.STATUS_ABORT_DONE, 2000)
-    s.read("STATUS", fm.STATUS_ABORT_DONE | fm.STATUS_NAN_SEEN,
-           fm.STATUS_ABORT_DONE | fm.STATUS_ABORTING | fm.STATUS_NAN_SEEN)
-    s.read("IRQ_STATUS", fm.IRQ_ABORT_DONE | fm.IRQ_NAN, fm.IRQ_ABORT_DONE | fm.IRQ_NAN)
-    s.read("NAN_INDEX")
-    s.write("CTRL", 0)
-    s.read("STATUS", fm.STATUS_IDLE | fm.STATUS_NAN_SEEN, 0xF)
-    s.write("IRQ_STATUS", fm.IRQ_ABORT_DONE | fm.IRQ_NAN)
-    s.model.reg["IRQ_STATUS"] = 0
+    recover_from_abort(s, 2000, nan=True)
 
     s.mark("run after abort")
-    s.ring_setup(tail=s.head)
-    s.enable()
     arena_store = arena.store(lay)
     s.run([after, arena_store])
     for cut in cuts:
