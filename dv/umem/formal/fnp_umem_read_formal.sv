@@ -41,7 +41,6 @@ module fnp_umem_read_formal #(
   localparam int COUNT_W = PTR_W + 1;
   localparam int AGE_W = 8;
   localparam int GRANTS_W = 5;
-  localparam int PLACES_W = $clog2(NUM_BANKS * (QUEUE_DEPTH + 2) + 2);
 
   typedef logic [TAG_W-1:0] tag_t;
 
@@ -234,36 +233,55 @@ module fnp_umem_read_formal #(
     return PTR_W'(place) - head;
   endfunction
 
-  // Places of every word of every tag
+  // Every place a word can be in: the dispatch register's columns, the access
+  // and return stages and the queue entries, with the tag and column held
+  localparam int ACCESS_PLACE = WORDS;
+  localparam int RETURN_PLACE = ACCESS_PLACE + NUM_BANKS;
+  localparam int QUEUE_PLACE = RETURN_PLACE + NUM_BANKS;
+  localparam int PLACES = QUEUE_PLACE + NUM_BANKS * QUEUE_DEPTH;
+
   logic [TAGS-1:0] tag_outstanding;
-  logic [TAGS-1:0][WORDS-1:0][PLACES_W-1:0] word_places;
-  logic [TAGS-1:0][WORDS-1:0] word_arrived;
-  logic stray_word;
+  logic [PLACES-1:0] place_valid;
+  tag_t [PLACES-1:0] place_tag;
+  logic [PLACES-1:0][WORD_IDX_W-1:0] place_word;
 
   always_comb begin
-    stray_word = 1'b0;
     for (int tag = 0; tag < TAGS; tag++) begin
       tag_outstanding[tag] = {1'b0, age_of(tag_t'(tag), oldest_tag)} < outstanding;
-      for (int word = 0; word < WORDS; word++) begin
-        word_places[tag][word] = PLACES_W'(dispatch_valid && pending[word] && dispatch_tag == tag_t'(tag));
-        word_arrived[tag][word] = tag_arrived[tag][word];
-        for (int bank = 0; bank < NUM_BANKS; bank++) begin
-          word_places[tag][word] = word_places[tag][word] + PLACES_W'(access_valid[bank] &&
-              access_tag[bank] == tag_t'(tag) && int'(access_word[bank]) == word);
-          word_places[tag][word] = word_places[tag][word] + PLACES_W'(return_valid[bank] &&
-              return_tag[bank] == tag_t'(tag) && int'(return_word[bank]) == word);
-          for (int place = 0; place < QUEUE_DEPTH; place++) begin
-            word_places[tag][word] = word_places[tag][word] + PLACES_W'(entry_valid[bank][place] &&
-                entry_tag[bank][place] == tag_t'(tag) && int'(entry_word[bank][place]) == word);
-          end
-        end
-      end
+    end
+    for (int word = 0; word < WORDS; word++) begin
+      place_valid[word] = dispatch_valid && pending[word];
+      place_tag[word]   = dispatch_tag;
+      place_word[word]  = WORD_IDX_W'(word);
     end
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      if (access_valid[bank] && int'(access_word[bank]) >= WORDS) stray_word = 1'b1;
-      if (return_valid[bank] && int'(return_word[bank]) >= WORDS) stray_word = 1'b1;
+      place_valid[ACCESS_PLACE+bank] = access_valid[bank];
+      place_tag[ACCESS_PLACE+bank]   = access_tag[bank];
+      place_word[ACCESS_PLACE+bank]  = access_word[bank];
+      place_valid[RETURN_PLACE+bank] = return_valid[bank];
+      place_tag[RETURN_PLACE+bank]   = return_tag[bank];
+      place_word[RETURN_PLACE+bank]  = return_word[bank];
       for (int place = 0; place < QUEUE_DEPTH; place++) begin
-        if (entry_valid[bank][place] && int'(entry_word[bank][place]) >= WORDS) stray_word = 1'b1;
+        place_valid[QUEUE_PLACE+bank*QUEUE_DEPTH+place] = entry_valid[bank][place];
+        place_tag[QUEUE_PLACE+bank*QUEUE_DEPTH+place]   = entry_tag[bank][place];
+        place_word[QUEUE_PLACE+bank*QUEUE_DEPTH+place]  = entry_word[bank][place];
+      end
+    end
+  end
+
+  // Words of every tag held in some place
+  logic [TAGS-1:0][WORDS-1:0] word_placed;
+
+  always_comb begin
+    word_placed = '0;
+    for (int place = 0; place < PLACES; place++) begin
+      for (int tag = 0; tag < TAGS; tag++) begin
+        for (int word = 0; word < WORDS; word++) begin
+          if (place_valid[place] && place_tag[place] == tag_t'(tag) &&
+              int'(place_word[place]) == word) begin
+            word_placed[tag][word] = 1'b1;
+          end
+        end
       end
     end
   end
@@ -330,30 +348,34 @@ module fnp_umem_read_formal #(
           if (entry_valid[bank][place]) begin
             assert (tag_outstanding[entry_tag[bank][place]]);
           end
-          for (int later = 0; later < QUEUE_DEPTH; later++) begin
-            if (entry_valid[bank][place] && entry_valid[bank][later] && position(
-                    place, read_ptr[bank]
-                ) < position(
-                    later, read_ptr[bank]
-                )) begin
-              assert (age_of(entry_tag[bank][place], oldest_tag) <=
-                      age_of(entry_tag[bank][later], oldest_tag));
-            end
+          // Neighbouring entries in age order
+          if (entry_valid[bank][place] && entry_valid[bank][(place+1)%QUEUE_DEPTH] &&
+              PTR_W'(place + 1) != read_ptr[bank]) begin
+            assert (age_of(entry_tag[bank][place], oldest_tag) <=
+                    age_of(entry_tag[bank][(place+1)%QUEUE_DEPTH], oldest_tag));
           end
         end
       end
 
-      // Every word of an outstanding tag is pending, queued, in flight or
-      // arrived, exactly once, and no other tag has a word anywhere
-      assert (!stray_word);
-      for (int tag = 0; tag < TAGS; tag++) begin
-        for (int word = 0; word < WORDS; word++) begin
-          if (tag_outstanding[tag]) begin
-            assert (word_places[tag][word] + PLACES_W'(word_arrived[tag][word]) ==
-                    PLACES_W'(tag_en[tag][word]));
-          end else begin
-            assert (word_places[tag][word] == '0);
+      // Every enabled word of an outstanding tag is arrived or in one place,
+      // and a place holds only such a word
+      for (int place = 0; place < PLACES; place++) begin
+        if (place_valid[place]) begin
+          assert (int'(place_word[place]) < WORDS);
+          assert (tag_outstanding[place_tag[place]]);
+          assert (tag_en[place_tag[place]][place_word[place]]);
+          assert (!tag_arrived[place_tag[place]][place_word[place]]);
+        end
+        for (int other = place + 1; other < PLACES; other++) begin
+          if (place_valid[place] && place_valid[other] && other >= ACCESS_PLACE) begin
+            assert (place_tag[place] != place_tag[other] || place_word[place] != place_word[other]);
           end
+        end
+      end
+      for (int tag = 0; tag < TAGS; tag++) begin
+        if (tag_outstanding[tag]) begin
+          assert ((tag_arrived[tag] & ~tag_en[tag]) == '0);
+          assert ((tag_en[tag] & ~tag_arrived[tag] & ~word_placed[tag]) == '0);
         end
       end
 
