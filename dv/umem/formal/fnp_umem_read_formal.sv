@@ -6,6 +6,16 @@
 // age registers, every word of an outstanding tag in exactly one place, the
 // queues in age order, and how far each bank has got with the oldest
 // request's words for the time it has been the oldest.
+//
+// The assertions fall into four layers: the tag ring and queue pointers, the
+// places of the words and their lanes, the age order of the queues, and the
+// bound with its grant counters. LAYER 0 proves them all at once. LAYER n
+// proves layer n and assumes the layers below it, which their own tasks
+// prove, so the fetch port closes at its full queue depth in four steps.
+`define FNP_LAYER(layer, property) \
+  if (LAYER == 0 || LAYER == (layer)) assert (property); \
+  else if (LAYER > (layer)) assume (property)
+
 module fnp_umem_read_formal #(
     parameter int WORDS = 2,
     parameter int TAGS = 8,
@@ -15,6 +25,7 @@ module fnp_umem_read_formal #(
     parameter bit HAS_WRITE = 1'b0,
     parameter bit HAS_REUSE = 1'b0,
     parameter bit INPUT_SKID = 1'b0,
+    parameter int LAYER = 0,
     parameter int WORD_IDX_W = (WORDS > 1) ? $clog2(WORDS) : 1
 ) (
     input logic                                            i_clk,
@@ -317,42 +328,41 @@ module fnp_umem_read_formal #(
   always_comb begin
     if (started_r && i_rst_n) begin
       // The bound
-      assert (int'(head_age_r) < HEAD_BOUND);
+      `FNP_LAYER(4, int'(head_age_r) < HEAD_BOUND);
 
       // Tag ring and dispatch register
-      assert (int'(outstanding) <= TAGS);
-      assert (u_port.tag_free_r == (int'(outstanding) != TAGS));
-      assert (oldest_valid == (outstanding != '0));
+      `FNP_LAYER(1, int'(outstanding) <= TAGS);
+      `FNP_LAYER(1, u_port.tag_free_r == (int'(outstanding) != TAGS));
+      `FNP_LAYER(1, oldest_valid == (outstanding != '0));
       if (dispatch_valid) begin
-        assert (outstanding != '0 && dispatch_tag == tag_t'(alloc_ptr - 1'b1));
+        `FNP_LAYER(2, outstanding != '0 && dispatch_tag == tag_t'(alloc_ptr - 1'b1));
       end else begin
-        assert (pending == '0);
+        `FNP_LAYER(1, pending == '0);
       end
       if (HAS_WRITE && write_allowed) begin
-        assert (u_port.tag_free_r && (!dispatch_valid || u_port.dispatch_done));
+        `FNP_LAYER(1, u_port.tag_free_r && (!dispatch_valid || u_port.dispatch_done));
       end
 
       // Queues, their head registers and age registers
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        assert (int'(queue_count[bank]) <= QUEUE_DEPTH);
-        assert (int'(queue_free[bank]) == QUEUE_DEPTH - int'(queue_count[bank]));
-        assert (head_valid[bank] == (queue_count[bank] != '0));
+        `FNP_LAYER(1, int'(queue_count[bank]) <= QUEUE_DEPTH);
+        `FNP_LAYER(1, int'(queue_free[bank]) == QUEUE_DEPTH - int'(queue_count[bank]));
+        `FNP_LAYER(1, head_valid[bank] == (queue_count[bank] != '0));
         if (head_valid[bank]) begin
-          assert (u_port.head[bank] == u_port.entry[bank][read_ptr[bank]]);
-          assert (bank_age[bank] == age_of(head_tag[bank], oldest_tag));
+          `FNP_LAYER(1, u_port.head[bank] == u_port.entry[bank][read_ptr[bank]]);
+          `FNP_LAYER(1, bank_age[bank] == age_of(head_tag[bank], oldest_tag));
         end
         for (int place = 0; place < QUEUE_DEPTH; place++) begin
-          assert (entry_valid[bank][place] == ({1'b0, position(
-              place, read_ptr[bank]
-          )} < queue_count[bank]));
+          `FNP_LAYER(1, entry_valid[bank][place] == ({1'b0, position(place, read_ptr[bank]
+                     )} < queue_count[bank]));
           if (entry_valid[bank][place]) begin
-            assert (tag_outstanding[entry_tag[bank][place]]);
+            `FNP_LAYER(2, tag_outstanding[entry_tag[bank][place]]);
           end
           // Neighbouring entries in age order
           if (entry_valid[bank][place] && entry_valid[bank][(place+1)%QUEUE_DEPTH] &&
               PTR_W'(place + 1) != read_ptr[bank]) begin
-            assert (age_of(entry_tag[bank][place], oldest_tag) <=
-                    age_of(entry_tag[bank][(place+1)%QUEUE_DEPTH], oldest_tag));
+            `FNP_LAYER(3, age_of(entry_tag[bank][place], oldest_tag) <= age_of(
+                       entry_tag[bank][(place+1)%QUEUE_DEPTH], oldest_tag));
           end
         end
       end
@@ -361,60 +371,62 @@ module fnp_umem_read_formal #(
       // and a place holds only such a word
       for (int place = 0; place < PLACES; place++) begin
         if (place_valid[place]) begin
-          assert (int'(place_word[place]) < WORDS);
-          assert (tag_outstanding[place_tag[place]]);
-          assert (tag_en[place_tag[place]][place_word[place]]);
-          assert (!tag_arrived[place_tag[place]][place_word[place]]);
+          `FNP_LAYER(2, int'(place_word[place]) < WORDS);
+          `FNP_LAYER(2, tag_outstanding[place_tag[place]]);
+          `FNP_LAYER(2, tag_en[place_tag[place]][place_word[place]]);
+          `FNP_LAYER(2, !tag_arrived[place_tag[place]][place_word[place]]);
         end
         for (int other = place + 1; other < PLACES; other++) begin
           if (place_valid[place] && place_valid[other] && other >= ACCESS_PLACE) begin
-            assert (place_tag[place] != place_tag[other] || place_word[place] != place_word[other]);
+            `FNP_LAYER(
+                2, place_tag[place] != place_tag[other] || place_word[place] != place_word[other]);
           end
         end
       end
       for (int tag = 0; tag < TAGS; tag++) begin
         if (tag_outstanding[tag]) begin
-          assert ((tag_arrived[tag] & ~tag_en[tag]) == '0);
-          assert ((tag_en[tag] & ~tag_arrived[tag] & ~word_placed[tag]) == '0);
+          `FNP_LAYER(2, (tag_arrived[tag] & ~tag_en[tag]) == '0);
+          `FNP_LAYER(2, (tag_en[tag] & ~tag_arrived[tag] & ~word_placed[tag]) == '0);
         end
       end
 
       // Words of one column in one stage hold distinct lanes
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        if (access_valid[bank]) assert (int'(access_lane[bank]) < LANES);
-        if (return_valid[bank]) assert (int'(return_lane[bank]) < LANES);
+        if (access_valid[bank]) `FNP_LAYER(2, int'(access_lane[bank]) < LANES);
+        if (return_valid[bank]) `FNP_LAYER(2, int'(return_lane[bank]) < LANES);
         for (int other = bank + 1; other < NUM_BANKS; other++) begin
           if (access_valid[bank] && access_valid[other] && access_word[bank] == access_word[other]) begin
-            assert (access_lane[bank] != access_lane[other]);
+            `FNP_LAYER(2, access_lane[bank] != access_lane[other]);
           end
           if (return_valid[bank] && return_valid[other] && return_word[bank] == return_word[other]) begin
-            assert (return_lane[bank] != return_lane[other]);
+            `FNP_LAYER(2, return_lane[bank] != return_lane[other]);
           end
         end
       end
 
       // Progress of the oldest request at each bank
       if (oldest_valid) begin
-        assert (int'(oldest_grants_r[0]) + int'(oldest_grants_r[1]) <= int'(oldest_taken));
+        `FNP_LAYER(4, int'(oldest_grants_r[0]) + int'(oldest_grants_r[1]) <= int'(oldest_taken));
         for (int bank = 0; bank < NUM_BANKS; bank++) begin
-          assert (int'(bank_wait_r[bank]) < NUM_PORTS);
-          assert (oldest_grants_r[bank] <= head_age_r);
+          `FNP_LAYER(4, int'(bank_wait_r[bank]) < NUM_PORTS);
+          `FNP_LAYER(4, oldest_grants_r[bank] <= head_age_r);
           if (oldest_left[bank] != '0 && !head_valid[bank]) begin
-            assert (first_dispatch_r && head_age_r == '0);
+            `FNP_LAYER(4, first_dispatch_r && head_age_r == '0);
           end
           if (oldest_left[bank] != '0) begin
-            assert (int'(head_age_r) <= 1 + 6 * int'(oldest_grants_r[bank]) +
-                    int'(bank_wait_r[bank]));
+            `FNP_LAYER(
+                4,
+                int'(head_age_r) <= 1 + 6 * int'(oldest_grants_r[bank]) + int'(bank_wait_r[bank]));
           end
           if (oldest_access[bank]) begin
-            assert (int'(head_age_r) <= 6 * int'(oldest_grants_r[bank]) + 1);
+            `FNP_LAYER(4, int'(head_age_r) <= 6 * int'(oldest_grants_r[bank]) + 1);
           end
           if (oldest_return[bank]) begin
-            assert (int'(head_age_r) <= 6 * int'(oldest_grants_r[bank]) + 2);
+            `FNP_LAYER(4, int'(head_age_r) <= 6 * int'(oldest_grants_r[bank]) + 2);
           end
         end
       end else begin
-        assert (head_age_r == '0);
+        `FNP_LAYER(4, head_age_r == '0);
       end
     end
   end
@@ -424,3 +436,5 @@ module fnp_umem_read_formal #(
                        bank_queued};
 
 endmodule
+
+`undef FNP_LAYER

@@ -4,12 +4,18 @@
 # accounting design is cut to the cone of the assertions and assumptions bit
 # by bit before the solver starts, which about halves its time. The read
 # tasks prove each read port's oldest-request bound by 1-induction, with the
-# strengthening invariants in the harness.
+# strengthening invariants in the harness. The fetch port's invariants are
+# proved in four layers, each assuming the ones below it, because at its
+# full queue depth the induction step of all of them at once is not decided
+# in reasonable time.
 [tasks]
 accounting
 bank
 write_2
 write_8
+read_fetch_pointers read
+read_fetch_places read
+read_fetch_order read
 read_fetch read
 read_dma read
 read_vector read
@@ -48,7 +54,10 @@ write_2: read_slang -DSYNTHESIS -G WORDS=2 --top fnp_umem_write_formal fnp_pkg.s
 write_8: read_slang -DSYNTHESIS -G WORDS=8 --top fnp_umem_write_formal fnp_pkg.sv fnp_umem_pkg.sv fnp_umem_write_port.sv fnp_umem_write_formal.sv
 write_2: prep -top fnp_umem_write_formal
 write_8: prep -top fnp_umem_write_formal
-read_fetch: read_slang -DSYNTHESIS -DFNP_RAM_GENERIC --blackboxed-module fnp_ram_1r1w -G WORDS=1 -G TAGS=32 -G QUEUE_DEPTH=4 -G WAYS=4 -G LANES=2 -G HAS_REUSE=1 --top fnp_umem_read_formal fnp_pkg.sv fnp_ram_1r1w.sv fnp_umem_pkg.sv fnp_umem_queue.sv fnp_umem_assembly.sv fnp_umem_read_port.sv fnp_umem_read_formal.sv
+read_fetch_pointers: read_slang -DSYNTHESIS -DFNP_RAM_GENERIC --blackboxed-module fnp_ram_1r1w -G WORDS=1 -G TAGS=32 -G QUEUE_DEPTH=16 -G WAYS=4 -G LANES=2 -G HAS_REUSE=1 -G LAYER=1 --top fnp_umem_read_formal fnp_pkg.sv fnp_ram_1r1w.sv fnp_umem_pkg.sv fnp_umem_queue.sv fnp_umem_assembly.sv fnp_umem_read_port.sv fnp_umem_read_formal.sv
+read_fetch_places: read_slang -DSYNTHESIS -DFNP_RAM_GENERIC --blackboxed-module fnp_ram_1r1w -G WORDS=1 -G TAGS=32 -G QUEUE_DEPTH=16 -G WAYS=4 -G LANES=2 -G HAS_REUSE=1 -G LAYER=2 --top fnp_umem_read_formal fnp_pkg.sv fnp_ram_1r1w.sv fnp_umem_pkg.sv fnp_umem_queue.sv fnp_umem_assembly.sv fnp_umem_read_port.sv fnp_umem_read_formal.sv
+read_fetch_order: read_slang -DSYNTHESIS -DFNP_RAM_GENERIC --blackboxed-module fnp_ram_1r1w -G WORDS=1 -G TAGS=32 -G QUEUE_DEPTH=16 -G WAYS=4 -G LANES=2 -G HAS_REUSE=1 -G LAYER=3 --top fnp_umem_read_formal fnp_pkg.sv fnp_ram_1r1w.sv fnp_umem_pkg.sv fnp_umem_queue.sv fnp_umem_assembly.sv fnp_umem_read_port.sv fnp_umem_read_formal.sv
+read_fetch: read_slang -DSYNTHESIS -DFNP_RAM_GENERIC --blackboxed-module fnp_ram_1r1w -G WORDS=1 -G TAGS=32 -G QUEUE_DEPTH=16 -G WAYS=4 -G LANES=2 -G HAS_REUSE=1 -G LAYER=4 --top fnp_umem_read_formal fnp_pkg.sv fnp_ram_1r1w.sv fnp_umem_pkg.sv fnp_umem_queue.sv fnp_umem_assembly.sv fnp_umem_read_port.sv fnp_umem_read_formal.sv
 read_dma: read_slang -DSYNTHESIS -DFNP_RAM_GENERIC --blackboxed-module fnp_ram_1r1w -G WORDS=2 -G TAGS=8 -G QUEUE_DEPTH=4 -G WAYS=2 -G LANES=1 -G INPUT_SKID=1 --top fnp_umem_read_formal fnp_pkg.sv fnp_ram_1r1w.sv fnp_umem_pkg.sv fnp_umem_queue.sv fnp_umem_assembly.sv fnp_umem_read_port.sv fnp_umem_read_formal.sv
 read_vector: read_slang -DSYNTHESIS -DFNP_RAM_GENERIC --blackboxed-module fnp_ram_1r1w -G WORDS=8 -G TAGS=8 -G QUEUE_DEPTH=4 -G WAYS=2 -G LANES=1 -G HAS_WRITE=1 --top fnp_umem_read_formal fnp_pkg.sv fnp_ram_1r1w.sv fnp_umem_pkg.sv fnp_umem_queue.sv fnp_umem_assembly.sv fnp_umem_read_port.sv fnp_umem_read_formal.sv
 read: prep -top fnp_umem_read_formal
