@@ -6,6 +6,16 @@
 // age registers, every word of an outstanding tag in exactly one place, the
 // queues in age order, and how far each bank has got with the oldest
 // request's words for the time it has been the oldest.
+//
+// The assertions fall into four layers: the tag ring and queue pointers, the
+// places of the words and their lanes, the age order of the queues, and the
+// bound with its grant counters. LAYER 0 proves them all at once. LAYER n
+// proves layer n and assumes the layers below it, which their own tasks
+// prove, so the fetch port closes at its full queue depth in four steps.
+`define FNP_LAYER(layer, property) \
+  if (LAYER == 0 || LAYER == (layer)) assert (property); \
+  else if (LAYER > (layer)) assume (property)
+
 module fnp_umem_read_formal #(
     parameter int WORDS = 2,
     parameter int TAGS = 8,
@@ -15,6 +25,7 @@ module fnp_umem_read_formal #(
     parameter bit HAS_WRITE = 1'b0,
     parameter bit HAS_REUSE = 1'b0,
     parameter bit INPUT_SKID = 1'b0,
+    parameter int LAYER = 0,
     parameter int WORD_IDX_W = (WORDS > 1) ? $clog2(WORDS) : 1
 ) (
     input logic                                            i_clk,
@@ -41,7 +52,6 @@ module fnp_umem_read_formal #(
   localparam int COUNT_W = PTR_W + 1;
   localparam int AGE_W = 8;
   localparam int GRANTS_W = 5;
-  localparam int PLACES_W = $clog2(NUM_BANKS * (QUEUE_DEPTH + 2) + 2);
 
   typedef logic [TAG_W-1:0] tag_t;
 
@@ -234,36 +244,55 @@ module fnp_umem_read_formal #(
     return PTR_W'(place) - head;
   endfunction
 
-  // Places of every word of every tag
+  // Every place a word can be in: the dispatch register's columns, the access
+  // and return stages and the queue entries, with the tag and column held
+  localparam int ACCESS_PLACE = WORDS;
+  localparam int RETURN_PLACE = ACCESS_PLACE + NUM_BANKS;
+  localparam int QUEUE_PLACE = RETURN_PLACE + NUM_BANKS;
+  localparam int PLACES = QUEUE_PLACE + NUM_BANKS * QUEUE_DEPTH;
+
   logic [TAGS-1:0] tag_outstanding;
-  logic [TAGS-1:0][WORDS-1:0][PLACES_W-1:0] word_places;
-  logic [TAGS-1:0][WORDS-1:0] word_arrived;
-  logic stray_word;
+  logic [PLACES-1:0] place_valid;
+  tag_t [PLACES-1:0] place_tag;
+  logic [PLACES-1:0][WORD_IDX_W-1:0] place_word;
 
   always_comb begin
-    stray_word = 1'b0;
     for (int tag = 0; tag < TAGS; tag++) begin
       tag_outstanding[tag] = {1'b0, age_of(tag_t'(tag), oldest_tag)} < outstanding;
-      for (int word = 0; word < WORDS; word++) begin
-        word_places[tag][word] = PLACES_W'(dispatch_valid && pending[word] && dispatch_tag == tag_t'(tag));
-        word_arrived[tag][word] = tag_arrived[tag][word];
-        for (int bank = 0; bank < NUM_BANKS; bank++) begin
-          word_places[tag][word] = word_places[tag][word] + PLACES_W'(access_valid[bank] &&
-              access_tag[bank] == tag_t'(tag) && int'(access_word[bank]) == word);
-          word_places[tag][word] = word_places[tag][word] + PLACES_W'(return_valid[bank] &&
-              return_tag[bank] == tag_t'(tag) && int'(return_word[bank]) == word);
-          for (int place = 0; place < QUEUE_DEPTH; place++) begin
-            word_places[tag][word] = word_places[tag][word] + PLACES_W'(entry_valid[bank][place] &&
-                entry_tag[bank][place] == tag_t'(tag) && int'(entry_word[bank][place]) == word);
-          end
-        end
-      end
+    end
+    for (int word = 0; word < WORDS; word++) begin
+      place_valid[word] = dispatch_valid && pending[word];
+      place_tag[word]   = dispatch_tag;
+      place_word[word]  = WORD_IDX_W'(word);
     end
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      if (access_valid[bank] && int'(access_word[bank]) >= WORDS) stray_word = 1'b1;
-      if (return_valid[bank] && int'(return_word[bank]) >= WORDS) stray_word = 1'b1;
+      place_valid[ACCESS_PLACE+bank] = access_valid[bank];
+      place_tag[ACCESS_PLACE+bank]   = access_tag[bank];
+      place_word[ACCESS_PLACE+bank]  = access_word[bank];
+      place_valid[RETURN_PLACE+bank] = return_valid[bank];
+      place_tag[RETURN_PLACE+bank]   = return_tag[bank];
+      place_word[RETURN_PLACE+bank]  = return_word[bank];
       for (int place = 0; place < QUEUE_DEPTH; place++) begin
-        if (entry_valid[bank][place] && int'(entry_word[bank][place]) >= WORDS) stray_word = 1'b1;
+        place_valid[QUEUE_PLACE+bank*QUEUE_DEPTH+place] = entry_valid[bank][place];
+        place_tag[QUEUE_PLACE+bank*QUEUE_DEPTH+place]   = entry_tag[bank][place];
+        place_word[QUEUE_PLACE+bank*QUEUE_DEPTH+place]  = entry_word[bank][place];
+      end
+    end
+  end
+
+  // Words of every tag held in some place
+  logic [TAGS-1:0][WORDS-1:0] word_placed;
+
+  always_comb begin
+    word_placed = '0;
+    for (int place = 0; place < PLACES; place++) begin
+      for (int tag = 0; tag < TAGS; tag++) begin
+        for (int word = 0; word < WORDS; word++) begin
+          if (place_valid[place] && place_tag[place] == tag_t'(tag) &&
+              int'(place_word[place]) == word) begin
+            word_placed[tag][word] = 1'b1;
+          end
+        end
       end
     end
   end
@@ -299,100 +328,105 @@ module fnp_umem_read_formal #(
   always_comb begin
     if (started_r && i_rst_n) begin
       // The bound
-      assert (int'(head_age_r) < HEAD_BOUND);
+      `FNP_LAYER(4, int'(head_age_r) < HEAD_BOUND);
 
       // Tag ring and dispatch register
-      assert (int'(outstanding) <= TAGS);
-      assert (u_port.tag_free_r == (int'(outstanding) != TAGS));
-      assert (oldest_valid == (outstanding != '0));
+      `FNP_LAYER(1, int'(outstanding) <= TAGS);
+      `FNP_LAYER(1, u_port.tag_free_r == (int'(outstanding) != TAGS));
+      `FNP_LAYER(1, oldest_valid == (outstanding != '0));
       if (dispatch_valid) begin
-        assert (outstanding != '0 && dispatch_tag == tag_t'(alloc_ptr - 1'b1));
+        `FNP_LAYER(2, outstanding != '0 && dispatch_tag == tag_t'(alloc_ptr - 1'b1));
       end else begin
-        assert (pending == '0);
+        `FNP_LAYER(1, pending == '0);
       end
       if (HAS_WRITE && write_allowed) begin
-        assert (u_port.tag_free_r && (!dispatch_valid || u_port.dispatch_done));
+        `FNP_LAYER(1, u_port.tag_free_r && (!dispatch_valid || u_port.dispatch_done));
       end
 
       // Queues, their head registers and age registers
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        assert (int'(queue_count[bank]) <= QUEUE_DEPTH);
-        assert (int'(queue_free[bank]) == QUEUE_DEPTH - int'(queue_count[bank]));
-        assert (head_valid[bank] == (queue_count[bank] != '0));
+        `FNP_LAYER(1, int'(queue_count[bank]) <= QUEUE_DEPTH);
+        `FNP_LAYER(1, int'(queue_free[bank]) == QUEUE_DEPTH - int'(queue_count[bank]));
+        `FNP_LAYER(1, head_valid[bank] == (queue_count[bank] != '0));
         if (head_valid[bank]) begin
-          assert (u_port.head[bank] == u_port.entry[bank][read_ptr[bank]]);
-          assert (bank_age[bank] == age_of(head_tag[bank], oldest_tag));
+          `FNP_LAYER(1, u_port.head[bank] == u_port.entry[bank][read_ptr[bank]]);
+          `FNP_LAYER(1, bank_age[bank] == age_of(head_tag[bank], oldest_tag));
         end
         for (int place = 0; place < QUEUE_DEPTH; place++) begin
-          assert (entry_valid[bank][place] == ({1'b0, position(
-              place, read_ptr[bank]
-          )} < queue_count[bank]));
+          `FNP_LAYER(1, entry_valid[bank][place] == ({1'b0, position(place, read_ptr[bank]
+                     )} < queue_count[bank]));
           if (entry_valid[bank][place]) begin
-            assert (tag_outstanding[entry_tag[bank][place]]);
+            `FNP_LAYER(2, tag_outstanding[entry_tag[bank][place]]);
           end
-          for (int later = 0; later < QUEUE_DEPTH; later++) begin
-            if (entry_valid[bank][place] && entry_valid[bank][later] && position(
-                    place, read_ptr[bank]
-                ) < position(
-                    later, read_ptr[bank]
-                )) begin
-              assert (age_of(entry_tag[bank][place], oldest_tag) <=
-                      age_of(entry_tag[bank][later], oldest_tag));
-            end
+          // Neighbouring entries in age order
+          if (entry_valid[bank][place] && entry_valid[bank][(place+1)%QUEUE_DEPTH] &&
+              PTR_W'(place + 1) != read_ptr[bank]) begin
+            `FNP_LAYER(3, age_of(entry_tag[bank][place], oldest_tag) <= age_of(
+                       entry_tag[bank][(place+1)%QUEUE_DEPTH], oldest_tag));
           end
         end
       end
 
-      // Every word of an outstanding tag is pending, queued, in flight or
-      // arrived, exactly once, and no other tag has a word anywhere
-      assert (!stray_word);
-      for (int tag = 0; tag < TAGS; tag++) begin
-        for (int word = 0; word < WORDS; word++) begin
-          if (tag_outstanding[tag]) begin
-            assert (word_places[tag][word] + PLACES_W'(word_arrived[tag][word]) ==
-                    PLACES_W'(tag_en[tag][word]));
-          end else begin
-            assert (word_places[tag][word] == '0);
+      // Every enabled word of an outstanding tag is arrived or in one place,
+      // and a place holds only such a word
+      for (int place = 0; place < PLACES; place++) begin
+        if (place_valid[place]) begin
+          `FNP_LAYER(2, int'(place_word[place]) < WORDS);
+          `FNP_LAYER(2, tag_outstanding[place_tag[place]]);
+          `FNP_LAYER(2, tag_en[place_tag[place]][place_word[place]]);
+          `FNP_LAYER(2, !tag_arrived[place_tag[place]][place_word[place]]);
+        end
+        for (int other = place + 1; other < PLACES; other++) begin
+          if (place_valid[place] && place_valid[other] && other >= ACCESS_PLACE) begin
+            `FNP_LAYER(
+                2, place_tag[place] != place_tag[other] || place_word[place] != place_word[other]);
           end
+        end
+      end
+      for (int tag = 0; tag < TAGS; tag++) begin
+        if (tag_outstanding[tag]) begin
+          `FNP_LAYER(2, (tag_arrived[tag] & ~tag_en[tag]) == '0);
+          `FNP_LAYER(2, (tag_en[tag] & ~tag_arrived[tag] & ~word_placed[tag]) == '0);
         end
       end
 
       // Words of one column in one stage hold distinct lanes
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        if (access_valid[bank]) assert (int'(access_lane[bank]) < LANES);
-        if (return_valid[bank]) assert (int'(return_lane[bank]) < LANES);
+        if (access_valid[bank]) `FNP_LAYER(2, int'(access_lane[bank]) < LANES);
+        if (return_valid[bank]) `FNP_LAYER(2, int'(return_lane[bank]) < LANES);
         for (int other = bank + 1; other < NUM_BANKS; other++) begin
           if (access_valid[bank] && access_valid[other] && access_word[bank] == access_word[other]) begin
-            assert (access_lane[bank] != access_lane[other]);
+            `FNP_LAYER(2, access_lane[bank] != access_lane[other]);
           end
           if (return_valid[bank] && return_valid[other] && return_word[bank] == return_word[other]) begin
-            assert (return_lane[bank] != return_lane[other]);
+            `FNP_LAYER(2, return_lane[bank] != return_lane[other]);
           end
         end
       end
 
       // Progress of the oldest request at each bank
       if (oldest_valid) begin
-        assert (int'(oldest_grants_r[0]) + int'(oldest_grants_r[1]) <= int'(oldest_taken));
+        `FNP_LAYER(4, int'(oldest_grants_r[0]) + int'(oldest_grants_r[1]) <= int'(oldest_taken));
         for (int bank = 0; bank < NUM_BANKS; bank++) begin
-          assert (int'(bank_wait_r[bank]) < NUM_PORTS);
-          assert (oldest_grants_r[bank] <= head_age_r);
+          `FNP_LAYER(4, int'(bank_wait_r[bank]) < NUM_PORTS);
+          `FNP_LAYER(4, oldest_grants_r[bank] <= head_age_r);
           if (oldest_left[bank] != '0 && !head_valid[bank]) begin
-            assert (first_dispatch_r && head_age_r == '0);
+            `FNP_LAYER(4, first_dispatch_r && head_age_r == '0);
           end
           if (oldest_left[bank] != '0) begin
-            assert (int'(head_age_r) <= 1 + 6 * int'(oldest_grants_r[bank]) +
-                    int'(bank_wait_r[bank]));
+            `FNP_LAYER(
+                4,
+                int'(head_age_r) <= 1 + 6 * int'(oldest_grants_r[bank]) + int'(bank_wait_r[bank]));
           end
           if (oldest_access[bank]) begin
-            assert (int'(head_age_r) <= 6 * int'(oldest_grants_r[bank]) + 1);
+            `FNP_LAYER(4, int'(head_age_r) <= 6 * int'(oldest_grants_r[bank]) + 1);
           end
           if (oldest_return[bank]) begin
-            assert (int'(head_age_r) <= 6 * int'(oldest_grants_r[bank]) + 2);
+            `FNP_LAYER(4, int'(head_age_r) <= 6 * int'(oldest_grants_r[bank]) + 2);
           end
         end
       end else begin
-        assert (head_age_r == '0);
+        `FNP_LAYER(4, head_age_r == '0);
       end
     end
   end
@@ -402,3 +436,5 @@ module fnp_umem_read_formal #(
                        bank_queued};
 
 endmodule
+
+`undef FNP_LAYER
