@@ -46,7 +46,7 @@ module fnp_umem_fetch_gen #(
   logic prev_valid_r;
   logic prev_contiguous_r;
   umem_addr_t prev_addr_r;
-  umem_addr_t distance;
+  logic near;
   logic write_seen_r;
   logic take;
 
@@ -115,6 +115,7 @@ module fnp_umem_fetch_gen #(
       logic [WORD_IDX_W-1:0] word_index;
       logic [WORD_IDX_W-1:0] row_index;
       logic [WORD_IDX_W-1:0] column;
+      umem_addr_t [WORD_IDX_W+1:0] terms;
       word_index = WORD_IDX_W'(word);
       row_index = '0;
       column = '0;
@@ -124,18 +125,77 @@ module fnp_umem_fetch_gen #(
           column = column | (word_index & WORD_IDX_W'((1 << shift) - 1));
         end
       end
-      o_addr[word] = req_r.addr + UMEM_ADDR_W'(row_index) * req_r.stride + UMEM_ADDR_W'(column);
+      terms[0] = req_r.addr;
+      terms[1] = UMEM_ADDR_W'(column);
+      for (int bit_index = 0; bit_index < WORD_IDX_W; bit_index++) begin
+        terms[2+bit_index] = row_index[bit_index] ? req_r.stride << bit_index : '0;
+      end
+      o_addr[word] = sum_of_terms(terms);
     end
   end
 
+  // Each address is the sum of the base, the column and one shifted stride
+  // for each set bit of the row index. We reduce these terms with 3:2
+  // compressors and add the last two with the prefix adder, because
+  // synthesis built the plain sum as a ripple chain.
+  localparam int TERMS = WORD_IDX_W + 2;
+  localparam int TERM_SLOTS = 3 * TERMS - 4;
+
+  function automatic umem_addr_t sum_of_terms(input umem_addr_t [TERMS-1:0] terms);
+    umem_addr_t [TERM_SLOTS-1:0] slot;
+    slot = '0;
+    for (int term = 0; term < TERMS; term++) begin
+      slot[term] = terms[term];
+    end
+    // Each step takes the three oldest terms and appends their sum and carry
+    for (int step = 0; step < TERMS - 2; step++) begin
+      umem_addr_t first;
+      umem_addr_t second;
+      umem_addr_t third;
+      first = slot[3*step];
+      second = slot[3*step+1];
+      third = slot[3*step+2];
+      slot[TERMS+2*step] = first ^ second ^ third;
+      slot[TERMS+2*step+1] = ((first & second) | (first & third) | (second & third)) << 1;
+    end
+    return umem_addr_t'(prefix_add(prefix_t'(slot[TERM_SLOTS-2]), prefix_t'(slot[TERM_SLOTS-1])));
+  endfunction
+
   // Reuse of the previous block
   assign contiguous = rows_log2 == '0 || req_r.stride == (UMEM_ADDR_W'(1) << row_shift);
-  assign distance = req_r.addr - prev_addr_r;
   assign take = o_valid && i_ready;
 
-  assign o_reuse = prev_valid_r && prev_contiguous_r && contiguous && distance != '0
-      && distance < UMEM_ADDR_W'(BLOCK_WORDS_P) && !write_seen_r && !i_write_grant && !i_abort;
-  assign o_reuse_shift = WORD_IDX_W'(distance);
+  // Distance from the previous block. We subtract only the low bits and
+  // compare the high bits with the previous block's, or with that plus one
+  // when the low bits borrow, because the full subtraction was built as a
+  // ripple chain that lay on the port's accept.
+  if (BLOCK_LOG2 > 0) begin : g_distance
+    localparam int HIGH_W = UMEM_ADDR_W - BLOCK_LOG2;
+
+    logic [BLOCK_LOG2:0] low_distance;
+    logic [HIGH_W-1:0] prev_high_next_r;
+    logic high_same;
+
+    assign low_distance = {1'b0, req_r.addr[BLOCK_LOG2-1:0]} - {1'b0, prev_addr_r[BLOCK_LOG2-1:0]};
+    assign high_same = low_distance[BLOCK_LOG2]
+        ? req_r.addr[UMEM_ADDR_W-1:BLOCK_LOG2] == prev_high_next_r
+        : req_r.addr[UMEM_ADDR_W-1:BLOCK_LOG2] == prev_addr_r[UMEM_ADDR_W-1:BLOCK_LOG2];
+    assign near = high_same && low_distance[BLOCK_LOG2-1:0] != '0
+        && int'(low_distance[BLOCK_LOG2-1:0]) < BLOCK_WORDS_P;
+    assign o_reuse_shift = WORD_IDX_W'(low_distance[BLOCK_LOG2-1:0]);
+
+    always_ff @(posedge i_clk) begin
+      if (take) begin
+        prev_high_next_r <= req_r.addr[UMEM_ADDR_W-1:BLOCK_LOG2] + 1'b1;
+      end
+    end
+  end else begin : g_no_distance
+    assign near = 1'b0;
+    assign o_reuse_shift = '0;
+  end
+
+  assign o_reuse = prev_valid_r && prev_contiguous_r && contiguous && near && !write_seen_r
+      && !i_write_grant && !i_abort;
 
   // A block taken during abort still reads every word, but the chain starts
   // again after abort so that no block reuses one the requester has dropped
