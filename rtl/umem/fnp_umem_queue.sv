@@ -46,7 +46,8 @@ module fnp_umem_queue #(
   logic [ENTRY_W-1:0] head_r;
   logic [ENTRY_W-1:0] head_nxt;
   logic [ENTRY_W-1:0] second;
-  logic stored_next;
+  logic [ENTRY_W-1:0] kept_head;
+  logic [ENTRY_W-1:0] popped_head;
 
   // Free space and head valid are kept in registers beside the pointers, so
   // that neither the dispatch nor the lane choice starts with a subtraction
@@ -67,20 +68,12 @@ module fnp_umem_queue #(
     end
   end
 
-  // Head register. The pop arrives late in the cycle, so it only picks
-  // between the head, the second entry and way 0 of this cycle's push.
+  // Head register. The pop arrives late in the cycle, so the next head is
+  // formed for both of its values and the pop only picks one of them.
   assign second = entry_r[PTR_W'(read_ptr_r[PTR_W-1:0]+1'b1)];
-  assign stored_next = i_pop ? (count > COUNT_W'(1)) : (count != '0);
-
-  always_comb begin
-    if (!stored_next) begin
-      head_nxt = i_push_entry[0];
-    end else if (i_pop) begin
-      head_nxt = second;
-    end else begin
-      head_nxt = head_r;
-    end
-  end
+  assign kept_head = (count != '0) ? head_r : i_push_entry[0];
+  assign popped_head = (count > COUNT_W'(1)) ? second : i_push_entry[0];
+  assign head_nxt = i_pop ? popped_head : kept_head;
 
   assign o_second_valid = count > COUNT_W'(1);
   assign o_second = second;

@@ -126,7 +126,9 @@ module fnp_umem_read_port #(
   entry_t [NUM_BANKS-1:0][QUEUE_DEPTH-1:0] entry;
 
   // Lanes
-  tag_t oldest_tag_nxt;
+  tag_t [NUM_BANKS-1:0][1:0] granted_age;
+  tag_t [NUM_BANKS-1:0][1:0] held_age;
+  tag_t [NUM_BANKS-1:0][1:0] next_age;
   tag_t [NUM_BANKS-1:0] age_r;
   logic [NUM_BANKS-1:0][NUM_BANKS-1:0] older_head;
   logic [NUM_BANKS-1:0] holds_lane;
@@ -379,27 +381,37 @@ module fnp_umem_read_port #(
   //
   // The bank grants close a loop through the queue heads and this lane
   // choice in every cycle. We keep each head's age (its tag less the oldest
-  // tag) in a register beside the head register of its queue, loaded from
-  // the next head and the oldest tag after this cycle's release, so the
-  // loop starts at the compares. The ages of the three possible next heads
-  // are formed before the grant, which then only picks one.
-  assign oldest_tag_nxt = oldest_tag + tag_t'(release_oldest);
+  // tag) in a register beside the head register of its queue, so the loop
+  // starts at the compares. The grant and the release both come late, so
+  // the ages of the three possible next heads are formed for either value of
+  // the release beforehand, and the two late signals only pick one of them.
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int released = 0; released < 2; released++) begin
+        tag_t kept_age;
+        tag_t second_age;
+        tag_t push_age;
+        kept_age = age_r[bank] - tag_t'(released);
+        second_age = second[bank].tag - oldest_tag - tag_t'(released);
+        push_age = dispatch_tag_r - oldest_tag - tag_t'(released);
+        granted_age[bank][released] = second_valid[bank] ? second_age : push_age;
+        held_age[bank][released] = head_valid[bank] ? kept_age : push_age;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int released = 0; released < 2; released++) begin
+        next_age[bank][released] = i_bank_grant[bank] ? granted_age[bank][released]
+            : held_age[bank][released];
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      tag_t kept_age;
-      tag_t second_age;
-      tag_t push_age;
-      kept_age   = age_r[bank] - tag_t'(release_oldest);
-      second_age = second[bank].tag - oldest_tag_nxt;
-      push_age   = dispatch_tag_r - oldest_tag_nxt;
-      if (i_bank_grant[bank] ? !second_valid[bank] : !head_valid[bank]) begin
-        age_r[bank] <= push_age;
-      end else if (i_bank_grant[bank]) begin
-        age_r[bank] <= second_age;
-      end else begin
-        age_r[bank] <= kept_age;
-      end
+      age_r[bank] <= next_age[bank][release_oldest];
     end
   end
 
