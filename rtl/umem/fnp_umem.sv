@@ -178,6 +178,16 @@ module fnp_umem #(
   bank_t [VPU_PORT_WORDS-1:0] vp_buffer_bank;
   logic [VPU_PORT_WORDS-1:0] vp_buffer_en;
   logic [VPU_PORT_WORDS-1:0][UMEM_WORD_W-1:0] vp_buffer_data;
+  logic [1:0][VP_HEAD_W-1:0] vp_slot_head;
+  logic [1:0] vp_head_slot;
+  logic [1:0][VPU_PORT_WORDS-1:0][UMEM_ADDR_W-1:0] vp_slot_addr;
+  bank_t [1:0][VPU_PORT_WORDS-1:0] vp_slot_bank;
+  logic [1:0] vp_slot_write_unused;
+  logic [1:0][VPU_PORT_WORDS-1:0] vp_slot_en_unused;
+  logic [1:0][WB_HEAD_W-1:0] wb_slot_head_unused;
+  logic [1:0] wb_head_slot_unused;
+  logic [1:0][DW_HEAD_W-1:0] dw_slot_head_unused;
+  logic [1:0] dw_head_slot_unused;
 
   // Bank map of the written words, ahead of the buffers so that a buffered
   // request reaches the bank arbitration without the hash
@@ -278,6 +288,7 @@ module fnp_umem #(
         .i_reuse_shift  (gen_reuse_shift[fetch]),
         .o_write_allowed(fetch_write_allowed_unused[fetch]),
         .i_write_accept (1'b0),
+        .i_write_slot   ('0),
         .i_write_addr   ('0),
         .i_write_bank   ('0),
         .o_write_hold   (fetch_write_hold_unused[fetch]),
@@ -312,8 +323,10 @@ module fnp_umem #(
       .i_payload({i_wb_addr, i_wb_data}),
       .o_valid  (wb_out_valid),
       .i_ready  (wb_buffer_ready),
-      .o_head   (wb_head),
-      .o_payload(wb_out)
+      .o_head     (wb_head),
+      .o_payload  (wb_out),
+      .o_slot_head(wb_slot_head_unused),
+      .o_head_slot(wb_head_slot_unused)
   );
 
   assign {wb_buffer_bank, wb_buffer_en}   = wb_head;
@@ -364,6 +377,7 @@ module fnp_umem #(
       .i_reuse_shift  ('0),
       .o_write_allowed(dr_write_allowed_unused),
       .i_write_accept (1'b0),
+      .i_write_slot   ('0),
       .i_write_addr   ('0),
       .i_write_bank   ('0),
       .o_write_hold   (dr_write_hold_unused),
@@ -396,8 +410,10 @@ module fnp_umem #(
       .i_payload({i_dw_addr, i_dw_data}),
       .o_valid  (dw_buffer_valid),
       .i_ready  (dw_buffer_ready),
-      .o_head   (dw_head),
-      .o_payload(dw_buffer)
+      .o_head     (dw_head),
+      .o_payload  (dw_buffer),
+      .o_slot_head(dw_slot_head_unused),
+      .o_head_slot(dw_head_slot_unused)
   );
 
   assign {dw_buffer_bank, dw_buffer_en}   = dw_head;
@@ -442,12 +458,20 @@ module fnp_umem #(
       .i_payload(i_vp_data),
       .o_valid  (vp_buffer_valid),
       .i_ready  (vp_buffer_ready),
-      .o_head   (vp_head),
-      .o_payload(vp_buffer)
+      .o_head     (vp_head),
+      .o_payload  (vp_buffer),
+      .o_slot_head(vp_slot_head),
+      .o_head_slot(vp_head_slot)
   );
 
   assign {vp_buffer_write, vp_buffer_addr, vp_buffer_bank, vp_buffer_en} = vp_head;
   assign vp_buffer_data = vp_buffer;
+
+  // The row check reads both slots, each from its own registers
+  for (genvar slot = 0; slot < 2; slot++) begin : g_vp_slot
+    assign {vp_slot_write_unused[slot], vp_slot_addr[slot], vp_slot_bank[slot],
+            vp_slot_en_unused[slot]} = vp_slot_head[slot];
+  end
 
   assign vp_read_valid = vp_buffer_valid && !vp_buffer_write;
   assign vp_write_valid = vp_buffer_valid && vp_buffer_write && vp_write_allowed;
@@ -461,7 +485,8 @@ module fnp_umem #(
       .QUEUE_DEPTH(NARROW_QUEUE_DEPTH),
       .WAYS       (NARROW_WAYS),
       .LANES      (NARROW_LANES),
-      .HAS_WRITE  (1'b1)
+      .HAS_WRITE  (1'b1),
+      .WRITE_SLOTS(2)
   ) u_vp_read (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -473,8 +498,9 @@ module fnp_umem #(
       .i_reuse_shift  ('0),
       .o_write_allowed(vp_write_allowed),
       .i_write_accept (vp_write_ready),
-      .i_write_addr   (vp_buffer_addr),
-      .i_write_bank   (vp_buffer_bank),
+      .i_write_slot   (vp_head_slot),
+      .i_write_addr   (vp_slot_addr),
+      .i_write_bank   (vp_slot_bank),
       .o_write_hold   (vp_write_hold),
       .o_data_valid   (o_vp_data_valid),
       .o_data         (o_vp_data),
@@ -629,7 +655,9 @@ module fnp_umem #(
                        fetch_write_allowed_unused, dr_write_allowed_unused,
                        fetch_write_hold_unused, dr_write_hold_unused,
                        dr_age_unused, dr_queued_unused, dr_collision_unused,
-                       vp_collision_unused, dr_busy_unused, vp_busy_unused};
+                       vp_collision_unused, dr_busy_unused, vp_busy_unused,
+                       vp_slot_write_unused, vp_slot_en_unused, wb_slot_head_unused,
+                       wb_head_slot_unused, dw_slot_head_unused, dw_head_slot_unused};
 
 `ifndef SYNTHESIS
   // Checks

@@ -19,6 +19,7 @@ module fnp_umem_read_port #(
     parameter bit HAS_WRITE = 1'b0,
     parameter bit HAS_REUSE = 1'b0,
     parameter bit INPUT_SKID = 1'b0,
+    parameter int WRITE_SLOTS = 1,
     parameter int BANK_W = $clog2(NUM_BANKS),
     parameter int TAG_W = $clog2(TAGS),
     parameter int ROW_W = $clog2(BANK_WORDS),
@@ -36,12 +37,14 @@ module fnp_umem_read_port #(
     input  logic [WORD_IDX_W-1:0]                           i_reuse_shift,
 
     // Writes of the same port, which take a tag to keep their order. A write
-    // word waits while a read of its bank row is pending or queued.
-    output logic                                       o_write_allowed,
-    input  logic                                       i_write_accept,
-    input  logic [WORDS-1:0][fnp_pkg::UMEM_ADDR_W-1:0] i_write_addr,
-    input  logic [WORDS-1:0][              BANK_W-1:0] i_write_bank,
-    output logic [WORDS-1:0]                           o_write_hold,
+    // word waits while a read of its bank row is pending or queued. The
+    // write comes as every slot of its buffer and a one-hot slot select.
+    output logic                                                          o_write_allowed,
+    input  logic                                                          i_write_accept,
+    input  logic [WRITE_SLOTS-1:0]                                        i_write_slot,
+    input  logic [WRITE_SLOTS-1:0][WORDS-1:0][fnp_pkg::UMEM_ADDR_W-1:0] i_write_addr,
+    input  logic [WRITE_SLOTS-1:0][WORDS-1:0][              BANK_W-1:0] i_write_bank,
+    output logic [WORDS-1:0]                                              o_write_hold,
 
     // Completions in acceptance order
     output logic                                       o_data_valid,
@@ -494,37 +497,54 @@ module fnp_umem_read_port #(
   // row that is still in the dispatch register or in a queue, so an
   // in-place update reads every word before it writes it. Words pushed in
   // this cycle are still pending here. Reads of other rows do not hold a
-  // write.
+  // write. We check every buffer slot from its own registers and select the
+  // result, so the buffer's pointer reaches only the last select, and the
+  // queue of the word's bank is picked by a one-hot AND-OR.
   if (HAS_WRITE) begin : g_write_hold
-    for (genvar word = 0; word < WORDS; word++) begin : g_word
-      bank_t write_bank;
-      row_t write_row;
-      logic [NUM_BANKS-1:0] queued_hit;
-      logic [WORDS-1:0] pending_hit;
+    logic [WRITE_SLOTS-1:0][WORDS-1:0] slot_hold;
 
-      assign write_bank = i_write_bank[word];
-      assign write_row  = row_t'(i_write_addr[word] >> BANK_W);
+    for (genvar slot = 0; slot < WRITE_SLOTS; slot++) begin : g_slot
+      for (genvar word = 0; word < WORDS; word++) begin : g_word
+        bank_t write_bank;
+        row_t write_row;
+        logic [NUM_BANKS-1:0] bank_is;
+        logic [NUM_BANKS-1:0] queued_hit;
+        logic [WORDS-1:0] pending_hit;
 
-      always_comb begin
-        for (int bank = 0; bank < NUM_BANKS; bank++) begin
-          queued_hit[bank] = 1'b0;
-          for (int place = 0; place < QUEUE_DEPTH; place++) begin
-            if (entry_valid[bank][place] && entry[bank][place].row == write_row) begin
-              queued_hit[bank] = 1'b1;
+        assign write_bank = i_write_bank[slot][word];
+        assign write_row  = row_t'(i_write_addr[slot][word] >> BANK_W);
+
+        always_comb begin
+          for (int bank = 0; bank < NUM_BANKS; bank++) begin
+            bank_is[bank] = write_bank == bank_t'(bank);
+            queued_hit[bank] = 1'b0;
+            for (int place = 0; place < QUEUE_DEPTH; place++) begin
+              if (entry_valid[bank][place] && entry[bank][place].row == write_row) begin
+                queued_hit[bank] = 1'b1;
+              end
             end
           end
+          for (int older = 0; older < WORDS; older++) begin
+            pending_hit[older] = dispatch_valid_r && pending_r[older]
+                && dispatch_bank_r[older] == write_bank && dispatch_row_r[older] == write_row;
+          end
         end
-        for (int older = 0; older < WORDS; older++) begin
-          pending_hit[older] = dispatch_valid_r && pending_r[older]
-              && dispatch_bank_r[older] == write_bank && dispatch_row_r[older] == write_row;
+
+        assign slot_hold[slot][word] = (queued_hit & bank_is) != '0 || pending_hit != '0;
+      end
+    end
+
+    always_comb begin
+      o_write_hold = '0;
+      for (int slot = 0; slot < WRITE_SLOTS; slot++) begin
+        if (i_write_slot[slot]) begin
+          o_write_hold = o_write_hold | slot_hold[slot];
         end
       end
-
-      assign o_write_hold[word] = queued_hit[write_bank] || pending_hit != '0;
     end
   end else begin : g_no_write_hold
     logic unused_write_hold;
-    assign unused_write_hold = ^{i_write_addr, i_write_bank, entry_valid, entry};
+    assign unused_write_hold = ^{i_write_slot, i_write_addr, i_write_bank, entry_valid, entry};
     assign o_write_hold = '0;
   end
 
@@ -604,6 +624,10 @@ module fnp_umem_read_port #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_write_allowed |-> tag_free_r && (!dispatch_valid_r || dispatch_done))
   else $error("fnp_umem_read_port: write allowed while the dispatch register still holds words");
+
+  a_write_slot_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !HAS_WRITE || $onehot(i_write_slot))
+  else $error("fnp_umem_read_port: write slot select is not one-hot");
 
   a_write_when_allowed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write_accept |-> o_write_allowed)

@@ -1,7 +1,7 @@
 // Two-entry buffer of a writing requester, with the request fields apart
 //
 // The fields that form the bank requests (banks, enables and whatever the
-// row check reads) sit in two slots of their own, read through a copy of the
+// row check reads) sit in two slots of their own, read through copies of the
 // payload's pointer, so the select that lies on the bank requests drives
 // only these fields and never the wide payload. The accept, which comes late
 // from the grants, loads only the pointers and the valid flags. A head
@@ -25,8 +25,17 @@ module fnp_umem_write_buffer #(
     output logic                 o_valid,
     input  logic                 i_ready,
     output logic [   HEAD_W-1:0] o_head,
-    output logic [PAYLOAD_W-1:0] o_payload
+    output logic [PAYLOAD_W-1:0] o_payload,
+
+    // Both slots of the request fields, and the head's slot as one-hot
+    output logic [1:0][HEAD_W-1:0] o_slot_head,
+    output logic [1:0]             o_head_slot
 );
+
+  // One copy of the read pointer for every group of head field bits, so that
+  // no pointer flop drives the whole field select
+  localparam int HEAD_GROUP_W = 16;
+  localparam int HEAD_COPIES = (HEAD_W + HEAD_GROUP_W - 1) / HEAD_GROUP_W;
 
   logic head_valid_r;
   logic head_valid_nxt;
@@ -36,14 +45,23 @@ module fnp_umem_write_buffer #(
   logic [1:0][PAYLOAD_W-1:0] slot_r;
   logic write_slot_r;
   logic read_slot_r;
-  logic head_read_slot_r;
+  logic [HEAD_COPIES-1:0] head_read_slot_r;
+  logic [1:0] head_onehot_r;
   logic push;
   logic pop;
 
   assign o_ready = !second_valid_r;
   assign o_valid = head_valid_r;
-  assign o_head = head_slot_r[head_read_slot_r];
+
+  always_comb begin
+    for (int field_bit = 0; field_bit < HEAD_W; field_bit++) begin
+      o_head[field_bit] = head_slot_r[head_read_slot_r[field_bit/HEAD_GROUP_W]][field_bit];
+    end
+  end
+
   assign o_payload = slot_r[read_slot_r];
+  assign o_slot_head = head_slot_r;
+  assign o_head_slot = head_onehot_r;
 
   assign push = i_valid && o_ready;
   assign pop = head_valid_r && i_ready;
@@ -66,13 +84,17 @@ module fnp_umem_write_buffer #(
       second_valid_r   <= 1'b0;
       write_slot_r     <= 1'b0;
       read_slot_r      <= 1'b0;
-      head_read_slot_r <= 1'b0;
+      head_read_slot_r <= '0;
+      head_onehot_r    <= 2'b01;
     end else begin
       head_valid_r   <= head_valid_nxt;
       second_valid_r <= second_valid_nxt;
       write_slot_r   <= write_slot_r ^ push;
       read_slot_r    <= read_slot_r ^ pop;
-      head_read_slot_r <= head_read_slot_r ^ pop;
+      head_read_slot_r <= head_read_slot_r ^ {HEAD_COPIES{pop}};
+      if (pop) begin
+        head_onehot_r <= {head_onehot_r[0], head_onehot_r[1]};
+      end
     end
   end
 
@@ -106,8 +128,13 @@ module fnp_umem_write_buffer #(
   else $error("fnp_umem_write_buffer: second entry without a head");
 
   a_pointer_copies_agree :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_read_slot_r == read_slot_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_read_slot_r == {HEAD_COPIES{read_slot_r}})
   else $error("fnp_umem_write_buffer: the two read pointers disagree");
+
+  a_onehot_pointer_agrees :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_onehot_r == 2'(1 << read_slot_r))
+  else $error("fnp_umem_write_buffer: the one-hot read pointer disagrees");
 
   a_slots_track_entries :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

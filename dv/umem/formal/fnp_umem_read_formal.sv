@@ -80,6 +80,7 @@ module fnp_umem_read_formal #(
       .i_reuse_shift  (i_reuse_shift),
       .o_write_allowed(write_allowed),
       .i_write_accept (i_write_accept),
+      .i_write_slot   (1'b1),
       .i_write_addr   (i_write_addr),
       .i_write_bank   (i_write_bank),
       .o_write_hold   (write_hold),
