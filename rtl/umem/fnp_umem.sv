@@ -315,14 +315,14 @@ module fnp_umem #(
       .HEAD_W   (WB_HEAD_W),
       .PAYLOAD_W(WB_BUFFER_W)
   ) u_wb_buffer (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_valid  (i_wb_valid),
-      .o_ready  (o_wb_ready),
-      .i_head   ({wb_bank, i_wb_en}),
-      .i_payload({i_wb_addr, i_wb_data}),
-      .o_valid  (wb_out_valid),
-      .i_ready  (wb_buffer_ready),
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (i_wb_valid),
+      .o_ready    (o_wb_ready),
+      .i_head     ({wb_bank, i_wb_en}),
+      .i_payload  ({i_wb_addr, i_wb_data}),
+      .o_valid    (wb_out_valid),
+      .i_ready    (wb_buffer_ready),
       .o_head     (wb_head),
       .o_payload  (wb_out),
       .o_slot_head(wb_slot_head_unused),
@@ -402,14 +402,14 @@ module fnp_umem #(
       .HEAD_W   (DW_HEAD_W),
       .PAYLOAD_W(DW_BUFFER_W)
   ) u_dw_buffer (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_valid  (i_dw_valid),
-      .o_ready  (o_dw_ready),
-      .i_head   ({dw_bank, i_dw_en}),
-      .i_payload({i_dw_addr, i_dw_data}),
-      .o_valid  (dw_buffer_valid),
-      .i_ready  (dw_buffer_ready),
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (i_dw_valid),
+      .o_ready    (o_dw_ready),
+      .i_head     ({dw_bank, i_dw_en}),
+      .i_payload  ({i_dw_addr, i_dw_data}),
+      .o_valid    (dw_buffer_valid),
+      .i_ready    (dw_buffer_ready),
       .o_head     (dw_head),
       .o_payload  (dw_buffer),
       .o_slot_head(dw_slot_head_unused),
@@ -450,14 +450,14 @@ module fnp_umem #(
       .HEAD_W   (VP_HEAD_W),
       .PAYLOAD_W(VP_BUFFER_W)
   ) u_vp_buffer (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_valid  (i_vp_valid),
-      .o_ready  (o_vp_ready),
-      .i_head   ({i_vp_write, i_vp_addr, vp_bank, i_vp_en}),
-      .i_payload(i_vp_data),
-      .o_valid  (vp_buffer_valid),
-      .i_ready  (vp_buffer_ready),
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (i_vp_valid),
+      .o_ready    (o_vp_ready),
+      .i_head     ({i_vp_write, i_vp_addr, vp_bank, i_vp_en}),
+      .i_payload  (i_vp_data),
+      .o_valid    (vp_buffer_valid),
+      .i_ready    (vp_buffer_ready),
       .o_head     (vp_head),
       .o_payload  (vp_buffer),
       .o_slot_head(vp_slot_head),
@@ -473,8 +473,8 @@ module fnp_umem #(
             vp_slot_en_unused[slot]} = vp_slot_head[slot];
   end
 
-  assign vp_read_valid = vp_buffer_valid && !vp_buffer_write;
-  assign vp_write_valid = vp_buffer_valid && vp_buffer_write && vp_write_allowed;
+  assign vp_read_valid   = vp_buffer_valid && !vp_buffer_write;
+  assign vp_write_valid  = vp_buffer_valid && vp_buffer_write && vp_write_allowed;
   assign vp_buffer_ready = vp_buffer_write ? vp_write_ready : vp_read_ready;
 
   fnp_umem_read_port #(

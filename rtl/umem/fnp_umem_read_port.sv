@@ -39,12 +39,12 @@ module fnp_umem_read_port #(
     // Writes of the same port, which take a tag to keep their order. A write
     // word waits while a read of its bank row is pending or queued. The
     // write comes as every slot of its buffer and a one-hot slot select.
-    output logic                                                          o_write_allowed,
-    input  logic                                                          i_write_accept,
-    input  logic [WRITE_SLOTS-1:0]                                        i_write_slot,
+    output logic                                                        o_write_allowed,
+    input  logic                                                        i_write_accept,
+    input  logic [WRITE_SLOTS-1:0]                                      i_write_slot,
     input  logic [WRITE_SLOTS-1:0][WORDS-1:0][fnp_pkg::UMEM_ADDR_W-1:0] i_write_addr,
     input  logic [WRITE_SLOTS-1:0][WORDS-1:0][              BANK_W-1:0] i_write_bank,
-    output logic [WORDS-1:0]                                              o_write_hold,
+    output logic [      WORDS-1:0]                                      o_write_hold,
 
     // Completions in acceptance order
     output logic                                       o_data_valid,
