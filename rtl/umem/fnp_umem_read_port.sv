@@ -19,6 +19,7 @@ module fnp_umem_read_port #(
     parameter bit HAS_WRITE = 1'b0,
     parameter bit HAS_REUSE = 1'b0,
     parameter bit INPUT_SKID = 1'b0,
+    parameter int WRITE_SLOTS = 1,
     parameter int BANK_W = $clog2(NUM_BANKS),
     parameter int TAG_W = $clog2(TAGS),
     parameter int ROW_W = $clog2(BANK_WORDS),
@@ -36,12 +37,14 @@ module fnp_umem_read_port #(
     input  logic [WORD_IDX_W-1:0]                           i_reuse_shift,
 
     // Writes of the same port, which take a tag to keep their order. A write
-    // word waits while a read of its bank row is pending or queued.
-    output logic                                       o_write_allowed,
-    input  logic                                       i_write_accept,
-    input  logic [WORDS-1:0][fnp_pkg::UMEM_ADDR_W-1:0] i_write_addr,
-    input  logic [WORDS-1:0][              BANK_W-1:0] i_write_bank,
-    output logic [WORDS-1:0]                           o_write_hold,
+    // word waits while a read of its bank row is pending or queued. The
+    // write comes as every slot of its buffer and a one-hot slot select.
+    output logic                                                        o_write_allowed,
+    input  logic                                                        i_write_accept,
+    input  logic [WRITE_SLOTS-1:0]                                      i_write_slot,
+    input  logic [WRITE_SLOTS-1:0][WORDS-1:0][fnp_pkg::UMEM_ADDR_W-1:0] i_write_addr,
+    input  logic [WRITE_SLOTS-1:0][WORDS-1:0][              BANK_W-1:0] i_write_bank,
+    output logic [      WORDS-1:0]                                      o_write_hold,
 
     // Completions in acceptance order
     output logic                                       o_data_valid,
@@ -126,7 +129,9 @@ module fnp_umem_read_port #(
   entry_t [NUM_BANKS-1:0][QUEUE_DEPTH-1:0] entry;
 
   // Lanes
-  tag_t oldest_tag_nxt;
+  tag_t [NUM_BANKS-1:0][1:0] granted_age;
+  tag_t [NUM_BANKS-1:0][1:0] held_age;
+  tag_t [NUM_BANKS-1:0][1:0] next_age;
   tag_t [NUM_BANKS-1:0] age_r;
   logic [NUM_BANKS-1:0][NUM_BANKS-1:0] older_head;
   logic [NUM_BANKS-1:0] holds_lane;
@@ -379,27 +384,37 @@ module fnp_umem_read_port #(
   //
   // The bank grants close a loop through the queue heads and this lane
   // choice in every cycle. We keep each head's age (its tag less the oldest
-  // tag) in a register beside the head register of its queue, loaded from
-  // the next head and the oldest tag after this cycle's release, so the
-  // loop starts at the compares. The ages of the three possible next heads
-  // are formed before the grant, which then only picks one.
-  assign oldest_tag_nxt = oldest_tag + tag_t'(release_oldest);
+  // tag) in a register beside the head register of its queue, so the loop
+  // starts at the compares. The grant and the release both come late, so
+  // the ages of the three possible next heads are formed for either value of
+  // the release beforehand, and the two late signals only pick one of them.
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int released = 0; released < 2; released++) begin
+        tag_t kept_age;
+        tag_t second_age;
+        tag_t push_age;
+        kept_age = age_r[bank] - tag_t'(released);
+        second_age = second[bank].tag - oldest_tag - tag_t'(released);
+        push_age = dispatch_tag_r - oldest_tag - tag_t'(released);
+        granted_age[bank][released] = second_valid[bank] ? second_age : push_age;
+        held_age[bank][released] = head_valid[bank] ? kept_age : push_age;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int released = 0; released < 2; released++) begin
+        next_age[bank][released] = i_bank_grant[bank] ? granted_age[bank][released]
+            : held_age[bank][released];
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      tag_t kept_age;
-      tag_t second_age;
-      tag_t push_age;
-      kept_age   = age_r[bank] - tag_t'(release_oldest);
-      second_age = second[bank].tag - oldest_tag_nxt;
-      push_age   = dispatch_tag_r - oldest_tag_nxt;
-      if (i_bank_grant[bank] ? !second_valid[bank] : !head_valid[bank]) begin
-        age_r[bank] <= push_age;
-      end else if (i_bank_grant[bank]) begin
-        age_r[bank] <= second_age;
-      end else begin
-        age_r[bank] <= kept_age;
-      end
+      age_r[bank] <= next_age[bank][release_oldest];
     end
   end
 
@@ -482,37 +497,54 @@ module fnp_umem_read_port #(
   // row that is still in the dispatch register or in a queue, so an
   // in-place update reads every word before it writes it. Words pushed in
   // this cycle are still pending here. Reads of other rows do not hold a
-  // write.
+  // write. We check every buffer slot from its own registers and select the
+  // result, so the buffer's pointer reaches only the last select, and the
+  // queue of the word's bank is picked by a one-hot AND-OR.
   if (HAS_WRITE) begin : g_write_hold
-    for (genvar word = 0; word < WORDS; word++) begin : g_word
-      bank_t write_bank;
-      row_t write_row;
-      logic [NUM_BANKS-1:0] queued_hit;
-      logic [WORDS-1:0] pending_hit;
+    logic [WRITE_SLOTS-1:0][WORDS-1:0] slot_hold;
 
-      assign write_bank = i_write_bank[word];
-      assign write_row  = row_t'(i_write_addr[word] >> BANK_W);
+    for (genvar slot = 0; slot < WRITE_SLOTS; slot++) begin : g_slot
+      for (genvar word = 0; word < WORDS; word++) begin : g_word
+        bank_t write_bank;
+        row_t write_row;
+        logic [NUM_BANKS-1:0] bank_is;
+        logic [NUM_BANKS-1:0] queued_hit;
+        logic [WORDS-1:0] pending_hit;
 
-      always_comb begin
-        for (int bank = 0; bank < NUM_BANKS; bank++) begin
-          queued_hit[bank] = 1'b0;
-          for (int place = 0; place < QUEUE_DEPTH; place++) begin
-            if (entry_valid[bank][place] && entry[bank][place].row == write_row) begin
-              queued_hit[bank] = 1'b1;
+        assign write_bank = i_write_bank[slot][word];
+        assign write_row  = row_t'(i_write_addr[slot][word] >> BANK_W);
+
+        always_comb begin
+          for (int bank = 0; bank < NUM_BANKS; bank++) begin
+            bank_is[bank] = write_bank == bank_t'(bank);
+            queued_hit[bank] = 1'b0;
+            for (int place = 0; place < QUEUE_DEPTH; place++) begin
+              if (entry_valid[bank][place] && entry[bank][place].row == write_row) begin
+                queued_hit[bank] = 1'b1;
+              end
             end
           end
+          for (int older = 0; older < WORDS; older++) begin
+            pending_hit[older] = dispatch_valid_r && pending_r[older]
+                && dispatch_bank_r[older] == write_bank && dispatch_row_r[older] == write_row;
+          end
         end
-        for (int older = 0; older < WORDS; older++) begin
-          pending_hit[older] = dispatch_valid_r && pending_r[older]
-              && dispatch_bank_r[older] == write_bank && dispatch_row_r[older] == write_row;
+
+        assign slot_hold[slot][word] = (queued_hit & bank_is) != '0 || pending_hit != '0;
+      end
+    end
+
+    always_comb begin
+      o_write_hold = '0;
+      for (int slot = 0; slot < WRITE_SLOTS; slot++) begin
+        if (i_write_slot[slot]) begin
+          o_write_hold = o_write_hold | slot_hold[slot];
         end
       end
-
-      assign o_write_hold[word] = queued_hit[write_bank] || pending_hit != '0;
     end
   end else begin : g_no_write_hold
     logic unused_write_hold;
-    assign unused_write_hold = ^{i_write_addr, i_write_bank, entry_valid, entry};
+    assign unused_write_hold = ^{i_write_slot, i_write_addr, i_write_bank, entry_valid, entry};
     assign o_write_hold = '0;
   end
 
@@ -592,6 +624,10 @@ module fnp_umem_read_port #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_write_allowed |-> tag_free_r && (!dispatch_valid_r || dispatch_done))
   else $error("fnp_umem_read_port: write allowed while the dispatch register still holds words");
+
+  a_write_slot_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !HAS_WRITE || $onehot(i_write_slot))
+  else $error("fnp_umem_read_port: write slot select is not one-hot");
 
   a_write_when_allowed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write_accept |-> o_write_allowed)
