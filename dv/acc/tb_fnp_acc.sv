@@ -231,8 +231,11 @@ module tb_fnp_acc;
   assert property (@(posedge clk) disable iff (!rst_n) credits <= int'(WB_ENTRIES))
   else $error("more credits returned than drains sent");
 
+  // The quiet flag is registered, so it does not yet count an update that
+  // is at the input in its own cycle
   a_credit_at_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) quiet |-> credits == int'(WB_ENTRIES))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      quiet |-> credits + int'(in_valid && in_update.drain) == int'(WB_ENTRIES))
   else $error("quiet with %0d of %0d credits returned", credits, WB_ENTRIES);
 
   a_no_extra_writeback :
@@ -241,7 +244,7 @@ module tb_fnp_acc;
 
   a_writeback_at_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      quiet && !scratch_mode |-> blocks_accepted == writebacks_expected)
+      quiet && !in_valid && !scratch_mode |-> blocks_accepted == writebacks_expected)
   else $error("quiet with %0d writebacks for %0d drains", blocks_accepted, writebacks_expected);
 
   for (genvar tag = 0; tag < TAGS; tag++) begin : g_tag

@@ -430,8 +430,28 @@ module fnp_acc
       .o_empty     (wb_empty)
   );
 
-  // An update arriving now is already in flight, so it holds off quiet
-  assign o_quiet = !i_valid && !in_valid_r && !s1_valid_r && (side_valid_r == '0) && !drain_busy && wb_empty;
+  // Quiet flag
+  //
+  // The flag crosses the top to the sequencer, so it leaves from a flop and
+  // rises a cycle after the unit has emptied. An update taken in the cycle
+  // the flag is high is not seen by it. The sequencer looks at the flag under
+  // abort only after the engines and the reduction network have drained, when
+  // no update can arrive any more.
+  logic quiet_now;
+  logic quiet_r;
+
+  assign quiet_now = !i_valid && !in_valid_r && !s1_valid_r && (side_valid_r == '0) && !drain_busy
+      && wb_empty;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      quiet_r <= 1'b1;
+    end else begin
+      quiet_r <= quiet_now;
+    end
+  end
+
+  assign o_quiet = quiet_r;
 
 `ifndef SYNTHESIS
   // Checks
@@ -532,6 +552,11 @@ module fnp_acc
   a_no_write_in_abort :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort |-> bank_wen == '0 && !o_wb_valid)
   else $error("fnp_acc: memory write during abort");
+
+  // Only an update arriving in this cycle can be missed by the flag
+  a_quiet_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_quiet |-> quiet_now || i_valid)
+  else $error("fnp_acc: quiet flag high with an update, a drain or a writeback held");
 
   a_inputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_valid, i_abort}))
