@@ -1583,3 +1583,21 @@ block could reach a distribution network after software clears ABORT, and
 the next ``CONTRACT`` would take it as its operand. The wait is bounded by
 the read ports' oldest-request bound of ``6 * WORDS + 8`` cycles for each
 outstanding block.
+
+Abort done waits for the engines as well. They have no abort input, so a
+step that reached them before the abort still sends its result through the
+reduction network into the accumulation memory, which computes it with every
+write blocked. The issue stage times every result of a step within 128
+cycles of its issue, and the sequencer ignores the quiet flags for 161
+cycles after the abort starts. That is those 128, the reduction network's 25
+cycles at 128 lanes, and 8 for the last rows of an output-stationary drain
+and the flag registers. From then on no update can reach the accumulation
+memory.
+
+The quiet flags cross the top from flop to flop. The accumulation memory
+registers its flag, which rises one cycle after the unit has emptied and
+does not see an update arriving at its input in the same cycle. The wait
+above makes that harmless. The sequencer registers the AND of the DMA,
+datapath and vector flags once more, so abort done follows the last unit to
+go quiet by up to three cycles. Under abort no unit takes new work, and a
+flag that has risen stays high until software clears ABORT.

@@ -88,9 +88,45 @@ module fnp_cmd_control
     end
   end
 
+  // Abort completion
+  //
+  // The unit flags arrive from flops in the other units and are registered
+  // again here, so the wires across the top run from flop to flop. Abort done
+  // therefore follows the last unit by up to three cycles. Under abort no unit
+  // takes new work, so a flag that has risen stays high, except the
+  // accumulation memory's, which still takes the updates that the engines and
+  // the reduction network hold. The flags are ignored until those have
+  // drained. The issue stage times a step's results over 128 cycles, the
+  // network adds its latency, and 8 more cover the last rows of an OS drain
+  // and the two flag registers behind the last update.
+  localparam int STEP_SPAN = 128;
+  localparam int DRAIN_MARGIN = 8;
+  localparam int DRAIN_CYCLES = STEP_SPAN + int'(rnet_latency(MAX_LANES)) + DRAIN_MARGIN;
+  localparam int DRAIN_W = $clog2(DRAIN_CYCLES + 1);
+
+  logic units_quiet_r;
+  logic [DRAIN_W-1:0] drain_count_r;
   logic quiet;
 
-  assign quiet = i_dma_quiet && i_datapath_quiet && i_vpu_idle && !i_busy;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      units_quiet_r <= 1'b0;
+    end else begin
+      units_quiet_r <= i_dma_quiet && i_datapath_quiet && i_vpu_idle;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_ctrl_clear) begin
+      drain_count_r <= '0;
+    end else if (o_abort_start) begin
+      drain_count_r <= DRAIN_W'(DRAIN_CYCLES);
+    end else if (drain_count_r != '0) begin
+      drain_count_r <= drain_count_r - 1'b1;
+    end
+  end
+
+  assign quiet = units_quiet_r && (drain_count_r == '0) && !i_busy;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_ctrl_clear) begin
@@ -189,6 +225,14 @@ module fnp_cmd_control
   a_stopped_has_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stopped_r |-> recorded_r && stop_r)
   else $error("fnp_cmd_control: stopped without an error record");
+
+  // A unit flag seen high under abort must still be high, since abort done
+  // follows it by a cycle
+  a_quiet_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_ctrl_clear)
+      aborting_r && units_quiet_r && drain_count_r == '0 |-> i_dma_quiet && i_datapath_quiet
+      && i_vpu_idle)
+  else $error("fnp_cmd_control: a unit left quiet during an abort");
 
   a_err_event_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_err_event |=> !o_err_event)
