@@ -642,6 +642,15 @@ module fnp_top
   a_b_lanes_with_control :
   assert property (p_b_lanes_with_control)
   else $error("network B lanes without engine control that uses them");
+
+  // Once the abort is done, no update is left to reach the accumulation memory
+  property p_abort_done_still;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        abort_done |-> !reduced_valid && acc_quiet && umem_fetch_idle && dma_quiet && vpu_idle;
+  endproperty
+  a_abort_done_still :
+  assert property (p_abort_done_still)
+  else $error("datapath or memory traffic after abort done");
 `endif
 
 endmodule
