@@ -172,7 +172,7 @@ figures.
 | DMA-caused compute stalls, 1.125 MiB streamed through ping-pong halves, 250-cycle latency with random backpressure | 4.23% | at most 5% | `make test-top_perf_stream` |
 | Abort with 16 reads and 8 writes outstanding until quiet | 371 cycles, 433 with joined bursts in flight | within 2,000 | `make test-dma_abort_sim`, `test-dma_merge_abort_sim` |
 | Abort at the top level, written once at least 8 read and 2 write bursts are outstanding (16 and 5 at the write), with a 128 KiB load, a contraction and a store queued | 541 cycles to a quiet AXI port, 778 from the CYCLES read before the abort write to the ABORT_DONE read | within 2,000 | `make test-top_perf_abort` |
-| Full-size synthesis in one run at 2.78 ns, slow corner, units kept apart (this tree) | 4,617,839 cells, 1,111 s, 16.6 GB; on the path report worst setup -72.9 ps in the unified memory (the vector write buffer's read pointer into a vector read queue's head); every other unit meets: engine +24.2 ps (the MAC's normalizing shift into its sum), vector unit +93.2, accumulation memory +177.1, sequencer +187.6, reduction network +276.4, DMA +306.6, networks +720.5, register block +1,033.0. On the layout estimate 23 paths miss, worst -69.6 ps from the accumulation memory's quiet flag through the top's AND gate into the sequencer, then register-to-port paths of the unified memory (-28.9), accumulation memory (-22.7), sequencer (-10.5) and reduction network (-8.8) | no negative slack | `make synth` |
+| Full-size synthesis in one run at 2.78 ns, slow corner, units kept apart (the tree before the quiet flags were registered) | 4,617,839 cells, 1,111 s, 16.6 GB; on the path report worst setup -72.9 ps in the unified memory (the vector write buffer's read pointer into a vector read queue's head); every other unit meets: engine +24.2 ps (the MAC's normalizing shift into its sum), vector unit +93.2, accumulation memory +177.1, sequencer +187.6, reduction network +276.4, DMA +306.6, networks +720.5, register block +1,033.0. On the layout estimate 23 paths miss, worst -69.6 ps from the accumulation memory's quiet flag through the top's AND gate into the sequencer, then register-to-port paths of the unified memory (-28.9), accumulation memory (-22.7), sequencer (-10.5) and reduction network (-8.8) | no negative slack | `make synth` |
 | Unified memory alone, write buffers with the request fields apart from the data | 629,591 cells (57,448 registers); -118 ps on the path report (from the fetch generator's request register through its word-address adder into a fetch port's pending flags) and -86 ps inside the vector read port (from its oldest pointer into its head ages); the write buffers' own paths at +214 ps and more, except the vector buffer's pointer into a fetch queue head (+25 ps); +20 ps on the layout estimate | well under 500,000 cells (plan aim), no negative slack | `make synth SYNTH_TOPS=fnp_umem` |
 | Vector unit alone, FMA stages rebalanced on prefix adders | 601,327 cells (144,475 registers); +65.6 ps on the path report (from the store side's pack register into the store RAM), +140 ps on the layout estimate (from the input buffer into the maximum tree); the FMA's five stages at +512, +462, +1,248, +877 and +820 ps | no negative slack | `make synth SYNTH_TOPS=fnp_vpu` |
 | Sequencer alone, with the preload path | 118,201 cells, +119 ps | no negative slack | `make synth SYNTH_TOPS=fnp_cmd` |
@@ -276,12 +276,15 @@ Other open points:
   every run that starts with a reset; from any power-up state its job found
   no relation between the registers of the two designs and gave no answer
   after 2,237 s. Every other routed part is proved from any power-up state.
-- Timing: the full-size `make synth` of this tree misses on the path report
+- Timing: the last full-size `make synth` misses on the path report
   only in the unified memory, by 72.9 ps from the vector write buffer's read
   pointer into a vector read queue's head, and on the layout estimate by up
   to 69.6 ps on 23 paths, the worst from the accumulation memory's quiet
   flag through the top's AND gate into the sequencer and the others from
-  unit registers to unit ports (at most 28.9 ps). The vector unit (+93.2 ps)
+  unit registers to unit ports (at most 28.9 ps). Since that run the
+  accumulation memory's quiet flag and the sequencer's AND of the unit
+  flags are registers, so the quiet path runs from flop to flop across the
+  top. The full-size figure of that path is still to be measured. The vector unit (+93.2 ps)
   and the engine (+24.2 ps) now meet in the full run, after the FMA was
   rebalanced on prefix adders and the step history became a shift line. The
   unified memory alone misses by 118 ps from the fetch generator's request
