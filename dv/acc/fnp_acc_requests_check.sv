@@ -72,6 +72,7 @@ module fnp_acc_requests_check
   logic abort_seen;
   logic abort_r;
   logic quiet_r;
+  logic valid_r;
   logic restart;
 
   assign restart = abort_seen && o_quiet && !i_abort;
@@ -86,6 +87,7 @@ module fnp_acc_requests_check
       abort_seen <= 1'b0;
       abort_r <= 1'b0;
       quiet_r <= 1'b1;
+      valid_r <= 1'b0;
       for (int tag = 0; tag < TAGS; tag++) begin
         lasts_in[tag]   <= 0;
         landed_out[tag] <= 0;
@@ -97,6 +99,7 @@ module fnp_acc_requests_check
       done <= done + int'(i_wb_done);
       abort_r <= i_abort;
       quiet_r <= o_quiet;
+      valid_r <= i_valid;
 
       // Counts of the dropped stretch start again from what came out
       if (restart) begin
@@ -150,8 +153,10 @@ module fnp_acc_requests_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_done |-> done != accepted)
   else $error("fnp_acc_requests_check: writeback done with none accepted");
 
+  // The flag misses an update in its own cycle, so that cycle does not count
   a_abort_until_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_r && !quiet_r |-> i_abort)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      abort_r && !(quiet_r && !valid_r) |-> i_abort)
   else $error("fnp_acc_requests_check: abort released before the unit was quiet");
 
   // Properties of the acc_requests proof

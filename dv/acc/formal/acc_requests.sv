@@ -145,7 +145,9 @@ module acc_requests (
       assume (!drain_in || int'(credits_owed) < WB_ENTRIES);
       assume (!(i_valid && i_update.last && landed_owed[i_update.tag] != '0));
       assume (!i_wb_done || dones_owed != '0);
-      assume (!(abort_r && !quiet_r) || i_abort);
+      // The flag is registered and misses an update in its own cycle, so
+      // the abort is released only after a quiet cycle with no update
+      assume (!(abort_r && !(quiet_r && !recent_valid[0])) || i_abort);
     end else begin
       assume (!i_valid && !i_wb_done && !i_abort);
     end
