@@ -284,7 +284,11 @@ Other open points:
   unit registers to unit ports (at most 28.9 ps). Since that run the
   accumulation memory's quiet flag and the sequencer's AND of the unit
   flags are registers, so the quiet path runs from flop to flop across the
-  top. The full-size figure of that path is still to be measured. The vector unit (+93.2 ps)
+  top. The full-size figure of that path is still to be measured. In
+  `make synth-engines` the quiet path is not among the worst paths that the
+  layout estimate lists for the top or the sequencer, before or after the
+  change, and the accumulation memory's quiet register reaches its port with
+  +5.9 ps. The vector unit (+93.2 ps)
   and the engine (+24.2 ps) now meet in the full run, after the FMA was
   rebalanced on prefix adders and the step history became a shift line. The
   unified memory alone misses by 118 ps from the fetch generator's request
