@@ -6,6 +6,7 @@
 // until every unit reports quiet.
 module fnp_cmd_control
   import fnp_pkg::*;
+  import fnp_cmd_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -96,10 +97,10 @@ module fnp_cmd_control
   // takes new work, so a flag that has risen stays high, except the
   // accumulation memory's, which still takes the updates that the engines and
   // the reduction network hold. The flags are ignored until those have
-  // drained. The issue stage times a step's results over 128 cycles, the
-  // network adds its latency, and 8 more cover the last rows of an OS drain
-  // and the two flag registers behind the last update.
-  localparam int STEP_SPAN = 128;
+  // drained. The issue stage times a step's results over 2**STEP_TIME_W (128)
+  // cycles, the network adds its latency, and 8 more cover the last rows of
+  // an OS drain and the two flag registers behind the last update.
+  localparam int STEP_SPAN = 2 ** STEP_TIME_W;
   localparam int DRAIN_MARGIN = 8;
   localparam int DRAIN_CYCLES = STEP_SPAN + int'(rnet_latency(MAX_LANES)) + DRAIN_MARGIN;
   localparam int DRAIN_W = $clog2(DRAIN_CYCLES + 1);

@@ -67,7 +67,7 @@ module fnp_cmd_issue
   localparam int OS_DRAIN_AT = CE_AT + CE_OS_DRAIN_DELAY;
   localparam int OS_RESULT_AT = CE_AT + MAC_LATENCY;
   localparam int LINE_SPAN = (PE_DIM - 1) * MAC_LATENCY;
-  localparam int TIME_W = 7;
+  localparam int TIME_W = int'(STEP_TIME_W);
   localparam int HISTORY = ACC_UPDATE_GAP - 1;
   localparam int SLOT_WINDOW = SLOTS - 1;
   localparam int BLOCK_COUNT_W = $clog2(STAGE_DEPTH + 1);

@@ -13,6 +13,10 @@ package fnp_cmd_pkg;
   localparam int unsigned TICKET_W = 4;
   typedef logic [TICKET_W-1:0] ticket_t;
 
+  // Width of the issue stage's per-step result timers. Every result of a step
+  // reaches the reduction network within 2**STEP_TIME_W cycles of its issue.
+  localparam int unsigned STEP_TIME_W = 7;
+
   // Cycles until the last compute step that reads a slot reads PE line 3
   localparam int unsigned READ_TIME_W = $clog2((PE_DIM - 1) * MAC_LATENCY + 1);
 
