@@ -222,9 +222,12 @@ requester hands over one request a cycle while the buffer drains and sees
 nothing of the banks. The bank of every word is computed from its address on
 the way into the buffer and stored beside it. The banks and word enables (for
 the vector port also the write flag and the addresses, which the row check
-reads) sit in two slots of their own, read through a copy of the data's
-pointer, so the select that lies on the bank requests drives only these fields
-and not the wide data. The accept, which comes late from the grants, loads
+reads) sit in two slots of their own, read through copies of the data's
+pointer, one for every 16 field bits, so the select that lies on the bank
+requests drives only these fields and not the wide data. The vector port's
+row check does not wait for that select: it compares the addresses of both
+slots, each from its own registers, and a one-hot copy of the pointer picks
+the result. The accept, which comes late from the grants, loads
 only the pointers and valid flags. A bank request then leaves the buffer
 through that select, a 5-bit compare and a wide OR. The buffer behaves exactly
 as a two-entry FIFO. For each bank the buffered request offers its
