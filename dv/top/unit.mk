@@ -163,3 +163,45 @@ test-top_$(1): filelists
 endef
 
 $(foreach case,$(TOP_VECTOR_PERF_CASES),$(eval $(call top_vector_perf_rules,$(case))))
+
+# Random soak of dv/model/soak_cases.py: legal streams of every command kind with
+# dependencies through shared regions, every stored byte and the fixed registers
+# checked. test-top_soak runs seed SOAK_CI_SEED in make test. make soak runs
+# SOAK_SEEDS seeds from SOAK_FIRST, SOAK_JOBS at a time, each as its own test
+# top_soak_<seed>, and ends with a summary line.
+SOAK_CI_SEED ?= 1
+SOAK_SEEDS   ?= 8
+SOAK_FIRST   ?= 100
+SOAK_JOBS    ?= 3
+SOAK_LIST     = $(shell seq $(SOAK_FIRST) $$(( $(SOAK_FIRST) + $(SOAK_SEEDS) - 1 )))
+
+soak_random_state = $(if $(value sim_random_state),$(call sim_random_state,$(1),fnp_top))
+
+define top_soak_rules
+.PHONY: test-top_$(1)
+test-top_$(1): filelists
+	@mkdir -p $$(TOP_BUILD) $$(BUILD)/results
+	@$$(call TOP_RANDOM_STATE_CHECK,top_$(1))
+	$$(PYTHON) dv/model/gen_case.py soak $$(TOP_BUILD)/$(1) --seed $(2)
+	$$(call sim_test,top_$(1),$$(TOP_FILES),$$(TOP_TB),$(2),+case=$$(TOP_BUILD)/$(1) $$(TOP_PARAMS) $$(call soak_random_state,$(2)))
+endef
+
+TESTS += top_soak
+$(eval $(call top_soak_rules,soak,$(SOAK_CI_SEED)))
+ifneq ($(filter soak test-top_soak_%,$(MAKECMDGOALS)),)
+$(foreach seed,$(SOAK_LIST),$(eval $(call top_soak_rules,soak_$(seed),$(seed))))
+endif
+
+.PHONY: soak
+soak:
+	@mkdir -p $(BUILD)/results; rm -f $(foreach seed,$(SOAK_LIST),$(BUILD)/results/top_soak_$(seed).result)
+	-@$(MAKE) --no-print-directory -k -j $(SOAK_JOBS) $(addprefix test-top_soak_,$(SOAK_LIST)) \
+	  SOAK_FIRST=$(SOAK_FIRST) SOAK_SEEDS=$(SOAK_SEEDS)
+	@pass=0; fail=; cycles=0; for seed in $(SOAK_LIST); do \
+	  result=$$(cat $(BUILD)/results/top_soak_$$seed.result 2> /dev/null); \
+	  run=$$(sed -n 's/^METRIC run_cycles //p' $(BUILD)/test/top_soak_$$seed/sim.log 2> /dev/null | tail -1); \
+	  cycles=$$((cycles + $${run:-0})); \
+	  if [ "$$result" = PASS ]; then pass=$$((pass + 1)); else fail="$$fail $$seed"; fi; \
+	done; \
+	echo "soak: $(words $(SOAK_LIST)) seeds from $(SOAK_FIRST), $$pass passed, $$cycles cycles, failed:$${fail:- none}"; \
+	[ -z "$$fail" ]
