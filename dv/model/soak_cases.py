@@ -11,6 +11,9 @@ from vector_cases import (BF16, ELEMENTWISE_FORMATS, FP32, INT8, OPTIMIZER_FORMA
                           OpsBuilder, finish_nan, umem_tensor_of, vec)
 
 BATCHES = 3
+# The seeds seen ran 12,000 to 33,000 cycles, so a hang ends here and not at the
+# wall-clock limit of the test
+WATCHDOG = 200000
 JOBS_PER_BATCH = (5, 9)
 UMEM_START = 0x0400
 UMEM_LIMIT = 0xF000
@@ -226,7 +229,8 @@ def dma_job(batch, follow):
 
 def vector_job(batch, follow):
     """A few random VECTOR commands on an arena of random tensors, in place now and then,
-    with quantization and optimizer steps among them, and the store of the whole arena."""
+    with quantization and optimizer steps among them, and the store of the whole arena.
+    With follow, the codes and scales of a QUANT go through a DEQUANT behind it."""
     s, lay, rng = batch.s, batch.lay, batch.rng
     words = 0x600
     batch.room(words)
@@ -241,7 +245,11 @@ def vector_job(batch, follow):
                 _, formats, out_fmt = ELEMENTWISE_FORMATS[int(rng.integers(len(ELEMENTWISE_FORMATS)))]
                 builder.elementwise(op, formats, out_fmt, bool(rng.random() < 0.4))
             elif pick < 0.65:
-                builder.quant(int(rng.choice((BF16, FP32))))
+                x, codes, scales = builder.quant(int(rng.choice((BF16, FP32))))
+                if follow:
+                    back = arena.tensor(x.rows, x.elements, int(rng.choice((BF16, FP32))))
+                    builder.commands.append(vec(fv.DEQUANT, x.rows, x.elements, x=codes, y=scales,
+                                                z=back))
             elif pick < 0.8:
                 builder.dequant(int(rng.choice((BF16, FP32))))
             else:
@@ -338,4 +346,5 @@ def soak(seed):
         for plan in batch.plans:
             plan.check(s.model)
     s.read("IRQ_STATUS", s.model.reg["IRQ_STATUS"], fm.IRQ_ERROR | fm.IRQ_NAN)
+    s.meta["watchdog"] = WATCHDOG
     return finish_nan(s)

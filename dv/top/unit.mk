@@ -168,11 +168,14 @@ $(foreach case,$(TOP_VECTOR_PERF_CASES),$(eval $(call top_vector_perf_rules,$(ca
 # dependencies through shared regions, every stored byte and the fixed registers
 # checked. test-top_soak runs seed SOAK_CI_SEED in make test. make soak runs
 # SOAK_SEEDS seeds from SOAK_FIRST, SOAK_JOBS at a time, each as its own test
-# top_soak_<seed>, and ends with a summary line.
+# top_soak_<seed>, and ends with a summary line. A soak run gets SOAK_TIMEOUT
+# seconds a seed, because a shared machine can slow a seed past TEST_TIMEOUT
+# before the testbench's cycle watchdog would end a hang.
 SOAK_CI_SEED ?= 1
 SOAK_SEEDS   ?= 8
 SOAK_FIRST   ?= 100
 SOAK_JOBS    ?= 3
+SOAK_TIMEOUT ?= 7200
 SOAK_LIST     = $(shell seq $(SOAK_FIRST) $$(( $(SOAK_FIRST) + $(SOAK_SEEDS) - 1 )))
 
 soak_random_state = $(if $(value sim_random_state),$(call sim_random_state,$(1),fnp_top))
@@ -196,7 +199,7 @@ endif
 soak:
 	@mkdir -p $(BUILD)/results; rm -f $(foreach seed,$(SOAK_LIST),$(BUILD)/results/top_soak_$(seed).result)
 	-@$(MAKE) --no-print-directory -k -j $(SOAK_JOBS) $(addprefix test-top_soak_,$(SOAK_LIST)) \
-	  SOAK_FIRST=$(SOAK_FIRST) SOAK_SEEDS=$(SOAK_SEEDS)
+	  SOAK_FIRST=$(SOAK_FIRST) SOAK_SEEDS=$(SOAK_SEEDS) TEST_TIMEOUT=$(SOAK_TIMEOUT)
 	@pass=0; fail=; cycles=0; for seed in $(SOAK_LIST); do \
 	  result=$$(cat $(BUILD)/results/top_soak_$$seed.result 2> /dev/null); \
 	  run=$$(sed -n 's/^METRIC run_cycles //p' $(BUILD)/test/top_soak_$$seed/sim.log 2> /dev/null | tail -1); \
