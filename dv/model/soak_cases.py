@@ -11,7 +11,7 @@ from vector_cases import (BF16, ELEMENTWISE_FORMATS, FP32, INT8, OPTIMIZER_FORMA
                           OpsBuilder, finish_nan, umem_tensor_of, vec)
 
 BATCHES = 3
-# The seeds seen ran 12,000 to 33,000 cycles, so a hang ends here and not at the
+# The seeds seen ran 9,800 to 46,200 cycles, so a hang ends here and not at the
 # wall-clock limit of the test
 WATCHDOG = 200000
 JOBS_PER_BATCH = (5, 9)
