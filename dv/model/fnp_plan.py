@@ -588,6 +588,22 @@ def dimension(count, walkers, fields, hold=False, limit=None):
     return levels
 
 
+def hold_by_slot(levels):
+    """Hold entries of the slot levels of a K split, as the planning model counts blocks.
+
+    In a level where an operand's block address moves, each slot gets its own hold entry,
+    and where the block stays, the slots share the entry of the first. Otherwise the parts
+    of K would take turns in one entry, and every block of the operand that the slots
+    share would be fetched once per part and output block.
+    """
+    if ft.HOLD_ENTRIES < ft.SLOTS:
+        return
+    for level in levels:
+        for side in ("a", "b"):
+            moved = level.get(side + "_inc", 0)
+            level[side + "_hold_inc"] = level.get("slot_inc", 0) if moved else 0
+
+
 class TiledStep:
     """Commands of one OS step of the planning model, and the plan they follow."""
 
@@ -753,6 +769,7 @@ class TiledStep:
             levels += dimension(min(rest, per_tile), [slot_walk],
                                 dict(slot_inc=parts, row_inc=fm.PE_DIM, drain_inc=slot_drain),
                                 hold=True)
+            hold_by_slot(levels)
             for level in k_levels[inner:]:
                 level["pe_reduce"] = 1
                 levels.append(level)
