@@ -113,7 +113,10 @@ bits. The command fields follow from the plan:
 * Output blocks that do not fill whole tiles go to a second command whose
   slots split K into ``P`` parts. Its innermost levels have ACC_REDUCE set and
   advance one k-step and one slot, and part ``q`` takes the k-steps ``q``,
-  ``q + P`` and so on.
+  ``q + P`` and so on. Below its PE_REDUCE levels an operand's hold entry
+  moves with the slot wherever its block address moves and stays where it
+  does not, so the parts hold their blocks side by side and a block that
+  several slots read is fetched once, as the model counts it.
 * Every tile takes 16 accumulation rows of its own, and commands take their
   rows in turn across the whole layer, so consecutive commands seldom share a
   row region.
