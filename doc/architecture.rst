@@ -889,7 +889,9 @@ and 64.
 Plain stride 64. The A and B blocks of the first steps of each copy fall
 into the same 8 banks, 2 words a bank each, so those steps issue about one
 every 4 cycles. Later blocks spread over the other banks and arrive one a
-cycle. That start costs 12 conflict cycles a copy, 384 in the window.
+cycle. That start cost 12 conflict cycles a copy, 384 in the window, while every
+A block was fetched twice; with each K half of A in its own hold entry the
+window has 240.
 
 Fetch-ahead depth. A block is requested when its step passes the operand
 stage, so the fetch runs ahead of issue by the steps in the step queue. The

@@ -177,18 +177,21 @@ leaves out their queues, so the climb only adds a penalty for a sweep walk
 that gets worse.
 
 The dense plain plan (4 x 256 x 16) counts 16 A blocks and 32 B blocks in a
-32-step copy, but its commands fetch 32 of each. The commands split K over
-two slots in the innermost loop level and keep both halves of A in one hold
-entry, so the halves replace each other and every A block is fetched twice.
-Both ports then take a new block of 16 words in every step, which is all that
-32 banks can give, and a copy runs without a stall only if every bank gets
-its 32 words of the copy in step order. No XOR matrix we found does that at
-more than a few strides. Six climbs over all eleven columns from random
-starts, scored on this walk alone and without the single-block limit, ended
-with a lag above 3 at 59 of the 64 strides and a worst lag of 21 or more (at
-best 467 cycles of lag above 3 over the 64 strides at the planned bases,
-against 694 with the matrix in use). With A fetched once, as the plan counts
-it, the lags are far lower (table below).
+32-step copy. Its commands split K over two slots in the innermost loop
+level. While they kept both halves of A in one hold entry, the halves
+replaced each other, every A block was fetched twice, and both ports took a
+new block of 16 words in every step, which is all that 32 banks can give; a
+copy then ran without a stall only if every bank got its 32 words of the
+copy in step order. No XOR matrix we found does that at more than a few
+strides. Six climbs over all eleven columns from random starts, scored on
+this walk alone and without the single-block limit, ended with a lag above 3
+at 59 of the 64 strides and a worst lag of 21 or more (at best 467 cycles of
+lag above 3 over the 64 strides at the planned bases, against 694 with the
+matrix in use). The planning model now gives each slot of the K split its own
+hold entry wherever the block address moves with the slot (document
+"Reference TT layer", section "Commands"), so the commands fetch 16 A blocks
+and 32 B blocks a copy, as the plan counts them, and the lags are far lower
+(table below).
 
 The dense transposed plan misses at stride 1 for another reason. Its 16-row
 blocks at a pitch of one word name the same words several times, and the
@@ -270,15 +273,16 @@ with the candidate and stopped before it finished, so it gave no figures.
 The misses of the dense plain plan need its A blocks fetched once (the plan's
 own count), which is a change to the commands, not to the bank map.
 
-In a trial that is not in this tree, the commands of the K split got hold
-increments in their K levels (``hold=True`` for the ``k_levels`` of
-``TiledStep.tile``), so that each half of A keeps its own hold entry. With
-the matrix in use, ``make test-top_perf_stride_plan`` then measured the dense
-plain plan at 0, 0, 2.5%, 1.1%, 3.2%, 0.7%, 0.7%, 1.8%, 7.9%, 19.8%, 5.4% and
-5.4% at strides 1, 2, 3, 4, 7, 8, 16, 17, 31, 32, 33 and 64, every result
-bit-exact. Strides 3 and 17 then meet the figure, and 7, 31, 32, 33 and 64
-still miss. At stride 32 the A and B blocks of a step still fall on the same
-8 banks, because columns 0 to 3 of the matrix span only bank bits 0 to 2.
+With each half of A in its own hold entry, ``make test-top_perf_stride_plan``
+measures the dense plain plan at 0, 0, 2.5%, 1.1%, 3.2%, 0.7%, 0.7%, 1.8%,
+7.9%, 19.8%, 5.4% and 5.4% at strides 1, 2, 3, 4, 7, 8, 16, 17, 31, 32, 33
+and 64, every result bit-exact, against 0.7%, 1.4%, 7.6%, 2.5%, 6.8%, 1.1%,
+0, 5.8%, 15.1%, 26.6%, 8.6% and 8.6% with A fetched twice. Strides 3 and 17
+now meet the figure, and 7, 31, 32, 33 and 64 still miss. At stride 32 the A
+and B blocks of a step still fall on the same 8 banks, because columns 0 to
+3 of the matrix span only bank bits 0 to 2. The dense plain window is 4,444
+cycles at every stride, set by command fetch, so the stalls do not lengthen
+it.
 
 Two streams at full rate
 ------------------------
@@ -438,45 +442,53 @@ which is 6 copies of B4 and 32 or 64 of the dense shape. A stride below the
 row length (4 words for the plain A of B4, 48 for its transposed operands and
 32 for the transposed dense ones) makes the rows overlap, as in a
 sliding-window view. ``CONFLICT`` over ``CYCLES`` from ``make
-test-top_perf_stride_plan``:
+test-top_perf_stride_plan``, with each K half of A in its own hold entry
+(the dense plain column with A fetched twice is in section "Walks of
+planned contractions"):
 
 ====== ======== ============= =========== ================
 Stride B4 plain B4 transposed Dense plain Dense transposed
 ====== ======== ============= =========== ================
-1      0.07%    0.20%         0.72%       5.20%
-2      0.07%    0.07%         1.44%       0.37%
-3      0.13%    0.07%         7.56%       1.48%
-4      0.13%    0.07%         2.52%       0
-7      0.33%    0.13%         6.84%       0.74%
-8      0.07%    0.07%         1.08%       0
-16     0.13%    0             0           0.37%
-17     0.07%    0.13%         5.76%       1.11%
-31     0.27%    0.13%         15.12%      2.97%
-32     0.33%    0.73%         26.64%      1.11%
-33     0.27%    0.40%         8.64%       3.34%
-64     0.20%    0.33%         8.64%       3.71%
+1      0.07%    0.20%         0           5.20%
+2      0.07%    0.07%         0           0.37%
+3      0.13%    0.07%         2.52%       1.48%
+4      0.13%    0.07%         1.08%       0
+7      0.33%    0.13%         3.24%       0.74%
+8      0.07%    0.07%         0.72%       0
+16     0.13%    0             0.72%       0.37%
+17     0.07%    0.13%         1.80%       1.11%
+31     0.27%    0.13%         7.92%       2.97%
+32     0.33%    0.73%         19.80%      1.11%
+33     0.27%    0.40%         5.40%       3.34%
+64     0.20%    0.33%         5.40%       3.71%
 ====== ======== ============= =========== ================
 
-Over all 64 strides (``make perf-sweep``) B4 stays under 0.8% plain and
-transposed. The dense plain plan meets the figure only at strides 1, 2, 4, 8
-and 16, and its worst stride is 32 at 26.6%. The dense transposed plan meets
-it at 60 strides and misses at 1, 33, 63 and 64, the worst at 5.2%.
+Over all 64 strides (``make perf-sweep``), with every A block fetched twice,
+B4 stayed under 0.8% plain and transposed, the dense plain plan met the
+figure only at strides 1, 2, 4, 8 and 16 (worst 26.6% at 32), and the dense
+transposed plan missed at 1, 33, 63 and 64 (worst 5.2%). With each K half
+of A in its own hold entry, a run of ``make perf-sweep`` was stopped before
+it finished, after strides 1 to 13, 17 to 25, 33 to 42 and 49 to 58. In
+those, B4 stays under 0.4%, the dense transposed plan misses only at 1
+(5.2%) and 33 (3.3%), and the dense plain plan misses at 23 of the 40
+strides (7, 9, 11 to 13, 18, 19, 21 to 23, 33 to 38, 40, 49, 52 to 55 and
+58), the worst 9.4% at 37.
 
-B4 stays far below the figure. The dense plain plan misses because its
-commands fetch every A block twice (section "Walks of planned contractions"),
-so both ports take a new block in every step, and a copy stalls whenever one
-bank gets more than its share of the copy or gets it early. The stall cycles
-measured per copy follow the bank lag of the walk: 37 against a lag of 40 at
-stride 32, 21 against 20 at 31, 12 against 12 at 33, 9.5 against 12 at 7, 10.5
-against 10 at 3 and 8 against 9 at 17. At stride 64 every bank gets exactly 32
-words of a copy, but the A and B blocks of each step fall on the same 8 banks,
-which gives a lag of 20 and 12 measured stall cycles a copy. B starts 16,400
-words after A there, and the row part of that offset adds bank pattern 0x11,
-which cancels the 16 of the word part and leaves bank bit 0, a bit that the
-banks of an A block already span. The dense transposed misses at 33 and 64
-have lags of 6 in a 16-step copy (4.5 and 5 stall cycles a copy measured), and
-the miss at stride 1 comes from repeated reads of the same words, a lag of 8
-(7 measured) with any matrix.
+B4 stays far below the figure. With A fetched twice, both ports took a new
+block in every step, and a copy stalled whenever one bank got more than its
+share of the copy or got it early. The stall cycles measured per copy then
+followed the bank lag of the walk: 37 against a lag of 40 at stride 32, 21
+against 20 at 31, 12 against 12 at 33, 9.5 against 12 at 7, 10.5 against 10
+at 3 and 8 against 9 at 17. At stride 64 every bank gets exactly 32 words of
+a copy, but the A and B blocks of each step fall on the same 8 banks. B
+starts 16,400 words after A there, and the row part of that offset adds bank
+pattern 0x11, which cancels the 16 of the word part and leaves bank bit 0, a
+bit that the banks of an A block already span. With A fetched once the
+misses shrink (section "Walks of planned contractions") but keep this cause.
+The dense transposed misses at 33 and 64 have lags of 6 in a 16-step copy
+(4.5 and 5 stall cycles a copy measured), and the miss at stride 1 comes
+from repeated reads of the same words, a lag of 8 (7 measured) with any
+matrix.
 
 The dense copies are also bound by the command fetch rather than the
 engines. A copy has four commands, and 32 copies take about 4,400 cycles for
