@@ -1592,17 +1592,25 @@ outstanding block.
 Abort done waits for the engines as well. They have no abort input, so a
 step that reached them before the abort still sends its result through the
 reduction network into the accumulation memory, which computes it with every
-write blocked. The issue stage times every result of a step within 128
-cycles of its issue, and the sequencer ignores the quiet flags for 161
-cycles after the abort starts. That is those 128, the reduction network's 25
-cycles at 128 lanes, and 8 for the last rows of an output-stationary drain
-and the flag registers. From then on no update can reach the accumulation
-memory.
+write blocked. The issue stage times every update of a step, the rows of an
+output-stationary drain included, in 7-bit timers (``STEP_TIME_W`` in the
+sequencer's package), so each update leaves the engines within 128 cycles of
+its issue. The sequencer ignores the quiet flags for 161 cycles after the
+abort starts: those 128, the reduction network's latency at 128 lanes (25
+cycles, from the shared package function), and 8 more of margin, which
+covers the accumulation memory's input register and the two flag
+registers. From then on no update can reach the
+accumulation memory. The wait is a bound built from those parameters, not a
+count of what is in flight; the top level asserts in every test that no
+reduced update is valid while abort done is set.
 
 The quiet flags cross the top from flop to flop. The accumulation memory
-registers its flag, which rises one cycle after the unit has emptied and
-does not see an update arriving at its input in the same cycle. The wait
-above makes that harmless. The sequencer registers the AND of the DMA,
-datapath and vector flags once more, so abort done follows the last unit to
-go quiet by up to three cycles. Under abort no unit takes new work, and a
-flag that has risen stays high until software clears ABORT.
+registers its flag every cycle, and the flag is low while an update is in
+its input register, its pipeline, its forwarding registers, a drain or its
+writeback; it only misses an update that arrives at its input in the cycle
+it is sampled, which the wait above rules out. The sequencer registers the
+AND of the DMA, datapath and vector flags once more, so abort done follows
+the last unit to go quiet by up to three cycles. Under abort the sequencer
+gives the DMA, the fetch ports and the vector unit no new work, so once the
+wait is over their flags stay high until software clears ABORT, which the
+sequencer asserts.

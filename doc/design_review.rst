@@ -17,7 +17,10 @@ tiling (rows 52 to 54), the back-to-back vector commands with the
 one-digit divider stages (row 55), the DMA bursts across contiguous rows
 (row 59) and the registered write permission of the unified memory's
 vector port with the write banks stored in its buffers were reviewed
-before their RTL. The first version of that permission showed no fault in
+before their RTL. The wait of abort done for the engines and the
+registered quiet flags (architecture document, section "Errors and abort")
+were reviewed after their RTL was written (rows 60 to 68); the reviewer had
+the requirements, the specification's abort paragraphs and that section. The first version of that permission showed no fault in
 review, but its unit test found one (row 56), and rows 57 and 58 come from
 the review of its revision. Each row below is a fault that was shown with a concrete
 case, the fix now in the specification (for rows 27 to 37, in the plan of
@@ -330,3 +333,48 @@ listed in the known issues of the README.
      - low
      - The store row queue is 32 rows deep like the load queue, and the row limit is 32 rows, which the deadlock argument allows at that depth. Write bursts are full length for rows of 32 bytes or more and read bursts for rows of 16 bytes or more, and the architecture document gives the figure for shorter rows.
      - ``dma_merge_sim``, ``dma_merge_vlt`` (runs of 1- to 96-byte rows, 16- and 32-byte rows among them, every burst and strobe checked against the rules), ``dma_bandwidth_sim``
+   * - 60
+     - The engines have no abort input, and the issue stage's timers are cleared on abort, so with the DMA and the vector unit already quiet, abort done could be set while a step issued just before the abort still had updates in the engines or the reduction network. Software then clears ABORT, and a late update lands in the accumulation memory under the next command.
+     - high
+     - Abort done waits 161 cycles after the abort starts before it looks at the quiet flags: the 128 cycles within which the issue stage times every update of a step (drain rows included), the reduction network's latency at 128 lanes, and 8 of margin. The wait is built from the package's parameters.
+     - Assertion ``p_abort_done_still`` of the top level (no reduced update and every flag quiet while abort done is set) in every top-level test, among them ``top_abort_rerun`` and ``top_abort_conflict``, which abort with no AXI traffic outstanding; ``cmd_abort_sim``, ``cmd_abort_vlt``. No proof covers the bound.
+   * - 61
+     - The first text said that under abort a quiet flag, once risen, stays high. Read for the accumulation memory, whose inputs keep arriving from the engines, a latched flag would report quiet through updates still in its pipeline.
+     - high
+     - The accumulation memory's flag is registered every cycle from its empty state and is never latched; only the flags of units that the sequencer gives no new work are stated to stay high after the wait, and the sequencer asserts it.
+     - Assertion ``a_quiet_empty`` of the accumulation memory (the flag high only when the unit is empty or an update arrives in that cycle), assertion ``a_quiet_holds`` of the sequencer, ``acc8_sim``, ``acc16_sim``, ``acc_requests`` proof (abort released only after a quiet cycle with no update)
+   * - 62
+     - The first text gave 8 cycles for the last rows of an output-stationary drain and the flag registers, while an OS drain of one engine takes 16 cycles, so the budget looked short.
+     - low
+     - The text now says that the issue stage's timers already include the drain rows of every step, and that the 8 cycles cover the accumulation memory's input register and the two flag registers.
+     - Text only; ``top_abort_accumulate`` (abort with OS accumulations in flight) and the assertion of row 60
+   * - 63
+     - The fixed wait is an assumption: a later change that adds a stage to the reduction network, or a stall on the path from engine to accumulation memory, would make an update later than the wait.
+     - medium
+     - The wait takes the reduction network's latency from the package function that the network itself uses, and the step-timer width from the sequencer's package, so both follow a change of either. The path from the engines to the accumulation memory has no stall: the issue stage times the updates so that the memory never pushes back. A flag built from the engines' and the network's valid bits was not built.
+     - Assertion ``p_abort_done_still`` in every top-level test; listed in the README's known weaknesses as a bound without a proof
+   * - 64
+     - The specification blocks memory writes from the cycle after the CTRL write, and the wait might count from a later cycle than the last step's issue.
+     - medium
+     - Holds: the abort level reaches the write gates as before. The drain wait starts in the cycle the sequencer starts its abort, and from the next cycle the sequencer holds its issue stage in clear, so at most one step issues in the first cycle of the wait, which the 8 cycles of margin cover.
+     - ``top_abort_bursts``, ``top_abort_accumulate`` (no memory write after the abort write, every word a cut command may write checked as old or new)
+   * - 65
+     - A fetch block held back by bank conflicts leaves the unified memory after the wait, and if ABORT is cleared at once it could reach an engine as the next command's operand.
+     - medium
+     - Holds: abort done also waits for the unified memory's fetch-idle flag (row 44 and the rows of the network abort), and the networks drop blocks that arrive under abort.
+     - ``top_abort_conflict`` (ABORT cleared at once while a fetch block loses banks, then a contraction checked bit-exact)
+   * - 66
+     - An abort cuts a WS preload or an OS K loop, and engine or issue-stage state left behind (resident weights, partial sums, held halves) is used by the same command run again.
+     - medium
+     - Holds: hold entries are emptied on abort (row 1), abort drops a held PAIR half, and the sequencer's issue stage is held in clear through the abort.
+     - ``top_abort_rerun`` (the same contraction again without a reset), ``top_preload_abort``
+   * - 67
+     - A CTRL write with ABORT = 0 while the abort is in progress could drop the abort level while updates are still arriving.
+     - medium
+     - Holds: the interface specification, section Registers, states that such a write leaves ABORT set until ABORT_DONE.
+     - ``top_abort_conflict`` (CTRL written during the abort)
+   * - 68
+     - Status and counters while the abort drains (a NaN in a discarded update, an AXI error on a discarded beat) and the 2,000-cycle budget are not added up in the section.
+     - low
+     - The specification's abort section defines the registers after an abort; the budget is measured rather than summed. A NaN in an update computed under abort is not directed.
+     - ``top_perf_abort`` (abort done within 2,000 cycles of the abort write), ``top_abort_bursts`` (the registers defined after an abort); the NaN case is listed as not directed
