@@ -161,8 +161,8 @@ figures.
 | The same at the top level, counting every idle cycle of the added work | 57, 38 and 20 idle cycles (OS to WS to IS to OS, OS to WS to OS, OS to IS to OS) | 24, 12 and 12 | `make test-top_perf_modes` |
 | Transposed (K-last) against plain (M-last) A in one contraction, from decode to retirement and over the compute steps: 64 x 128 x 128, and a planned 64 x 128 x 128 at each of the 12 CI strides | 64 x 128 x 128: 2,123 against 2,124 from decode, 2,046 against 2,047 over the compute steps; planned, K-last slower from decode at strides 7, 16, 31, 32 and 64 (1 to 11 cycles, worst 2,153 against 2,142 at 32) and over the compute steps at 16, 17, 31, 32 and 64 (1 to 10 cycles); the other strides meet | the K-last run takes no more cycles | `make test-top_perf_transpose_contract` |
 | The same over a whole window of 64 x 128 x 128, command fetch included | 2,401 against 2,400 | the same | `make test-top_perf_transpose` |
-| Bank-conflict cycles over all cycles of planned contractions with A and B at a row pitch of s words (reference-layer step B4 and the densest planned shape, plain and transposed, operands resident), 12 strides | B4 at most 0.73% at every stride; the dense shape misses at plain strides 3, 7, 17, 31, 32, 33 and 64 (5.8% to 26.6%) and transposed 1, 33 and 64 (3.3% to 5.2%); the other 38 cases under 3% | under 3% at every stride | `make test-top_perf_stride_plan` |
-| The same over all 64 strides | B4 under 0.8% at every stride; dense plain under 3% only at strides 1, 2, 4, 8 and 16 (worst 26.6% at 32); dense transposed under 3% at 60 of 64 strides (misses at 1, 33, 63 and 64, worst 5.2%) | under 3% at every stride | `make perf-sweep` |
+| Bank-conflict cycles over all cycles of planned contractions with A and B at a row pitch of s words (reference-layer step B4 and the densest planned shape, plain and transposed, operands resident), 12 strides | B4 at most 0.73% at every stride; the dense shape misses at plain strides 7, 31, 32, 33 and 64 (3.2% to 19.8%) and transposed 1, 33 and 64 (3.3% to 5.2%); the other 40 cases under 3% | under 3% at every stride | `make test-top_perf_stride_plan` |
+| The same over all 64 strides | Not run to the end on this tree: a run was stopped after 40 strides (1 to 13, 17 to 25, 33 to 42 and 49 to 58), in which B4 stays under 0.4%, dense transposed misses at 1 (5.2%) and 33 (3.3%), and dense plain misses at 23 strides, worst 9.4% at 37. Before each K half of A had its own hold entry, the whole sweep gave B4 under 0.8%, dense plain under 3% only at 1, 2, 4, 8 and 16 (worst 26.6%) and dense transposed misses at 1, 33, 63 and 64 | under 3% at every stride | `make perf-sweep` |
 | Stress case beyond the requirement's condition: every step fetching new A and B blocks, 12 strides | misses at plain 31 (3.8%) and 33 (7.3%) and transposed 2, 17, 31 and 33 (3.8% to 4.0%); the other 18 cases under 3% | under 3% at every stride | `make test-top_perf_stride` |
 | The stress case over all 64 strides | 30 of 64 plain and 14 of 64 transposed strides under 3%, worst 10.6% plain (strides 42 and 55) and 8.9% transposed (stride 44) | under 3% at every stride | `make perf-sweep-stress` |
 | AdamW, 5,376 port accesses, issue to retirement | 5,503 cycles, 1.024 of the port-bound count | 1.05 times the count plus 200 | `make test-top_perf_vector_adamw` |
@@ -186,7 +186,7 @@ figures.
 | Line and branch coverage over the Verilator tests (unit builds and the four-engine top), and the test plan's cover points | 99.0% of lines (4,282 of 4,325), 99.5% of branches (2,963 of 2,979), 101 of 101 cover points, no exclusions, over 68 Verilator tests | 90% each, every cover point | `make coverage` (with `make test` in one run) |
 | Aborts with bursts and accumulations in flight, each started from a state seen at the ports (AXI bursts outstanding, MAC_BUSY growing) and checked at the abort write, every word a cut command may write checked as old or new, the registers defined after an abort, and a run afterwards, also the same contraction again without a reset; abort with a compute and a preload in flight; ABORT cleared at once while a fetch loses banks | pass | pass | `make test-top_abort_bursts`, `_accumulate`, `_rerun`, `_traffic`, `test-top_preload_abort`, `test-top_abort_conflict`, and the `top_vlt_` variants |
 | Counters of known command streams | MAC_BUSY equal to the compute steps in OS, WS and IS windows, CONFLICT 0 on held blocks, DMA_STALL 0 with operands resident, CYCLES grows by exactly the cycles between two reads | exact | `make test-top_counters_exact` |
-| Random soak: legal streams of contractions (OS, WS, IS, K-last and M-last A and B), strided and unaligned DMA, vector operations with quantization and optimizer steps, barriers, LOOP, PARAM and CONFIG, with dependencies through shared regions and the memory's latency, backpressure and reordering drawn from the seed | 39 seeds (1, 106 to 142 and 144), 887,249 cycles in all: every stored DRAM byte as the reference model gives, BARRIER_INDEX, BARRIER_COUNT, ERR_CODE, RING_TAIL, PREC and MAC_BUSY after each batch and NAN_INDEX, IRQ_STATUS and STATUS at the end as the model gives, no hang | no data corruption or hang | `make test-top_soak`, `make soak` |
+| Random soak: legal streams of contractions (OS, WS, IS, K-last and M-last A and B), strided and unaligned DMA, vector operations with quantization and optimizer steps, barriers, LOOP, PARAM and CONFIG, with dependencies through shared regions and the memory's latency, backpressure and reordering drawn from the seed | 39 seeds (1, 106 to 142 and 144), 887,249 cycles in all, on the tree before the unified memory's last timing changes and the registered quiet flags (on this tree, seed 1 in the CI run): every stored DRAM byte as the reference model gives, BARRIER_INDEX, BARRIER_COUNT, ERR_CODE, RING_TAIL, PREC and MAC_BUSY after each batch and NAN_INDEX, IRQ_STATUS and STATUS at the end as the model gives, no hang | no data corruption or hang | `make test-top_soak`, `make soak` |
 | Proofs | every proof passes, see below | every proof decided | `make formal` |
 
 The proofs, from the CI run on this tree, in which the proofs ran beside the
@@ -226,25 +226,22 @@ Tests that fail for a known reason are listed with their cause in
   specification's figure assumes ready.
 - `top_perf_stride_plan`: the densest planned shape (4 x 256 x 16 plain and
   4 x 256 x 8 transposed, blocks of 16 rows of one word from both operands)
-  misses 3% at plain strides 3, 7, 17, 31, 32, 33 and 64 (5.8% to 26.6%) and
-  transposed strides 1, 33 and 64 (3.3% to 5.2%). The plan's commands keep
-  both K halves of A in one hold entry, so every A block is fetched twice and
-  both ports need a new block every step; each copy then stalls for about
-  the bank lag of its block walk (the most words one bank still owes when a
-  step issues), which tracks the measured stalls within a few cycles.
-  Transposed stride 1 reads a word named twice in a block twice. Two fixes
-  were tried and not kept, because each made cases worse that had passed: a
-  bank matrix climbed on the planned walks (plain 32 from 26.6% to 9.4%, but
-  dense plain 16, three B4 strides and a unit stride got worse, and no XOR
-  matrix found keeps the lag under 3 cycles at most strides), and a 64-command
-  fetch buffer (the dense windows three times shorter, so the same stalls
-  became 5% to 56% of them). The figures above are of the matrix in use. In
-  a trial of the planning model with its own hold entry for each K half,
-  plain strides 3 and 17 pass and the other plain misses shrink; that plan
-  change is not in this tree. The reference-layer step with the highest
-  fetch rate stays under 0.8% at every stride (document "Unified-memory bank
-  map", sections "Planned contractions" and "Walks of planned contractions",
-  and the architecture document, "Where planned contractions wait").
+  misses 3% at plain strides 7, 31, 32, 33 and 64 (3.2% to 19.8%) and
+  transposed strides 1, 33 and 64 (3.3% to 5.2%). The planning model now
+  gives each K half of A its own hold entry, so every A block is fetched
+  once, as the plan counts it; that took plain strides 3 and 17 under 3% and
+  cut the other plain misses (32 from 26.6% to 19.8%). A copy still stalls
+  for about the bank lag of its block walk (the most words one bank still
+  owes when a step issues). At stride 32 the A and B blocks of a step fall
+  on the same 8 banks, because columns 0 to 3 of the bank matrix span only
+  bank bits 0 to 2. Transposed stride 1 reads a word named twice in a block
+  twice. Two changes to the memory were tried and not kept, because each
+  made cases worse that had passed: a bank matrix climbed on the planned
+  walks, and a 64-command fetch buffer (document "Unified-memory bank map",
+  sections "Planned contractions" and "Walks of planned contractions", and
+  the architecture document, "Where planned contractions wait"). The
+  reference-layer step with the highest fetch rate stays under 0.8% at
+  every stride.
 - `top_perf_transpose_contract`: in the planned 64 x 128 x 128 contraction
   the K-last run takes 1 to 11 more cycles from decode to retirement at
   strides 7, 16, 31, 32 and 64 (worst 2,153 against 2,142 at 32), and 1 to
