@@ -64,7 +64,9 @@ Sequencer
 ``fnp_cmd`` fetches up to four commands per AXI burst through the DMA's read
 path and keeps them in a small buffer, which decode reads through two output
 registers. Commands still returning at a CTRL clear or a ``RING_TAIL`` write
-are counted as stale and dropped when they arrive. The count is in whole
+are counted as stale and dropped when they arrive. A fetch request that the
+DMA engine has not yet taken at a ``RING_TAIL`` write stays presented, as the
+handshake requires, and its commands are counted as stale with the others. The count is in whole
 commands, so a command whose first beat has arrived and whose second is
 still on its way is dropped as a whole. An abort zeroes the count of
 commands in flight, because the DMA engine discards their read data under

@@ -193,6 +193,13 @@ module fnp_cmd_fetch
   end
 
   assign request_taken = req_valid_r && i_fetch_ready;
+
+  // A request that the DMA engine has not taken when software moves the tail
+  // stays presented until it is taken, as the handshake requires, and its
+  // commands arrive as stale ones
+  logic request_kept;
+
+  assign request_kept = i_tail_write && req_valid_r && !i_fetch_ready;
   assign load_request  = !req_valid_r && i_run && !failed_r && !i_clear && !index_moved_r
       && count != '0;
 
@@ -202,7 +209,7 @@ module fnp_cmd_fetch
       req_valid_r   <= 1'b0;
       fetch_index_r <= '0;
     end else if (i_tail_write) begin
-      req_valid_r   <= 1'b0;
+      req_valid_r   <= request_kept;
       fetch_index_r <= i_tail_wdata;
     end else if (i_clear) begin
       req_valid_r   <= 1'b0;
@@ -255,9 +262,10 @@ module fnp_cmd_fetch
       outstanding_r <= outstanding_nxt;
 
       // Commands still on their way when the tail is moved or the sequencer
-      // is cleared belong to the old position
+      // is cleared belong to the old position, and so do those of a request
+      // kept over a tail move
       if (i_tail_write || i_clear) begin
-        stale_r <= outstanding_nxt;
+        stale_r <= outstanding_nxt + (request_kept ? COUNT_W'(req_count_r) : '0);
       end else if (command_done && stale) begin
         stale_r <= stale_r - 1'b1;
       end
@@ -403,9 +411,28 @@ module fnp_cmd_fetch
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_push |-> fifo_ready)
   else $error("fnp_cmd_fetch: command arrived with the buffer full");
 
+  // A request kept over a tail move counts as stale before it is taken
+  logic kept_stale_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      kept_stale_r <= 1'b0;
+    end else if (request_kept) begin
+      kept_stale_r <= 1'b1;
+    end else if (request_taken || i_clear) begin
+      kept_stale_r <= 1'b0;
+    end
+  end
+
   a_stale_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stale_r <= outstanding_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (COUNT_W + 1)'(stale_r) <= (COUNT_W + 1)'(outstanding_r)
+      + (kept_stale_r ? (COUNT_W + 1)'(req_count_r) : '0))
   else $error("fnp_cmd_fetch: more stale commands than commands in flight");
+
+  a_kept_request_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) kept_stale_r |-> o_fetch_valid)
+  else $error("fnp_cmd_fetch: a request kept over a tail move was dropped");
 
   a_stage_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) spare_valid_r |-> out_valid_r)
