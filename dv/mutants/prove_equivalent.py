@@ -30,12 +30,14 @@ import sys
 
 from run_mutants import NotLocated, apply, read_rows, table_lines
 
+# The prefix adders of the package unroll inside per-word loops, past the
+# reader's default limit of 4,000 iterations
 EQY_TEMPLATE = """[gold]
-read_slang -DFNP_RAM_GENERIC {gold_files} --top {top}
+read_slang -DFNP_RAM_GENERIC --unroll-limit=100000 {gold_files} --top {top}
 prep -top {top}
 
 [gate]
-read_slang -DFNP_RAM_GENERIC {gate_files} --top {top}
+read_slang -DFNP_RAM_GENERIC --unroll-limit=100000 {gate_files} --top {top}
 prep -top {top}
 
 [strategy sat]
