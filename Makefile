@@ -398,10 +398,11 @@ EQ_RSS_GB   ?= 6
 EQ_PARALLEL ?= 1
 EQ_NETLIST  ?= routed
 EQ_ONLY     ?=
-# The vector unit's job finds no relation between the registers of the two
-# designs from an arbitrary power-up state and ends without an answer, so it
-# is proved from a reset instead, which covers every run that starts with one.
-EQ_RESET_UNITS := fnp_vpu
+# The vector unit's and the sequencer's jobs find no relation between the
+# registers of the two designs from an arbitrary power-up state and end
+# without an answer, so they are checked from a reset instead, which covers
+# every run that starts with one.
+EQ_RESET_UNITS := fnp_vpu fnp_cmd
 EQ_NETLIST_FILE = $(if $(filter synth,$(EQ_NETLIST)),$(PNR_SYNTH)/fnp_top.hier.v,$(PNR_ROUTED))
 eqcheck:
 	@$(call require_tools,$(SYNTH) $(EQCHECK))

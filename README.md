@@ -114,8 +114,9 @@ nine units and the top's own cells, and each part is laid out flat in a run
 of its own from `syn/config.mk` and `syn/fnp_top.sdc`, two at a time. A unit
 with several instances is laid out once. We lay the build out this way
 because one hierarchical run of the whole build reached only global
-placement after hours, while the largest unit alone (the vector unit,
-153,278 cells) takes about 40 minutes. Every unit port has a minimum and a
+placement after hours, while each unit alone takes at most 14 minutes
+(the unified memory, 77,087 cells after layout; the vector unit, 191,095
+cells, 12 minutes). Every unit port has a minimum and a
 maximum delay, given in the SDC as a share of the 2.78 ns period. The wiring
 between units is budgeted there but not laid out. Hold is shared at each cut
 in the same way. A unit keeps its outputs to other units steady until 0.01 of
@@ -172,36 +173,36 @@ figures.
 | DMA-caused compute stalls, 1.125 MiB streamed through ping-pong halves, 250-cycle latency with random backpressure | 4.23% | at most 5% | `make test-top_perf_stream` |
 | Abort with 16 reads and 8 writes outstanding until quiet | 371 cycles, 433 with joined bursts in flight | within 2,000 | `make test-dma_abort_sim`, `test-dma_merge_abort_sim` |
 | Abort at the top level, written once at least 8 read and 2 write bursts are outstanding (16 and 5 at the write), with a 128 KiB load, a contraction and a store queued | 541 cycles to a quiet AXI port, 778 from the CYCLES read before the abort write to the ABORT_DONE read | within 2,000 | `make test-top_perf_abort` |
-| Full-size synthesis in one run at 2.78 ns, slow corner, units kept apart (the tree before the quiet flags were registered) | 4,617,839 cells, 1,111 s, 16.6 GB; on the path report worst setup -72.9 ps in the unified memory (the vector write buffer's read pointer into a vector read queue's head); every other unit meets: engine +24.2 ps (the MAC's normalizing shift into its sum), vector unit +93.2, accumulation memory +177.1, sequencer +187.6, reduction network +276.4, DMA +306.6, networks +720.5, register block +1,033.0. On the layout estimate 23 paths miss, worst -69.6 ps from the accumulation memory's quiet flag through the top's AND gate into the sequencer, then register-to-port paths of the unified memory (-28.9), accumulation memory (-22.7), sequencer (-10.5) and reduction network (-8.8) | no negative slack | `make synth` |
-| Unified memory alone, write buffers with the request fields apart from the data | 629,591 cells (57,448 registers); -118 ps on the path report (from the fetch generator's request register through its word-address adder into a fetch port's pending flags) and -86 ps inside the vector read port (from its oldest pointer into its head ages); the write buffers' own paths at +214 ps and more, except the vector buffer's pointer into a fetch queue head (+25 ps); +20 ps on the layout estimate | well under 500,000 cells (plan aim), no negative slack | `make synth SYNTH_TOPS=fnp_umem` |
-| Vector unit alone, FMA stages rebalanced on prefix adders | 601,327 cells (144,475 registers); +65.6 ps on the path report (from the store side's pack register into the store RAM), +140 ps on the layout estimate (from the input buffer into the maximum tree); the FMA's five stages at +512, +462, +1,248, +877 and +820 ps | no negative slack | `make synth SYNTH_TOPS=fnp_vpu` |
-| Sequencer alone, with the preload path | 118,201 cells, +119 ps | no negative slack | `make synth SYNTH_TOPS=fnp_cmd` |
+| Full-size synthesis in one run at 2.78 ns, slow corner, units kept apart (this tree) | 4,639,392 cells, 944 s, 16.2 GB; on the path report worst setup -36.6 ps in the unified memory (the vector buffer's head fields through the write ports' bank requests and the bank arbitration into the writeback port's granted flags; 9 of the 1,000 listed endpoints miss, all there); every other unit meets: vector unit +15.3 ps, engine +24.2 (the MAC's normalizing shift into its sum), accumulation memory +65.3, sequencer +179.7, DMA +194.6, reduction network +258.2, networks +721.9, register block +1,033.0. On the layout estimate 21 paths miss, worst -28.9 ps, all from a unit register to a unit port or across the top between two units' ports: the unified memory's DMA-write ready (-28.9) and done (-9.4), the sequencer's failing-command index (-11.8), the reduction network's lanes (-8.5), a network's block input into its staging RAM (-7.7), the vector port's read data across the top (-4.9), and the accumulation memory's NaN tag (-2.8). The quiet path no longer misses. Before this tree the same target gave -72.9 ps and 23 misses on the estimate, worst -69.6 ps | no negative slack | `make synth` |
+| Unified memory alone, after the fetch reuse distance, the read ports' heads and the vector row check were reworked | 656,594 cells (57,494 registers); -29.4 ps on the path report, from the writeback buffer's pointer copy through the writeback port's bank request, the bank arbitration and the vector write port's ready into the vector read port's allocation pointer; 16 of the 1,000 listed endpoints miss; +15.6 ps on the layout estimate. Before the rework (629,591 cells) -117.9 ps from the fetch stage's request register through its reuse distance, which synthesis built as a ripple chain, into a fetch port's pending flags, and -85.9 ps inside the vector read port | well under 500,000 cells (plan aim), no negative slack | `make synth SYNTH_TOPS=fnp_umem` |
+| Vector unit alone, with one compound-adder function for the FMA's two halves | 602,700 cells (144,475 registers); +170.1 ps on the path report (from the store side's pack register into the store RAM), +154 ps on the layout estimate; the same target gave +65.6 ps on the same path before the fold, which left that path's logic alone | no negative slack | `make synth SYNTH_TOPS=fnp_vpu` |
+| Sequencer alone, with the preload path (before the quiet flags were registered) | 118,201 cells, +119 ps | no negative slack | `make synth SYNTH_TOPS=fnp_cmd` |
 | DMA alone, with bursts across rows | 63,524 cells, +334 ps on the path report, +362 ps on the layout estimate | no negative slack | `make synth SYNTH_TOPS=fnp_dma` |
 | Engine alone, step history as a shift line | 68,331 cells, +259 ps (the MAC's last stage); no path into the update output among the 1,000 worst endpoints (all above +597 ps) | no negative slack | `make synth SYNTH_TOPS=fnp_ce` |
-| Other units alone, unchanged since their last run | accumulation memory 366,360 cells, +110 ps (layout estimate +7 ps); reduction network 536,039 cells, +239 ps (+124 ps); one distribution network 63,514 cells, +949 ps (+816 ps) | no negative slack | `make synth SYNTH_TOPS=fnp_acc`, `fnp_rnet`, `fnp_dnet` |
-| Layout of the four-engine, four-bank build with eight vector lanes, unit by unit, with matched minimum port delays (this tree; 802,493 cells, synthesis 384 s and 4.1 GB) | every net routed, 0 router DRC violations and WC and BC setup and hold met in all ten parts (setup/hold at WC, then at BC): register block +33.2/+36.4 and +118.1/+14.0 ps, sequencer +16.9/+36.1 and +94.1/+14.8, DMA +79.9/+26.1 and +167.8/+7.6, unified memory +481.8/+17.3 and +578.7/+11.4, networks +762.5/+37.5 and +846.8/+14.9, engine +742.2/+25.7 and +839.9/+13.5, reduction network +747.6/+31.8 and +838.5/+11.3, accumulation memory +73.1/+13.9 and +166.3/+12.0, vector unit +53.1/+28.9 and +154.1/+9.1, top cells +94.0/+57.8 and +135.8/+24.5; make pnr took 71 min with two parts side by side (the vector unit the longest, 1,551 s, 2.8 GB). In that run the sequencer missed WC setup by 27.2 ps on the abort's path into its two block-fetch valids; their budget was then moved by 0.02 of the period in the SDC and the sequencer laid out again (1,508 s), with the unified memory, laid out later in the same run, taking the new budget | every net routed, no DRC, no negative slack | `make pnr`, `make pnr-unit-fnp_cmd` |
-| Four-engine synthesis of this tree, path report before layout | worst setup -213 ps in the unified memory (the vector write buffer's pointer into a fetch queue head), -164 ps in the vector unit (its input buffer's RAM into the maximum tree), -30 ps in the engine (the MAC's normalizing shift into its sum); sequencer +183 ps, DMA +232 ps, reduction network +273 ps, accumulation memory +145 ps, networks +1,411 ps, register block +1,033 ps | no negative slack | `make synth-engines` |
-| Equivalence of each routed part of the layout above with its RTL | top level with the units as black boxes (2 s), register block (1 s), sequencer (464 s, the netlist of its second layout), DMA (35 s), unified memory (79 s), networks (3 s), engine (166 s), reduction network (27 s) and accumulation memory (33 s) equivalent from any power-up state; the vector unit equivalent from a reset of two cycles (706 s), after its job from any power-up state gave no answer (2,237 s) | every job equivalent | `make eqcheck`, `make eqcheck-unit-UNIT` |
+| Other units alone, unchanged since their last run but for the accumulation memory's quiet register | accumulation memory (before that register) 366,360 cells, +110 ps (layout estimate +7 ps); reduction network 536,039 cells, +239 ps (+124 ps); one distribution network 63,514 cells, +949 ps (+816 ps) | no negative slack | `make synth SYNTH_TOPS=fnp_acc`, `fnp_rnet`, `fnp_dnet` |
+| Layout of the four-engine, four-bank build with eight vector lanes, unit by unit, with matched minimum port delays (this tree; 806,455 cells, synthesis 228 s and 3.9 GB) | every net routed, 0 router DRC violations and WC and BC setup and hold met in all ten parts (setup/hold at WC, then at BC): register block +35.0/+36.2 and +117.9/+15.2 ps, sequencer +14.0/+37.3 and +84.7/+12.5, DMA +82.9/+30.4 and +166.7/+9.8, unified memory +419.2/+12.1 and +548.7/+6.6, networks +757.5/+39.2 and +845.4/+13.1, engine +742.2/+25.7 and +839.9/+13.5, reduction network +741.1/+43.2 and +836.0/+13.9, accumulation memory +46.2/+17.0 and +152.7/+9.7, vector unit +57.6/+26.2 and +155.7/+8.7, top cells +94.0/+57.8 and +135.8/+24.5; make pnr took about 44 minutes from start to end with the CI run beside it (synthesis 228 s, layout 2,374 s with two parts side by side, the unified memory the longest at 853 s and 2.8 GB) | every net routed, no DRC, no negative slack, within three hours | `make pnr` |
+| Four-engine synthesis of this tree, path report before layout | worst setup -204.4 ps in the vector unit (its input buffer's RAM into the maximum tree), -30.3 ps in the engine (the MAC's normalizing shift into its sum); unified memory +2.6 ps, accumulation memory +149.9 ps, sequencer +154.6 ps, reduction network +252.8 ps, DMA +169.0 ps, register block +1,033.0 ps, networks +1,466.7 ps; the layout estimate meets the clock with 11 ps to spare | no negative slack | `make synth-engines` (the first step of `make pnr`) |
+| Equivalence of each routed part of the layout above with its RTL | top level with the units as black boxes (1 s), register block (2 s), DMA (38 s), unified memory (76 s), networks (3 s), engine (56 s), reduction network (27 s) and accumulation memory (22 s) equivalent from any power-up state; no answer for the sequencer (from any power-up state none after 951 s; from a reset of two cycles, stopped unfinished) and the vector unit (from a reset of two cycles, its 6 GB memory budget ran out after 1,813 s; with 12 GB, stopped unfinished) | every job equivalent | `make eqcheck`, `make eqcheck-unit-UNIT` |
 | Gate-level tests of this tree's four-engine netlist with eight vector lanes (the netlist of the layout) | DMA smoke case bit-exact (1,668 DRAM bytes in 900 cycles); from X, 8 control outputs known from reset for 212 cycles | pass | `make gate` |
-| Line and branch coverage over the Verilator tests (unit builds and the four-engine top), and the test plan's cover points | 99.0% of lines (4,282 of 4,325), 99.5% of branches (2,963 of 2,979), 101 of 101 cover points, no exclusions, over 68 Verilator tests | 90% each, every cover point | `make coverage` (with `make test` in one run) |
+| Line and branch coverage over the Verilator tests (unit builds and the four-engine top), and the test plan's cover points | 99.0% of lines (4,400 of 4,445), 99.5% of branches (3,105 of 3,120), 101 of 101 cover points, no exclusions, over 68 Verilator tests | 90% each, every cover point | `make coverage` (with `make test` in one run) |
 | Aborts with bursts and accumulations in flight, each started from a state seen at the ports (AXI bursts outstanding, MAC_BUSY growing) and checked at the abort write, every word a cut command may write checked as old or new, the registers defined after an abort, and a run afterwards, also the same contraction again without a reset; abort with a compute and a preload in flight; ABORT cleared at once while a fetch loses banks | pass | pass | `make test-top_abort_bursts`, `_accumulate`, `_rerun`, `_traffic`, `test-top_preload_abort`, `test-top_abort_conflict`, and the `top_vlt_` variants |
 | Counters of known command streams | MAC_BUSY equal to the compute steps in OS, WS and IS windows, CONFLICT 0 on held blocks, DMA_STALL 0 with operands resident, CYCLES grows by exactly the cycles between two reads | exact | `make test-top_counters_exact` |
 | Random soak: legal streams of contractions (OS, WS, IS, K-last and M-last A and B), strided and unaligned DMA, vector operations with quantization and optimizer steps, barriers, LOOP, PARAM and CONFIG, with dependencies through shared regions and the memory's latency, backpressure and reordering drawn from the seed | 39 seeds (1, 106 to 142 and 144), 887,249 cycles in all, on the tree before the unified memory's last timing changes and the registered quiet flags (on this tree, seed 1 in the CI run): every stored DRAM byte as the reference model gives, BARRIER_INDEX, BARRIER_COUNT, ERR_CODE, RING_TAIL, PREC and MAC_BUSY after each batch and NAN_INDEX, IRQ_STATUS and STATUS at the end as the model gives, no hang | no data corruption or hang | `make test-top_soak`, `make soak` |
 | Proofs | every proof passes, see below | every proof decided | `make formal` |
 
 The proofs, from the CI run on this tree, in which the proofs ran beside the
-tests and the longest took 1,852 s:
+tests and the longest took 909 s:
 
 | Proof | Kind | Time |
 |---|---|---|
 | `fifo`, `rr_arb` | unbounded | 3 s and 2 s |
 | `dma_read_ids` | unbounded, full size | 7 s |
 | `dma_read_return` | unbounded, 4 IDs and 8 landing slots | 58 s |
-| `dnet_route` | unbounded, 16 lanes, every pattern including band and grid | 474 s |
-| `rnet_lanes` | bounded, 20 cycles, every legal group position and PAIR | 386 s |
-| `acc_requests` | bounded, 19 cycles | 527 s |
-| `umem_requests` | every port's wait bound unbounded: the banks' and the write ports' by property-directed search, each read port's by 1-induction (the fetch port with queues of 4 entries); the request accounting bounded at 23 cycles, two banks | 1,852 s |
-| `vpu_port` | the read path (load side with the request register) and the request register's write wait bound unbounded; the whole unit bounded at 21 cycles, 8 lanes | 272 s |
+| `dnet_route` | unbounded, 16 lanes, every pattern including band and grid | 212 s |
+| `rnet_lanes` | bounded, 20 cycles, every legal group position and PAIR | 138 s |
+| `acc_requests` | bounded, 19 cycles | 92 s |
+| `umem_requests` | every port's wait bound unbounded: the banks' and the write ports' by property-directed search, each read port's by induction at full size, the fetch port's in four layered tasks (pointers, word places, queue order, the grant counters with the bound); the request accounting bounded at 23 cycles, two banks | 909 s |
+| `vpu_port` | the read path (load side with the request register) and the request register's write wait bound unbounded, the two harnesses on one environment module; the whole unit bounded at 21 cycles, 8 lanes | 161 s |
 | `vpu_load` | bounded, 11 cycles, 4 slots | 63 s |
 
 ## Known issues
@@ -266,57 +267,68 @@ Tests that fail for a known reason are listed with their cause in
 
 Other open points:
 
-- This tree is not release 1.0: `make synth` of the full-size top misses
-  the clock in the unified memory and on the layout estimate (below), and
-  the layout needed a second run of the sequencer after an SDC change.
-- Equivalence: the routed vector unit is proved equal to its RTL only from
-  a reset of two cycles (`EQ_RESET_UNITS` in the Makefile), which covers
-  every run that starts with a reset; from any power-up state its job found
-  no relation between the registers of the two designs and gave no answer
-  after 2,237 s. Every other routed part is proved from any power-up state.
-- Timing: the last full-size `make synth` misses on the path report
-  only in the unified memory, by 72.9 ps from the vector write buffer's read
-  pointer into a vector read queue's head, and on the layout estimate by up
-  to 69.6 ps on 23 paths, the worst from the accumulation memory's quiet
-  flag through the top's AND gate into the sequencer and the others from
-  unit registers to unit ports (at most 28.9 ps). Since that run the
-  accumulation memory's quiet flag and the sequencer's AND of the unit
-  flags are registers, so the quiet path runs from flop to flop across the
-  top. The full-size figure of that path is still to be measured. In
-  `make synth-engines` the quiet path is not among the worst paths that the
-  layout estimate lists for the top or the sequencer, before or after the
-  change, and the accumulation memory's quiet register reaches its port with
-  +5.9 ps. The vector unit (+93.2 ps)
-  and the engine (+24.2 ps) now meet in the full run, after the FMA was
-  rebalanced on prefix adders and the step history became a shift line. The
-  unified memory alone misses by 118 ps from the fetch generator's request
-  register through its word-address adder, which synthesis builds as a
-  ripple chain, into a fetch port's pending flags, and by 86 ps inside the
-  vector read port; that path has measured +29, +22, -34 and -118 ps in runs
-  of the unit, so it has no margin. A rewrite of both (the address as
-  carry-save terms into a prefix adder, the head ages formed for both values
-  of the late release) gave each at least +82 ps, but the unit's worst path
-  then moved to the vector write buffer's pointer into a fetch queue head at
-  -167 ps, so it is not in this tree. In the four-engine synthesis the same
-  pointer path misses by 213 ps, the vector unit's input buffer into its
-  maximum tree by 164 ps and the engine's MAC by 30 ps, all of which the
-  layout then meets.
-- The unified memory is 629,591 cells, above the aim of well under 500,000.
-  About a third are the multiplexers that bring a bank's word to an assembly
-  lane, and the changes that would cut them each cost fetch throughput in the
-  cycle model.
+- This tree is not release 1.0: `make eqcheck` has no answer for the
+  routed sequencer and vector unit (below). The other release conditions
+  hold on it: every CI goal passes, `make pnr` and `make gate` pass, `make
+  synth` ran, every requirement figure that is missed is listed below after
+  two attempts with its best figure, and no data corruption or hang is
+  known.
+- Equivalence: every routed part but two is proved equal to its RTL from any
+  power-up state. The sequencer's job gave no answer on this tree: from any
+  power-up state it found no relation between the registers of the two
+  designs after 951 s (the tree before the registered quiet flags and the
+  tail-write fetch change proved it in 267 s), and a run from a reset of two
+  cycles was stopped unfinished. The vector unit, which is checked from a
+  reset of two cycles (`EQ_RESET_UNITS` in the Makefile, which now also
+  names the sequencer), ran out of its 6 GB memory budget after 1,813 s,
+  where the tree before the FMA's compound-adder fold had proved it in
+  706 s; a run with 12 GB was stopped unfinished.
+- Timing: the full-size `make synth` of this tree misses the clock by 36.6 ps
+  on the path report, only in the unified memory, from the vector buffer's
+  head fields through the write ports' bank requests and the bank
+  arbitration into the writeback port's granted flags, and by up to 28.9 ps
+  on 21 paths of the layout estimate, each from a unit register to a unit
+  port or between two units' ports across the top, the worst the unified
+  memory's DMA-write ready. It is listed after two attempts on the unified
+  memory's paths. The first kept the write buffers' request fields apart
+  from their data and picked a bank's first open word by a prefix OR
+  (full-size -72.9 ps); the second, in this tree, took the fetch stage's
+  reuse distance off its ripple adder, formed the read ports' head ages and
+  queue heads for both values of the late release and pop, and ran the
+  vector port's row check on each buffer slot from its own registers (the
+  unit alone from -117.9 to -29.4 ps, `make synth SYNTH_TOPS=fnp_umem`,
+  and full-size -36.6 ps). The unit alone then misses from the writeback
+  buffer's pointer copy through the vector write port's ready, which fans
+  out to about 120 loads, into the vector read port's allocation pointer;
+  loading that pointer from a precomputed increment and taking the late
+  accept off the assembly's row enables were not tried. The quiet flags
+  now cross the top from flop to flop, which removed the estimate's worst
+  path (-69.6 ps). Synthesis results move by up to about 100 ps between
+  runs of the same target on a loaded machine, so margins under that are
+  single samples. Every part of the four-engine layout meets setup and
+  hold.
+- The unified memory is 656,594 cells when synthesized alone, above the aim
+  of well under 500,000. About a third are the multiplexers that bring a
+  bank's word to an assembly lane, and the changes that would cut them each
+  cost fetch throughput in the cycle model. The reworked vector row check
+  added about 27,000 cells, a second copy of the address compare for the
+  other buffer slot.
 - Layout: every part of the four-engine build meets setup and hold at WC and
-  BC. In the run of `make pnr` on this tree the sequencer, laid out before
-  the last SDC change, missed WC setup by 27.2 ps on the abort's path into
-  its block-fetch valids; with the committed SDC it was laid out again alone
-  and passes, so one `make pnr` with the committed SDC has not been run from
-  start to end. The matched minimum port delays cost the register block
-  setup (+61 to +33 ps at WC), because hold buffers pad its APB-to-abort
-  path, which runs from a top port (minimum 0) to a unit output that must
-  hold for 0.01 of the period. The wires between units and the skew between
-  unit clock trees are budgeted in the SDC, not laid out. The abort chain
-  crosses four units in one cycle, and registering the abort in the
-  sequencer would free those budgets.
+  BC in one `make pnr` from start to end with the committed SDC. The matched
+  minimum port delays cost the register block setup (+35.0 ps at WC),
+  because hold buffers pad its APB-to-abort path, which runs from a top port
+  (minimum 0) to a unit output that must hold for 0.01 of the period. The
+  wires between units and the skew between unit clock trees are budgeted in
+  the SDC, not laid out. The abort chain crosses four units in one cycle,
+  and registering the abort in the sequencer would free those budgets.
+- Abort: abort done waits a fixed 161 cycles for the engines and the
+  reduction network, which have no abort input (architecture document,
+  "Errors and abort"). The wait is a bound built from the issue stage's
+  step timers and the network's latency, not a count of what is in flight;
+  a top-level assertion checks in every top-level test that no reduced
+  update is valid while abort done is set, and no proof covers it. A NaN in
+  an update that the accumulation memory computes under abort has no
+  directed test.
 - Coverage covers the unit builds and the four-engine top. The full-size top
   does not compile in Verilator within the time limit.
 - Proofs: `dma_read_return` is proved on a build with 4 IDs and 8 landing
@@ -324,36 +336,49 @@ Other open points:
   `umem_requests` proves every port's wait bound without a bound: the banks'
   and the write ports' by property-directed search, and each read port's
   (the oldest request released within 6 x WORDS + 8 cycles of becoming the
-  oldest) by 1-induction with strengthening invariants, each read port alone
+  oldest) by induction with strengthening invariants, each read port alone
   against banks that grant a waiting head within the bank bound that the
-  `bank` task proves. The DMA and vector read ports are proved at their full
-  size; the fetch port is proved with its 32 tags but with queues of 4
-  entries instead of 16, because the induction step at 16 was not decided
-  within 30 minutes (it also closes at 8). The wait before a request takes
-  a tag (the DMA's skid register, the fetch generator, a vector read behind
-  a vector write) is covered by the request accounting, which is bounded at
-  23 cycles from reset, and by the simulation assertions. `vpu_port` proves
-  the read path (the load side at full size with the request register, at
-  most 14 cycles, and the bound is exact) and the request register's write
-  wait bound without a bound; the whole unit is bounded at 21 cycles, and
-  the write bound relies on the store side holding its head record, which
-  only that bounded task and the simulation check
-  (`dv/umem/formal/README.rst`, `dv/vpu/formal/README.rst`).
+  `bank` task proves. Every read port is proved at its full size. The fetch
+  port's proof, which did not close in one task at its queue depth of 16,
+  is split into four layers (pointers, word places, queue order, and the
+  grant counters with the bound), each proving its own invariants and
+  assuming only the layers below it, which have their own tasks. The wait
+  before a request takes a tag (the DMA's skid register, the fetch
+  generator, a vector read behind a vector write) is covered by the request
+  accounting, which is bounded at 23 cycles from reset, and by the
+  simulation assertions. `vpu_port` proves the read path (the load side at
+  full size with the request register, at most 14 cycles, and the bound is
+  exact) and the request register's write wait bound without a bound; the
+  whole unit is bounded at 21 cycles, and the write bound relies on the
+  store side holding its head record, which only that bounded task and the
+  simulation check (`dv/umem/formal/README.rst`,
+  `dv/vpu/formal/README.rst`).
 - Mutants: of the three survivors, M027 is proved equivalent by eqy and
   M045 and M036 are waived. M036 was proved by a sequential proof before the
   vector unit took eight command contexts. That proof no longer closes by
   induction, and the property-directed search reached a store action in the
   first cycle after reset, which the store's environment never gives.
-- CI (`.ci/run`, the test command above) ran in a fresh clone of this tree,
-  before the last SDC budget and the README, on eight cores with the layout
-  running beside it: lint clean on every build, 229 tests passed and 8
-  failed for their listed reasons, the synthesis read clean, the mutant
-  table gave 36 kills and the 3 survivors above, all 10 proofs passed
-  (`umem_requests` the longest at 1,852 s), and coverage is as in the
-  results table. The whole run took 91 minutes and its pool of lint, tests,
-  proofs and coverage 5,303 s, over the half-hour aim, mostly in the planned
-  stride and transposed-contraction cases, which each simulate for about 25
-  minutes alone.
+- CI: `.ci/run`, the test command above, ran in a fresh clone of this tree
+  before its last commits (the mutant table's row for the registered quiet
+  flag, the read limit of the equivalence prover of mutants, the reset list
+  of the equivalence check and this README), on eight cores with the layout
+  running beside it: lint clean on every build, 230 tests passed and 8
+  failed for their listed reasons, the synthesis read clean, and all 10
+  proofs passed (`umem_requests` the longest at 909 s). The mutant goal gave
+  35 kills and the 3 survivors, and stopped on row M042, whose line the
+  registered quiet flag had rewritten; moved to the new line, that row is
+  killed by `acc128_sim` when run alone, and M027 is proved equivalent again
+  by eqy once its reader may unroll the package's prefix adders. Coverage,
+  read from the run's data after the mutant goal had stopped the run, is as
+  in the results table. The pool of lint, tests, proofs and coverage took
+  3,479 s, over the half-hour aim, mostly in the planned stride and
+  transposed-contraction cases, which each simulate for about 25 minutes
+  alone.
+- The simulator slows down on a heavily loaded machine: it reported
+  internal faults and started runs anew, and some top-level cases then ran
+  past their wall-clock limit (`top_vector_abort_pair`, `top_tiling_os_grid`,
+  `top_perf_dense`, a seed of `make soak`); run again, each passed. The
+  cycle watchdogs of the testbench did not fire in any of them.
 - The counters are checked exactly where the specification fixes them
   (`top_counters_exact`). CYCLES of a whole command stream, CONFLICT beside
   drains, DMA or vector traffic, and DMA_STALL while a contraction waits on a
