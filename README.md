@@ -269,8 +269,8 @@ Other open points:
 
 - This tree is not release 1.0: `make eqcheck` has no answer for the
   routed sequencer and vector unit (below). The other release conditions
-  hold on it: every CI goal passes, `make pnr` and `make gate` pass, `make
-  synth` ran, every requirement figure that is missed is listed below after
+  hold on it: every CI goal passed (the mutant goal once its table was
+  mended, see CI below), `make pnr` and `make gate` pass, `make synth` ran, every requirement figure that is missed is listed below after
   two attempts with its best figure, and no data corruption or hang is
   known.
 - Equivalence: every routed part but two is proved equal to its RTL from any
