@@ -351,7 +351,7 @@ listed in the known issues of the README.
    * - 63
      - The fixed wait is an assumption: a later change that adds a stage to the reduction network, or a stall on the path from engine to accumulation memory, would make an update later than the wait.
      - medium
-     - The wait takes the reduction network's latency from the package function that the network itself uses, and the step-timer width from the sequencer's package, so both follow a change of either. The path from the engines to the accumulation memory has no stall: the issue stage times the updates so that the memory never pushes back. A flag built from the engines' and the network's valid bits was not built.
+     - The wait takes the reduction network's latency from the package function that the network itself uses, and the step-timer width from the sequencer's package, so both follow a change of either. The path from the engines through the reduction network into the accumulation memory has no ready signal, so no update can be held on it. A flag built from the engines' and the network's valid bits was not built.
      - Assertion ``p_abort_done_still`` in every top-level test; listed in the README's known weaknesses as a bound without a proof
    * - 64
      - The specification blocks memory writes from the cycle after the CTRL write, and the wait might count from a later cycle than the last step's issue.
