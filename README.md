@@ -98,7 +98,9 @@ time limit fails.
 
 Other targets: `make perf-sweep` (the bank-conflict figure of planned
 contractions over all 64 strides), `make perf-sweep-stress` (the same over
-contractions whose ports both take a new block every step), `make synth`
+contractions whose ports both take a new block every step), `make soak`
+(`SOAK_SEEDS` random command streams against the reference model, three at
+a time), `make synth`
 (synthesis of the full-size top in one run, units kept apart), `make pnr`
 (synthesis and layout of the four-engine, four-bank build with eight vector
 lanes, unit by unit, see below), `make pnr-unit-UNIT` (one unit's layout
