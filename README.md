@@ -167,7 +167,7 @@ figures.
 | Bank-conflict cycles over all cycles of planned contractions with A and B at a row pitch of s words (reference-layer step B4 and the densest planned shape, plain and transposed, operands resident), 12 strides | B4 at most 0.73% at every stride; the dense shape misses at plain strides 7, 31, 32, 33 and 64 (3.2% to 19.8%) and transposed 1, 33 and 64 (3.3% to 5.2%); the other 40 cases under 3% | under 3% at every stride | `make test-top_perf_stride_plan` |
 | The same over all 64 strides | Not run to the end on this tree: a run was stopped after 40 strides (1 to 13, 17 to 25, 33 to 42 and 49 to 58), in which B4 stays under 0.4%, dense transposed misses at 1 (5.2%) and 33 (3.3%), and dense plain misses at 23 strides, worst 9.4% at 37. Before each K half of A had its own hold entry, the whole sweep gave B4 under 0.8%, dense plain under 3% only at 1, 2, 4, 8 and 16 (worst 26.6%) and dense transposed misses at 1, 33, 63 and 64 | under 3% at every stride | `make perf-sweep` |
 | Stress case beyond the requirement's condition: every step fetching new A and B blocks, 12 strides | misses at plain 31 (3.8%) and 33 (7.3%) and transposed 2, 17, 31 and 33 (3.8% to 4.0%); the other 18 cases under 3% | under 3% at every stride | `make test-top_perf_stride` |
-| The stress case over all 64 strides | 30 of 64 plain and 14 of 64 transposed strides under 3%, worst 10.6% plain (strides 42 and 55) and 8.9% transposed (stride 44) | under 3% at every stride | `make perf-sweep-stress` |
+| The stress case over all 64 strides (the tree before the unified memory's last timing changes, which left its cycles as they were in the unit and top-level tests run) | 30 of 64 plain and 14 of 64 transposed strides under 3%, worst 10.6% plain (strides 42 and 55) and 8.9% transposed (stride 44) | under 3% at every stride | `make perf-sweep-stress` |
 | AdamW, 5,376 port accesses, issue to retirement | 5,503 cycles, 1.024 of the port-bound count | 1.05 times the count plus 200 | `make test-top_perf_vector_adamw` |
 | INT8 quantization, 4,608 port accesses, issue to retirement | 4,660 cycles, 1.011 of the port-bound count | 1.05 times the count plus 200 | `make test-top_perf_vector_quant` |
 | Eight independent vector commands of mixed operations back to back, 1,476 port accesses | 1,600 cycles, 1.084 of the count | 1.05 times the count plus 200 (1,749.8) | `make test-top_perf_vector_b2b` |
