@@ -116,7 +116,9 @@ AXI rules that hold at all times:
   response is eventually accepted.
 
 APB rules: the completer has no wait states. ``o_pready`` is high in every
-access phase, and read data and ``o_pslverr`` are valid in that phase.
+access phase, and read data and ``o_pslverr`` are valid in that phase. The
+read data is the register's value in the setup phase, the cycle before the
+access phase.
 ``i_pstrb`` must be all ones on a write. A write with any strobe low is
 refused with PSLVERR and changes nothing.
 
@@ -198,7 +200,9 @@ Write rules:
   that is not a power of two from 1 to 65536.
 * ``RING_HEAD`` is accepted at any time.
 * ``CTRL.ABORT`` can only be set while the block is enabled. A write with
-  ABORT = 1 while ``CTRL.ENABLE`` is 0 is accepted and leaves ABORT clear.
+  ABORT = 1 while ``CTRL.ENABLE`` is 0 before the write is accepted and leaves
+  ABORT clear, so a write of ENABLE = 1 and ABORT = 1 to a disabled block
+  enables it and does not abort.
   Writing ``CTRL`` with ABORT = 0 while an abort is in progress and
   ``STATUS.ABORT_DONE`` is 0 leaves ABORT set.
 
@@ -211,7 +215,9 @@ Atomic 64-bit reads: reading a ``*_LO`` register copies bits [63:32] of the
 same counter, as they were in the same cycle, into a shadow register, and
 reading the matching ``*_HI`` register returns the shadow. Software reads LO
 and then HI. The counters count from reset and are cleared together by
-``CTRL.COUNTER_CLEAR``. ``CYCLES`` counts every cycle out of reset. The other
+``CTRL.COUNTER_CLEAR``. They read 0 in the cycle after the access phase of
+the clearing write and count from there. ``CYCLES`` counts every cycle out of
+reset. The other
 three are defined under Counters.
 
 The interrupt ``o_irq`` is ``|(IRQ_STATUS & IRQ_ENABLE)``, registered. An
@@ -227,7 +233,9 @@ Software writes commands at ``RING_HEAD`` and then advances ``RING_HEAD``.
 While ``CTRL.ENABLE`` is 1 and ``RING_TAIL`` differs from ``RING_HEAD``, the
 block fetches commands in index order, up to four in one read burst, never
 past ``RING_HEAD``, the end of the ring or a 4 KiB boundary, and advances
-``RING_TAIL`` when a command's data has arrived. A slot may be rewritten once
+``RING_TAIL`` when a command's data has arrived. A fetch that was requested
+before ``CTRL.ENABLE`` was cleared may still be sent until ``STATUS.IDLE``
+reads 1. A slot may be rewritten once
 ``RING_TAIL`` has passed it. Software must keep ``RING_HEAD - RING_TAIL``
 (modulo 2^32) at most ``RING_SIZE``. The behaviour is undefined otherwise.
 
@@ -292,7 +300,8 @@ LOOP
 ~~~~
 
 A ``LOOP`` loads level ``L`` (``w0[14:12]``, 0 to 5, 0 innermost) of the
-loop nest. Every field of a level is a trip count, an increment or a tail.
+loop nest. Level values 6 and 7 are illegal (illegal field). Every field of
+a level is a trip count, an increment or a tail.
 
 ======= ======== ========================================================
 Word    Bits     Field
@@ -340,7 +349,8 @@ w1      [15:0]   A base block address (words)
 w1      [31:16]  B base block address
 w2      [15:0]   A row stride (words)
 w2      [31:16]  B row stride
-w3      [2:0]    A block rows, log2 (0 to 4)
+w3      [2:0]    A block rows, log2 (0 to log2(``LANES`` / 8), 4 at
+                 full size)
 w3      [5:3]    B block rows, log2
 w3      [8:6]    A transpose rows, log2 (0 no transpose)
 w3      [11:9]   B transpose rows, log2
@@ -360,9 +370,9 @@ w4      [24:16]  accumulation row
 w4      [28:25]  lane offset (accumulation banks)
 w5      [15:0]   drain address (words)
 w5      [31:16]  drain row pitch (words)
-w6      [4:0]    A valid rows (1 to 16)
+w6      [4:0]    A valid rows (1 to 2^(A block rows log2))
 w6      [12:5]   A valid columns (1 to ``128 >> A block rows log2``)
-w6      [17:13]  B valid rows
+w6      [17:13]  B valid rows (1 to 2^(B block rows log2))
 w6      [25:18]  B valid columns
 w6      [28:26]  A skip size, log2 (band and grid)
 w6      [31:29]  B skip size, log2
@@ -393,7 +403,7 @@ command that leaves every field of w3[29:28], w6[31:26] and w7[25:16] at 0
 keeps the meaning it had before these fields existed.
 
 Other illegal contractions: mode 3, preload in OS, a depth of 0 or above 6, a
-block rows log2 above 4, a transpose rows log2 above log2 ``LANES``, a group
+block rows log2 above log2(``LANES`` / 8), a transpose rows log2 above log2 ``LANES``, a group
 size log2 above log2 ``LANES``, pattern 6 or 7, a band or grid route whose
 group size plus skip size log2 is above log2 ``LANES``, a reduction group
 w3[24:22] above log2 ``NUM_ENGINES``, both w3[24:22] and w7[18:16] set, a
@@ -405,6 +415,11 @@ offset that puts the last lane written,
 ``LANES - 1``, a drain segment that is not whole words or drain segments
 that overlap (see Accumulation), a PAIR that breaks the rules under
 Reduction, and write regions that overlap the command's read regions.
+
+The lane-offset rule holds for every step, with the levels' lane offset
+increments added to the ``CONTRACT``'s lane offset. The decoder checks only
+the ``CONTRACT``'s own field, and a step that puts a lane beyond
+``LANES - 1`` gives undefined results.
 
 The contraction itself is defined under Contraction.
 
@@ -619,8 +634,8 @@ A block is 16 unified-memory words (128 BF16 values) in ``R = 2^rows_log2``
 rows of ``16 / R`` words, row ``r`` at ``address + r * stride``. Source lane
 ``s`` of the block is element ``s mod (128 / R)`` of row ``s / (128 / R)``,
 counting elements from the low bits of the row's first word. In a smaller
-build the block has ``LANES`` values and the same row structure in
-``LANES / 8`` words. A lane is present when its row is below the valid rows
+build the block has ``LANES`` values in ``LANES / 8`` words, and each of its
+rows is one or more whole words, so ``R`` is at most ``LANES / 8``. A lane is present when its row is below the valid rows
 and its element below the valid columns.
 
 Each operand has four hold entries. A step reads its operand from its hold
@@ -809,7 +824,8 @@ a command fetch. The block then:
 
 * records the code and the failing command's index (for a fetch error the
   index of the first command of the failing burst) in ``ERR_CODE`` and
-  ``ERR_INDEX``,
+  ``ERR_INDEX``. Commands of a failing fetch burst ahead of the failing beat
+  may still issue, so ``ERR_INDEX`` can name a command that ran,
 * stops issuing, lets every issued command finish, and records in
   ``ERR_NEXT`` the index of the first command that did not issue,
 * sets ``STATUS.STOPPED`` and ``IRQ_STATUS.ERROR``.
@@ -830,7 +846,9 @@ Abort. Writing 1 to ``CTRL.ABORT`` while enabled sets ``STATUS.ABORTING`` and
 from the next cycle on:
 
 * no new AXI address phase is issued,
-* read data still arriving is accepted and discarded,
+* read data still arriving is accepted and discarded. An error response that
+  arrives after the cycle of the abort request is discarded with its data and
+  not recorded,
 * every write burst whose address was issued completes, and every W beat
   presented after the request has all strobes low (a beat already presented
   keeps its payload until it is accepted, as AXI requires). A burst that
@@ -842,9 +860,12 @@ from the next cycle on:
 
 When every outstanding AXI response has arrived and every unit is idle,
 ``STATUS.ABORT_DONE`` and ``IRQ_STATUS.ABORT_DONE`` are set and ABORTING is
-cleared, within 2,000 cycles of the request. Software then writes ``CTRL``
-with ENABLE = 0 and ABORT = 0, which clears ABORT_DONE and STOPPED and
-returns the block to idle. The ring registers keep their values.
+cleared, within 2,000 cycles of the request.
+
+After an error stop or an abort, software writes ``CTRL`` with ENABLE = 0 and
+ABORT = 0. This clears ``STATUS.STOPPED``, ``STATUS.ABORT_DONE``,
+``ERR_CODE``, ``ERR_INDEX`` and ``ERR_NEXT`` and returns the block to idle.
+The ring registers keep their values.
 
 Counters
 --------

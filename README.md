@@ -171,7 +171,7 @@ figures.
 | AdamW, 5,376 port accesses, issue to retirement | 5,503 cycles, 1.024 of the port-bound count | 1.05 times the count plus 200 | `make test-top_perf_vector_adamw` |
 | INT8 quantization, 4,608 port accesses, issue to retirement | 4,660 cycles, 1.011 of the port-bound count | 1.05 times the count plus 200 | `make test-top_perf_vector_quant` |
 | Eight independent vector commands of mixed operations back to back, 1,476 port accesses | 1,600 cycles, 1.084 of the count | 1.05 times the count plus 200 (1,749.8) | `make test-top_perf_vector_b2b` |
-| DMA read and write bandwidth at 250-cycle latency, concurrent | long rows 29.6 and 31.9 B a cycle; contiguous 512-byte rows 28.8 and 31.9; contiguous 512-byte rows from byte 5 29.5 and 30.0; 512-byte rows at a 1 KiB pitch 28.8 and 16.2; contiguous 32-byte rows 3.5 and 27.0 | 30.8 and 32 B a cycle (plan budget) | `make test-dma_bandwidth_sim` |
+| DMA read and write bandwidth at 250-cycle latency (from each address handshake to the first read beat or to the write response), concurrent | long rows 29.6 and 31.9 B a cycle; contiguous 512-byte rows 28.8 and 31.9; contiguous 512-byte rows from byte 5 29.5 and 30.0; 512-byte rows at a 1 KiB pitch 28.8 and 16.2; contiguous 32-byte rows 3.5 and 27.0 | 30.8 and 32 B a cycle (plan budget) | `make test-dma_bandwidth_sim` |
 | DMA-caused compute stalls, 1.125 MiB streamed through ping-pong halves, 250-cycle latency with random backpressure | 4.23% | at most 5% | `make test-top_perf_stream` |
 | Abort with 16 reads and 8 writes outstanding until quiet | 371 cycles, 433 with joined bursts in flight | within 2,000 | `make test-dma_abort_sim`, `test-dma_merge_abort_sim` |
 | Abort at the top level, written once at least 8 read and 2 write bursts are outstanding (16 and 5 at the write), with a 128 KiB load, a contraction and a store queued | 541 cycles to a quiet AXI port, 778 from the CYCLES read before the abort write to the ABORT_DONE read | within 2,000 | `make test-top_perf_abort` |
