@@ -104,9 +104,9 @@ def dma_roundtrip(seed):
     for address, row, kw in stores:
         commands.append(fm.dma_store(address, 0x0100, row, **kw))
 
-    # 4 KiB crossings and long bursts
-    commands.append(fm.dma_load(big, 0x2000, 5000))
-    commands.append(fm.dma_store(0x0050_0FF8, 0x2000, 5000))
+    # 4 KiB crossings and long bursts, at a word that a four-engine build takes as 0x0400
+    commands.append(fm.dma_load(big, 0x2400, 5000))
+    commands.append(fm.dma_store(0x0050_0FF8, 0x2400, 5000))
     stores.append((0x0050_0FF8, 5000, {}))
 
     # Address above 4 GiB, and a unified-memory address that wraps past 0xFFFF

@@ -189,7 +189,9 @@ class Session:
         op = words[0] & 0xF
         if op == fm.OP_VECTOR:
             vec = fnp_vector.Vector(words, self.model.resolve)
-            self.model.umem.unknown[vec.written_words() % fm.UMEM_WORDS] = True
+            written = vec.written_words() % fm.UMEM_WORDS
+            self.model.umem.unknown[written] = True
+            self.model.umem.touched[written] = True
             return
         decoded = fm.Contract(words) if op == fm.OP_CONTRACT else fm.Dma(words)
         for space, base, length in decoded.writes:
@@ -199,6 +201,7 @@ class Session:
             elif space == fm.SPACE_UMEM:
                 words_range = (base + np.arange(length)) % fm.UMEM_WORDS
                 self.model.umem.unknown[words_range] = True
+                self.model.umem.touched[words_range] = True
             elif space == fm.SPACE_ACC:
                 rows = np.arange(base // 32, (base + length + 31) // 32) % fm.ACC_ROWS
                 self.model.acc_unknown[rows] = True

@@ -13,7 +13,14 @@ LANES_LOG2 = LANES.bit_length() - 1
 ACC_ROWS = 512
 ACC_BANKS = LANES // 8
 UMEM_WORDS = 1 << 16
+UMEM_BANK_WORDS = 2048
 LOOP_LEVELS = 6
+
+# Engines of the build that a case is generated for (gen_case.py --engines). The model
+# still computes the full build. A smaller build drops the upper address bits of its
+# unified memory and has fewer lanes, so check_build refuses a case that would mean
+# something else there.
+BUILD_ENGINES = NUM_ENGINES
 
 # Opcodes
 OP_NOP = 0
@@ -333,13 +340,16 @@ class Umem:
     def __init__(self):
         self.data = np.zeros((UMEM_WORDS, 16), dtype=np.uint8)
         self.unknown = np.ones((UMEM_WORDS, 16), dtype=bool)
+        self.touched = np.zeros(UMEM_WORDS, dtype=bool)
 
     def words(self, addresses):
         addresses = np.asarray(addresses) % UMEM_WORDS
+        self.touched[addresses] = True
         return self.data[addresses], self.unknown[addresses]
 
     def write_word(self, address, data, unknown=None):
         address %= UMEM_WORDS
+        self.touched[address] = True
         self.data[address] = data
         self.unknown[address] = False if unknown is None else unknown
 
@@ -899,6 +909,8 @@ class Model:
         return (fn.bf16_bits_to_f32(values[source]), present[source], unknown[source], words_used)
 
     def run_contract(self, index, c):
+        if BUILD_ENGINES < NUM_ENGINES:
+            self.check_lanes(index, c)
         mode = c.mode
         touched_reads, acc_cells, drain_words = [], [], []
         log = {"index": index, "updates": 0, "nan": False, "steps": 0, "compute_steps": 0,
@@ -1004,6 +1016,36 @@ class Model:
         if drain_words and not within(drain_words, SPACE_UMEM, c.writes):
             raise CaseError("command %d drains outside its regions" % index)
         self.contract_log.append(log)
+
+    # Smaller builds
+
+    def check_lanes(self, index, c):
+        """A contraction that a build of BUILD_ENGINES computes as the full one does.
+
+        Blocks of one row keep their lanes in every build, and routes with offsets and
+        groups below the build's lanes pick the same lanes, so we take only those.
+        """
+        lanes = 4 * BUILD_ENGINES
+        if (c.a_rows_log2 or c.b_rows_log2 or c.a_transpose or c.b_transpose or c.g
+                or c.segments_log2 or c.pair or max(c.a_pattern, c.b_pattern) > COL_MCAST
+                or max(1 << c.a_group, 1 << c.b_group) > lanes):
+            raise CaseError("command %d has blocks or routes of the full build only" % index)
+        for step in self.steps(c):
+            if (max(step["a_off"], step["b_off"]) >= lanes
+                    or max(step["a_cols"], step["b_cols"]) > lanes
+                    or 8 * step["lane_off"] + step["out"] > lanes):
+                raise CaseError("command %d needs more than %d lanes" % (index, lanes))
+
+    def check_build(self):
+        """Refuse a case whose unified-memory words meet once the addresses above the
+        memory of BUILD_ENGINES alias onto it."""
+        size = BUILD_ENGINES * UMEM_BANK_WORDS
+        used = np.flatnonzero(self.umem.touched)
+        _, first, counts = np.unique(used % size, return_index=True, return_counts=True)
+        if (counts > 1).any():
+            word = used[first[counts > 1][0]]
+            raise CaseError("word %04x meets another word of the case in a build of %d words"
+                            % (word, size))
 
     def update(self, index, c, step, row, drain_addr, vector, present, log):
         out = step["out"]

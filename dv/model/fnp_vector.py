@@ -205,6 +205,7 @@ def store(umem, operand, rows, data):
     addresses = operand.row_addresses(rows).reshape(-1) % fm.UMEM_WORDS
     umem.data[addresses] = padded.reshape(-1, 16)
     umem.unknown[addresses] = False
+    umem.touched[addresses] = True
 
 
 # Arithmetic on FP32 bit arrays

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Write the images of one top-level test case: gen_case.py <case> <folder> [--seed N].
+"""Write the images of one top-level test case: gen_case.py <case> <folder> [--seed N] [--engines N].
 
 The files follow the shared test-case image format (dram_init.txt, dram_expect.txt,
 apb.txt, meta.txt), with these additions for the performance cases (perf_*):
@@ -16,6 +16,7 @@ import argparse
 import sys
 
 import cases
+import fnp_model as fm
 import perf_cases  # noqa: F401, registers the perf_ cases
 import preload_cases  # noqa: F401, registers the preload_ cases and their aborts
 import tiling_cases  # noqa: F401, registers the tiling_ cases
@@ -29,6 +30,8 @@ def main():
     parser.add_argument("case", nargs="?")
     parser.add_argument("folder", nargs="?")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--engines", type=int, default=fm.NUM_ENGINES,
+                        help="NUM_ENGINES of the build the case is for")
     parser.add_argument("--list", action="store_true", help="print the case names")
     args = parser.parse_args()
     if args.list:
@@ -37,7 +40,11 @@ def main():
         return 0
     if args.case not in cases.CASES or not args.folder:
         parser.error("expected a case name and a folder, see --list")
+    if args.engines not in (2, 4, 8, 16, 32):
+        parser.error("NUM_ENGINES is a power of two from 2 to 32")
+    fm.BUILD_ENGINES = args.engines
     session = cases.CASES[args.case](args.seed)
+    session.model.check_build()
     session.write_files(args.folder)
     return 0
 

@@ -105,6 +105,30 @@ def check_cases():
             build(1)
 
 
+def refused(build):
+    try:
+        build()
+    except fm.CaseError:
+        return True
+    return False
+
+
+def check_small_build():
+    """A four-engine build refuses words that alias and contractions of more lanes."""
+    fm.BUILD_ENGINES = 4
+    try:
+        for name, wanted in (("contract_os", True), ("vector_ops", False),
+                             ("vector_order", False)):
+            if refused(lambda: cases.CASES[name](1).model.check_build()) != wanted:
+                raise AssertionError("%s in a four-engine build" % name)
+        model = fm.Model()
+        model.umem.words(np.array([0x0010, 0x0011, 0x2011]))
+        if not refused(model.check_build):
+            raise AssertionError("words 8,192 apart do not meet")
+    finally:
+        fm.BUILD_ENGINES = fm.NUM_ENGINES
+
+
 def check_slow_path():
     """One contraction recomputed lane by lane through SoftFloat."""
     session = cases.CASES["contract_reduce"](2)
@@ -662,6 +686,7 @@ def main():
         ("PAIR against ACC_REDUCE on the same two updates", check_pair),
         ("every tiling legality rule", check_tiling_legality),
         ("every fast case builds", check_cases),
+        ("four-engine cases that alias or need more lanes refused", check_small_build),
     ]
     for title, step in steps:
         step()

@@ -50,6 +50,11 @@ def bf16_array(values):
     return fn.bf16_from_float(values)
 
 
+def small_build():
+    """A case for a build with fewer engines, whose memory and lanes are smaller."""
+    return fm.BUILD_ENGINES < fm.NUM_ENGINES
+
+
 class Tensor:
     """An operand's place in the unified memory."""
 
@@ -290,7 +295,8 @@ def vector_ops(seed):
     s = Session("vector_ops", seed)
     lay = fp.Layout(s, 0x0100_0000)
     rng = s.rng
-    arena = Arena(s, 0x1000, 0x3000)
+    # The arena ends below 0x1F80, where the top arena lands in a four-engine build
+    arena = Arena(s, 0x0800, 0x1780)
     build = OpsBuilder(s, arena)
 
     for op in range(fv.QUANT):
@@ -599,15 +605,28 @@ def vector_order(seed):
     lay = fp.Layout(s, 0x0100_0000)
     rng = s.rng
     M, K, N, J = 12, 24, 20, 16
+    a_layout = "mk"
+    if small_build():
+        # Sixteen lanes take M-last A operands of at most 16 rows and 16 output columns
+        M, K, N, J = 12, 16, 16, 16
+        a_layout = "km"
 
-    a, load_a = lay.matrix(fp.random_bf16(rng, (M, K)), alloc_rows=32)
+    def a_operand(rows, cols, alloc_rows):
+        """An A of rows x cols, stored as a_layout says."""
+        shape = (rows, cols) if a_layout == "mk" else (cols, rows)
+        return lay.matrix(fp.random_bf16(rng, shape), alloc_rows=alloc_rows)
+
+    def a_float(matrix):
+        return matrix.as_float() if a_layout == "mk" else matrix.as_float().T
+
+    a, load_a = a_operand(M, K, 32)
     w, load_w = lay.matrix(fp.random_bf16(rng, (K, N)), alloc_rows=48)
     c, load_c = lay.output(16, N, True)
-    plan = fp.plan_os(a, "mk", w, "kn", c, row0=0, fp32=True)
-    p_mat, load_p = lay.matrix(fp.random_bf16(rng, (K, J)), alloc_rows=48)
+    plan = fp.plan_os(a, a_layout, w, "kn", c, row0=0, fp32=True)
+    p_mat, load_p = a_operand(K, J, 48)
     q_mat, load_q = lay.matrix(fp.random_bf16(rng, (J, N)), alloc_rows=32)
     g_mat, load_g = lay.output(32, N, True)
-    grad_plan = fp.plan_os(p_mat, "mk", q_mat, "kn", g_mat, row0=64, fp32=True)
+    grad_plan = fp.plan_os(p_mat, a_layout, q_mat, "kn", g_mat, row0=64, fp32=True)
 
     arena = Arena(s, 0x8000, 0x2000)
     momentum = arena.tensor(K, N, FP32, extra=1, values=np.zeros((K, N), np.uint32))
@@ -643,8 +662,8 @@ def vector_order(seed):
     s.run(loads + work)
 
     # The second contraction must see the updated weights
-    grad_plan.expected = p_mat.as_float() @ q_mat.as_float()
-    plan.expected = a.as_float() @ weights.as_float(s.model)
+    grad_plan.expected = a_float(p_mat) @ q_mat.as_float()
+    plan.expected = a_float(a) @ weights.as_float(s.model)
     s.errors = [grad_plan.check(s.model), plan.check(s.model)]
     return finish_nan(s)
 
@@ -816,19 +835,21 @@ def vector_nan(seed):
 
 
 LONG_ROWS, LONG_COLS = 64, 1024
+# The long VECTOR of a build with fewer engines, whose unified memory of 8,192 words or
+# less cannot hold 64 rows. 20 rows still take 2,560 port accesses.
+SMALL_LONG_ROWS = 20
 
 
-def long_vector(s, arena):
-    """An FMA of 8,192 port accesses: broadcast FP32 rows, INT8 rows and a BF16 output."""
+def long_vector(s, arena, rows=LONG_ROWS):
+    """An FMA of 128 port accesses a row: broadcast FP32 rows, INT8 rows and a BF16 output."""
     rng = s.rng
     row_x = arena.tensor(1, LONG_COLS, FP32, values=random_values(rng, FP32, (1, LONG_COLS)))
     row_u = arena.tensor(1, LONG_COLS, FP32, values=random_values(rng, FP32, (1, LONG_COLS)))
-    y = arena.tensor(LONG_ROWS, LONG_COLS, INT8,
-                     values=random_values(rng, INT8, (LONG_ROWS, LONG_COLS)))
-    z = arena.tensor(LONG_ROWS, LONG_COLS, BF16)
-    x = Tensor(row_x.base, 0, LONG_ROWS, LONG_COLS, FP32)
-    u = Tensor(row_u.base, 0, LONG_ROWS, LONG_COLS, FP32)
-    return vec(fv.FMA, LONG_ROWS, LONG_COLS, x=x, y=y, u=u, z=z), y
+    y = arena.tensor(rows, LONG_COLS, INT8, values=random_values(rng, INT8, (rows, LONG_COLS)))
+    z = arena.tensor(rows, LONG_COLS, BF16)
+    x = Tensor(row_x.base, 0, rows, LONG_COLS, FP32)
+    u = Tensor(row_u.base, 0, rows, LONG_COLS, FP32)
+    return vec(fv.FMA, rows, LONG_COLS, x=x, y=y, u=u, z=z), y
 
 
 def outcomes(s, words):
@@ -856,18 +877,20 @@ def either_in_store(s, arena, cut):
 def vector_abort(seed):
     """Abort in the middle of a long VECTOR with DMA traffic: nothing lands after it."""
     s = Session("vector_abort", seed)
-    lay = fp.Layout(s, 0x0100_0000)
+    rows = SMALL_LONG_ROWS if small_build() else LONG_ROWS
+    # In a smaller build the arena aliases onto word 0, so the copy goes above it
+    lay = fp.Layout(s, 0x0100_0000, umem_base=0x1400 if small_build() else 0x0400)
     rng = s.rng
     arena = Arena(s, 0x6000, 0x7000)
-    long_words, long_input = long_vector(s, arena)
+    long_words, long_input = long_vector(s, arena, rows)
     small = arena.tensor(4, 40, FP32, values=random_values(rng, FP32, (4, 40)))
     queued = vec(fv.SQRT, 4, 40, x=small, z=arena.like(small, extra=1))
     after_x = arena.tensor(3, 50, BF16, values=random_values(rng, BF16, (3, 50)))
     after_y = arena.tensor(3, 50, FP32, values=random_values(rng, FP32, (3, 50)))
     after = vec(fv.SUB, 3, 50, x=after_x, y=after_y, z=arena.like(after_x, extra=2))
-    overwrite_source = lay.take_dram(LONG_ROWS * LONG_COLS)
-    s.place(overwrite_source, s.random_bytes(LONG_ROWS * LONG_COLS))
-    overwrite = fm.dma_load(overwrite_source, long_input.base, LONG_ROWS * LONG_COLS)
+    overwrite_source = lay.take_dram(rows * LONG_COLS)
+    s.place(overwrite_source, s.random_bytes(rows * LONG_COLS))
+    overwrite = fm.dma_load(overwrite_source, long_input.base, rows * LONG_COLS)
 
     start(s, fm.IRQ_BARRIER | fm.IRQ_ABORT_DONE)
     s.mark("operands")
@@ -882,8 +905,8 @@ def vector_abort(seed):
     s.kick_unfinished(batch)
     for words in (early_load, early_store, long_words):
         s.forget_writes(words)
-    # The store of the copy starts once its load has landed. The VECTOR's 8,192 port
-    # accesses take longer than the timeout, so the abort lands inside the VECTOR.
+    # The store of the copy starts once its load has landed. The VECTOR's port accesses
+    # (8,192, or 2,560 in a smaller build) outlast that, so the abort lands inside it.
     s.abort_when(writes=2, timeout=4000)
     recover_from_abort(s, 2000, nan=None)
 
@@ -902,7 +925,7 @@ def vector_reset(seed):
     lay = fp.Layout(s, 0x0100_0000)
     rng = s.rng
     arena = Arena(s, 0x6000, 0x7000)
-    long_words, _ = long_vector(s, arena)
+    long_words, _ = long_vector(s, arena, SMALL_LONG_ROWS if small_build() else LONG_ROWS)
     a = arena.tensor(5, 70, FP32, values=random_values(rng, FP32, (5, 70)))
     b = arena.tensor(5, 70, BF16, values=random_values(rng, BF16, (5, 70)))
     first = vec(fv.ADD, 5, 70, x=a, y=b, z=arena.like(a, extra=1))
