@@ -233,6 +233,21 @@ def contract_reduce(seed):
 
 
 @case
+def contract_narrow(seed):
+    """OS, WS and IS on blocks of one row with at most 16 lanes a side, which a
+    four-engine build computes as the full one does."""
+    return contraction_case("contract_narrow", seed, [
+        (OS, "km", "kn", 12, 10, 40, 0, False),
+        (OS, "km", "kn", 16, 16, 33, 0, True),
+        (OS, "km", "kn", 3, 5, 7, 0, True),
+        (WS, "mk", "kn", 6, 9, 14, 0, True),
+        (WS, "mk", "kn", 24, 16, 7, 0, False),
+        (IS, "km", "nk", 12, 5, 13, 0, False),
+        (IS, "km", "nk", 16, 16, 16, 0, True),
+    ])
+
+
+@case
 def padding_nan(seed):
     """Every absent lane reads NaN or infinity from the background and must add nothing."""
     return contraction_case("padding_nan", seed, [

@@ -118,7 +118,7 @@ def check_small_build():
     fm.BUILD_ENGINES = 4
     try:
         for name, wanted in (("contract_os", True), ("vector_ops", False),
-                             ("vector_order", False)):
+                             ("vector_order", False), ("contract_narrow", False)):
             if refused(lambda: cases.CASES[name](1).model.check_build()) != wanted:
                 raise AssertionError("%s in a four-engine build" % name)
         model = fm.Model()

@@ -831,6 +831,138 @@ def vector_nan(seed):
     return finish_nan(s)
 
 
+# Whole beats
+
+
+@case
+def vector_beat_copy(seed):
+    """COPY of the FP32 values 1 to 32 in one row, exactly one beat, and a store of the
+    result."""
+    s = Session("vector_beat_copy", seed)
+    lay = fp.Layout(s, 0x0100_0000)
+    values = np.arange(1, 33, dtype=np.float32)
+    source = lay.take_dram(128)
+    s.place(source, values.view(np.uint8))
+    target = lay.take_dram(256) + 64
+    prefill(s, target, 128)
+    x = Tensor(0x100, 8, 1, 32, FP32)
+    z = Tensor(0x200, 8, 1, 32, FP32)
+    start(s)
+    s.mark("COPY of one FP32 row of 32 columns")
+    s.run([fm.dma_load(source, x.base, 128), vec(fv.COPY, 1, 32, x=x, z=z),
+           fm.dma_store(target, z.base, 128)])
+    if not np.array_equal(z.read(s.model), f32_array([values])):
+        raise fm.CaseError("the model's copy differs from its input")
+    return finish(s)
+
+
+# Every operation on rows of two or three beats, the last one short: (operation,
+# columns, formats)
+BEAT_ROWS = 3
+BEAT_COMMANDS = (
+    (fv.COPY, 45, dict(x=FP32, z=INT8)),
+    (fv.ADD, 40, dict(x=BF16, y=INT8, z=FP32)),
+    (fv.SUB, 33, dict(x=FP32, y=BF16, z=BF16)),
+    (fv.MUL, 50, dict(x=FP32, y=FP32, z=FP32)),
+    (fv.FMA, 63, dict(x=BF16, y=FP32, u=INT8, z=FP32)),
+    (fv.MIN, 77, dict(x=FP32, y=BF16, z=BF16)),
+    (fv.MAX, 41, dict(x=BF16, y=BF16, z=INT8)),
+    (fv.SCALE, 57, dict(x=FP32, z=FP32)),
+    (fv.AXPY, 70, dict(x=FP32, y=BF16, z=FP32)),
+    (fv.DIV, 45, dict(x=FP32, y=FP32, z=FP32)),
+    (fv.SQRT, 36, dict(x=BF16, z=FP32)),
+    (fv.QUANT, 77, dict(x=FP32, z=INT8, z2=FP32)),
+    (fv.DEQUANT, 70, dict(x=INT8, y=FP32, z=BF16)),
+    (fv.SGD, 45, dict(x=FP32, y=BF16, u=FP32, z=FP32, z2=FP32)),
+    (fv.ADAMW, 40, dict(x=BF16, y=FP32, u=FP32, v=FP32, z=BF16, z2=FP32, z3=FP32)),
+)
+BEAT_NAN = {FP32: 0xFFC00001, BF16: 0xFFC1}
+
+
+def quant_peaks(rng, rows, cols):
+    """FP32 rows whose largest magnitude in each whole group of 32 lies in columns 24 to
+    31 of the group, and past column 7 of a short last group."""
+    values = (rng.standard_normal((rows, cols)) * 3).astype(np.float32)
+    for r in range(rows):
+        for first in range(0, cols, 32):
+            width = min(32, cols - first)
+            if width == 32:
+                offset = 24 + (r + first // 32) % 8
+            else:
+                offset = 8 + r % (width - 8)
+            peak = np.abs(values[r, first:first + width]).max() * 1.5 + 1.0
+            values[r, first + offset] = peak if (r + first // 32) % 2 else -peak
+    return values.view(np.uint32)
+
+
+def beat_command(s, arena, op, cols, formats):
+    """One VECTOR whose results hold a NaN only in a column at position 8 to 31 of its
+    beat."""
+    rng = s.rng
+    rows = BEAT_ROWS
+    groups = fv.ceil_div(cols, 32)
+    late = [c for c in range(cols) if c % 32 >= 8]
+    nan_row, nan_col = op % rows, late[(11 * op) % len(late)]
+    scale = input_scale(op, formats["z"])
+    tensors = {}
+    for name in fv.OPS[op][1]:
+        fmt = formats[name]
+        if op == fv.QUANT:
+            values = quant_peaks(rng, rows, cols)
+        elif op == fv.DEQUANT and name == "x":
+            # No zero codes, but one, under an infinite scale, gives 0 * inf
+            values = (rng.integers(1, 128, (rows, cols))
+                      * rng.choice((-1, 1), (rows, cols))).astype(np.int8)
+            values[nan_row, nan_col] = 0
+        elif op == fv.DEQUANT:
+            values = random_values(rng, FP32, (rows, groups), 0.05, 0.0)
+            values[nan_row, nan_col // 32] = 0x7F800000
+            tensors[name] = arena.tensor(rows, cols, fmt, elements=groups, values=values)
+            continue
+        else:
+            values = random_values(rng, fmt, (rows, cols), scale, 0.0)
+            if (op == fv.SQRT and name == "x") or name == "v":
+                values = positive(values, fmt)
+        if name == "x" and op != fv.DEQUANT:
+            values[nan_row, nan_col] = BEAT_NAN[fmt]
+        tensors[name] = arena.tensor(rows, cols, fmt, values=values, extra=1)
+    for name in fv.OPS[op][2]:
+        elements = groups if op == fv.QUANT and name == "z2" else cols
+        tensors[name] = arena.tensor(rows, cols, formats[name], elements=elements)
+    p = {fv.ADAMW: B2B_ADAMW_P, fv.SGD: B2B_SGD_P, fv.SCALE: B2B_SCALE_P,
+         fv.AXPY: B2B_SCALE_P}.get(op, 0)
+    return vec(op, rows, cols, p, **tensors)
+
+
+@case
+def vector_beat_ops(seed):
+    """Every operation on rows of more than one beat with a short last beat, each with a
+    NaN at column 8 or above of a beat, and QUANT groups whose largest magnitude lies in
+    columns 24 to 31."""
+    s = Session("vector_beat_ops", seed)
+    lay = fp.Layout(s, 0x0100_0000)
+    arena = Arena(s, 0x0800, 0x1000)
+    commands = [(fv.OPS[op][0], beat_command(s, arena, op, cols, formats))
+                for op, cols, formats in BEAT_COMMANDS]
+    start(s)
+    s.mark("operands and scalars")
+    s.run([arena.load(lay), b2b_params(s.rng)])
+    for number, (name, words) in enumerate(commands):
+        s.mark("%s on rows of more than one beat" % name)
+        s.run([words])
+        if not s.model.vector_log[-1]["nan"]:
+            raise fm.CaseError("%s stores no NaN" % name)
+        if number == 0:
+            s.read("STATUS", fm.STATUS_NAN_SEEN, fm.STATUS_NAN_SEEN)
+        s.read("NAN_INDEX")
+        s.read("IRQ_STATUS", fm.IRQ_NAN, fm.IRQ_NAN)
+        s.write("IRQ_STATUS", fm.IRQ_NAN)
+        s.model.reg["IRQ_STATUS"] &= ~fm.IRQ_NAN
+    s.mark("results")
+    s.run([arena.store(lay)])
+    return finish_nan(s)
+
+
 # Abort and reset in the middle of a VECTOR
 
 
