@@ -19,7 +19,8 @@ TOP_MODEL_CASES := dma_roundtrip contract_os contract_ws contract_is contract_re
                    numerics ordering illegal_after_store illegal_codes dma_errors fetch_error \
                    abort_traffic reset_load prec_busy registers barrier_laps ttlayer_small \
                    ttlayer_mixed ttlayer_r32 vector_ops vector_quant vector_optim vector_order \
-                   vector_illegal vector_nan vector_abort vector_reset
+                   vector_illegal vector_nan vector_abort vector_reset vector_beat_copy \
+                   vector_beat_ops contract_narrow
 # Directed cases of the engine tiling (route patterns, lane reductions, drain
 # segments) at edge sizes, listed in their own file
 -include dv/top/tiling_cases.mk
@@ -67,6 +68,37 @@ endef
 
 $(foreach case,$(TOP_CASES),$(eval $(call top_case_rules,$(case))))
 $(foreach case,$(TOP_VLT_CASES),$(eval $(call top_vlt_case_rules,$(case))))
+
+# The laid-out build, NUM_ENGINES and VPU_LANES from the Makefile's PNR_ENGINES and
+# PNR_VPU_LANES. Its cases are generated for that build, and the model refuses one whose
+# unified-memory words would meet there or whose contractions need more lanes.
+TOP_PNR_PARAMS     = -GNUM_ENGINES=$(PNR_ENGINES) -GVPU_LANES=$(PNR_VPU_LANES)
+TOP_PNR_CASES     := vector_ops vector_quant vector_optim vector_order vector_illegal vector_nan \
+                     vector_abort vector_reset vector_beat_copy vector_beat_ops dma_roundtrip \
+                     contract_narrow
+TOP_VLT_PNR_CASES := vector_beat_copy vector_beat_ops contract_narrow
+
+define top_pnr_case_rules
+TESTS += top_pnr_$(1)
+.PHONY: test-top_pnr_$(1)
+test-top_pnr_$(1): filelists
+	@mkdir -p $$(TOP_BUILD) $$(BUILD)/results
+	@$$(call TOP_RANDOM_STATE_CHECK,top_pnr_$(1))
+	$$(PYTHON) dv/model/gen_case.py $(1) $$(TOP_BUILD)/pnr_$(1) --engines $$(PNR_ENGINES)
+	$$(call sim_test,top_pnr_$(1),$$(TOP_FILES),$$(TOP_TB),$$(TOP_SEED),+case=$$(TOP_BUILD)/pnr_$(1) $$(TOP_PNR_PARAMS) $$(top_random_state))
+endef
+
+define top_vlt_pnr_case_rules
+TESTS += top_vlt_pnr_$(1)
+.PHONY: test-top_vlt_pnr_$(1)
+test-top_vlt_pnr_$(1): filelists
+	@mkdir -p $$(TOP_BUILD)
+	$$(PYTHON) dv/model/gen_case.py $(1) $$(TOP_BUILD)/vlt_pnr_$(1) --engines $$(PNR_ENGINES)
+	$$(call vlt_test,top_vlt_pnr_$(1),$$(TOP_FILES),$$(TOP_TB),$$(TOP_SEED),+case=$$(TOP_BUILD)/vlt_pnr_$(1) $$(TOP_VLT_RUN) $$(TOP_PNR_PARAMS))
+endef
+
+$(foreach case,$(TOP_PNR_CASES),$(eval $(call top_pnr_case_rules,$(case))))
+$(foreach case,$(TOP_VLT_PNR_CASES),$(eval $(call top_vlt_pnr_case_rules,$(case))))
 
 # Performance cases. Each runs like a model case, and then dv/top/perf_check.py
 # compares its METRIC lines with the targets of the requirements and writes
