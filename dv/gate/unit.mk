@@ -3,15 +3,17 @@
 #
 # gate_smoke runs a top-level smoke case on the netlist with the top-level
 # testbench and its checks, from a random start of every flop as in the RTL
-# runs. gate_reset starts the netlist from unknown values, holds reset and
-# checks that every control output is known from then on.
+# runs, and gate_vector does the same with a model case of a VECTOR generated
+# for the netlist's build. gate_reset starts the netlist from unknown values,
+# holds reset and checks that every control output is known from then on.
 
-GATE_BUILD   := $(BUILD)/gate
-GATE_SEED    ?= 1
-GATE_CASE    ?= smoke_dma
-GATE_TESTS   := gate_smoke gate_reset
-GATE_JOBS    ?= 1
-GATE_SOURCES := $(ROOT)/dv/gate/gate.f
+GATE_BUILD       := $(BUILD)/gate
+GATE_SEED        ?= 1
+GATE_CASE        ?= smoke_dma
+GATE_VECTOR_CASE ?= vector_beat_copy
+GATE_TESTS       := gate_smoke gate_vector gate_reset
+GATE_JOBS        ?= 1
+GATE_SOURCES     := $(ROOT)/dv/gate/gate.f
 GATE_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
@@ -42,6 +44,12 @@ test-gate_smoke: gate-list
 	@mkdir -p $(GATE_BUILD) $(BUILD)/results
 	$(PYTHON) $(call top_generator,$(GATE_CASE)) $(GATE_CASE) $(GATE_BUILD)/$(GATE_CASE)
 	$(call sim_test,gate_smoke,$(GATE_BUILD)/gate.f,tb_fnp_top,$(GATE_SEED),+case=$(GATE_BUILD)/$(GATE_CASE) \
+	  -GNUM_ENGINES=$(PNR_ENGINES) -GVPU_LANES=$(PNR_VPU_LANES) $(SIM_GATE_ARGS) $(call sim_register_start,$(GATE_SEED)))
+
+test-gate_vector: gate-list
+	@mkdir -p $(GATE_BUILD) $(BUILD)/results
+	$(PYTHON) dv/model/gen_case.py $(GATE_VECTOR_CASE) $(GATE_BUILD)/$(GATE_VECTOR_CASE) --engines $(PNR_ENGINES)
+	$(call sim_test,gate_vector,$(GATE_BUILD)/gate.f,tb_fnp_top,$(GATE_SEED),+case=$(GATE_BUILD)/$(GATE_VECTOR_CASE) \
 	  -GNUM_ENGINES=$(PNR_ENGINES) -GVPU_LANES=$(PNR_VPU_LANES) $(SIM_GATE_ARGS) $(call sim_register_start,$(GATE_SEED)))
 
 test-gate_reset: gate-list

@@ -104,8 +104,8 @@ a time), `make synth`
 (synthesis of the full-size top in one run, units kept apart), `make pnr`
 (synthesis and layout of the four-engine, four-bank build with eight vector
 lanes, unit by unit, see below), `make pnr-unit-UNIT` (one unit's layout
-again), `make gate` (a smoke test and an X-reset test of that build's
-netlist) and `make eqcheck` (equivalence of the routed netlist with its RTL,
+again), `make gate` (a DMA and a vector smoke test and an X-reset test of
+that build's netlist) and `make eqcheck` (equivalence of the routed netlist with its RTL,
 unit by unit; `make eqcheck-unit-UNIT` proves one unit and `EQ_NETLIST=synth`
 takes the synthesized netlist). The tools behind each target are named in
 `tools/README.rst`.
