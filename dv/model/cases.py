@@ -104,9 +104,9 @@ def dma_roundtrip(seed):
     for address, row, kw in stores:
         commands.append(fm.dma_store(address, 0x0100, row, **kw))
 
-    # 4 KiB crossings and long bursts
-    commands.append(fm.dma_load(big, 0x2000, 5000))
-    commands.append(fm.dma_store(0x0050_0FF8, 0x2000, 5000))
+    # 4 KiB crossings and long bursts, at a word that a four-engine build takes as 0x0400
+    commands.append(fm.dma_load(big, 0x2400, 5000))
+    commands.append(fm.dma_store(0x0050_0FF8, 0x2400, 5000))
     stores.append((0x0050_0FF8, 5000, {}))
 
     # Address above 4 GiB, and a unified-memory address that wraps past 0xFFFF
@@ -229,6 +229,21 @@ def contract_reduce(seed):
         (OS, "mk", "nk", 3, 2, 64, 3, True),
         (OS, "mk", "nk", 16, 4, 9, 4, True),
         (OS, "mk", "nk", 6, 1, 70, 5, True),
+    ])
+
+
+@case
+def contract_narrow(seed):
+    """OS, WS and IS on blocks of one row with at most 16 lanes a side, which a
+    four-engine build computes as the full one does."""
+    return contraction_case("contract_narrow", seed, [
+        (OS, "km", "kn", 12, 10, 40, 0, False),
+        (OS, "km", "kn", 16, 16, 33, 0, True),
+        (OS, "km", "kn", 3, 5, 7, 0, True),
+        (WS, "mk", "kn", 6, 9, 14, 0, True),
+        (WS, "mk", "kn", 24, 16, 7, 0, False),
+        (IS, "km", "nk", 12, 5, 13, 0, False),
+        (IS, "km", "nk", 16, 16, 16, 0, True),
     ])
 
 
