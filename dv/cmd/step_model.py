@@ -446,6 +446,33 @@ def os_tiles(pair):
     return levels, c
 
 
+def overlapping_tiles(lanes):
+    """OS tiles whose accumulation rows overlap those of the tile before.
+
+    A CONTRACT first overwrites rows 100 to 107. Each CONTRACT after it
+    accumulates one tile per step, or per two steps where level 0 reduces in
+    the PEs, with the row moving by 3 or 2 from tile to tile, in one slot or
+    in the next. Every tile drains all lanes in FP32, and the drain address
+    moves with the row.
+    """
+    pitch = lanes // 4
+    program = []
+    overwrite = plain_contract()
+    overwrite.update(mode=0, row=100, a_cols=lanes, b_cols=lanes, out_lanes=lanes)
+    program.append(([level_with(trip=2, row=4, slot=1, a_addr=16, b_addr=16)], overwrite))
+    for row_step, slot_step, inner in ((3, 0, 1), (2, 0, 1), (3, 1, 1), (3, 0, 2), (2, 1, 2)):
+        tiles = level_with(trip=2, row=row_step, slot=slot_step, a_addr=16 * inner,
+                           b_addr=16 * inner, drain=row_step * pitch)
+        nest = [tiles]
+        if inner > 1:
+            nest = [level_with(trip=inner, pe_reduce=1, a_addr=16, b_addr=16), tiles]
+        c = plain_contract()
+        c.update(mode=0, accumulate=1, drain=1, drain_fmt=FMT_FP32, row=100, depth=len(nest),
+                 a_cols=lanes, b_cols=lanes, out_lanes=lanes, drain_pitch=pitch)
+        program.append((nest, c))
+    return program
+
+
 def stationary_program(scenario, mode, pairs):
     """Directed command lists: preload and compute pairs, or a chain of mode changes.
 
@@ -600,6 +627,8 @@ def main():
     parser.add_argument("--stationary", choices=["b2b", "modes", "cross"],
                         help="directed preload and compute sequences")
     parser.add_argument("--pairs", type=int, default=6)
+    parser.add_argument("--overlap", action="store_true",
+                        help="OS tiles whose accumulation rows overlap the tile before")
     args = parser.parse_args()
     if args.fields:
         write_fields(args.out, args.lanes)
@@ -613,8 +642,12 @@ def main():
         level["trip"] = 1
         ring.append(loop_command(number, level))
     gaps = []
+    program = []
     if args.stationary:
         program, gaps = stationary_program(args.stationary, args.mode, args.pairs)
+    if args.overlap:
+        program = overlapping_tiles(args.lanes)
+    if program:
         for nest, c in program:
             for level, lvl in enumerate(nest):
                 levels[level] = lvl
@@ -636,7 +669,7 @@ def main():
         assert not field_error(c, levels, args.lanes)
         expected.append(expand(c, [dict(l) for l in levels], args.lanes, len(expected)))
         ring.append(contract_command(c))
-    for _ in range(0 if args.dense or args.stationary else args.contracts):
+    for _ in range(0 if args.dense or program else args.contracts):
         depth = rng.randint(1, 6)
         # Reload a random choice of levels, keeping the step count bounded
         for level in range(6):

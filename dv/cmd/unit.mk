@@ -16,6 +16,7 @@ CMD_TESTS := $(foreach seed,$(CMD_SEEDS),cmd_steps_$(seed)_sim cmd_steps_late_$(
              cmd_b2b_ws_sim cmd_b2b_is_sim cmd_preload_order_sim cmd_steps_mode_sim \
              cmd_preload_cross_sim cmd_abort_preload_sim \
              cmd_b2b_ws_vlt cmd_steps_mode_vlt \
+             cmd_row_overlap_sim cmd_row_overlap_vlt cmd_row_overlap_small_sim cmd_row_overlap_small_vlt \
              $(addprefix cmd_,$(addsuffix _sim,$(CMD_DIRECTED))) \
              cmd_steps_1_vlt cmd_steps_small_vlt cmd_abort_vlt \
              $(foreach seed,$(CMD_SEEDS),cmd_vector_$(seed)_sim) cmd_vector_order_sim \
@@ -43,6 +44,8 @@ cmd-cases:
 	$(PYTHON) dv/cmd/step_model.py --out $(CMD_BUILD)/b2b_is.txt --stationary b2b --mode 2
 	$(PYTHON) dv/cmd/step_model.py --out $(CMD_BUILD)/modes.txt --stationary modes
 	$(PYTHON) dv/cmd/step_model.py --out $(CMD_BUILD)/cross.txt --stationary cross
+	$(PYTHON) dv/cmd/step_model.py --out $(CMD_BUILD)/overlap.txt --overlap
+	$(PYTHON) dv/cmd/step_model.py --out $(CMD_BUILD)/overlap_small.txt --overlap --lanes 16
 
 define cmd_steps_rules
 test-cmd_steps_$(1)_sim: cmd-cases
@@ -109,6 +112,20 @@ test-cmd_steps_mode_sim: cmd-cases
 
 test-cmd_steps_mode_vlt: cmd-cases
 	$(call vlt_test,cmd_steps_mode_vlt,$(CMD_TB),tb_fnp_cmd,6,+test=steps +steady +cases=$(CMD_BUILD)/modes.txt)
+
+# OS tiles that update rows of the tile before, so the issue stage must hold
+# each tile until the rows it shares are ACC_UPDATE_GAP cycles apart
+test-cmd_row_overlap_sim: cmd-cases
+	$(call sim_test,cmd_row_overlap_sim,$(CMD_TB),tb_fnp_cmd,4,+test=steps +steady +cases=$(CMD_BUILD)/overlap.txt)
+
+test-cmd_row_overlap_vlt: cmd-cases
+	$(call vlt_test,cmd_row_overlap_vlt,$(CMD_TB),tb_fnp_cmd,4,+test=steps +steady +cases=$(CMD_BUILD)/overlap.txt)
+
+test-cmd_row_overlap_small_sim: cmd-cases
+	$(call sim_test,cmd_row_overlap_small_sim,$(CMD_TB),tb_fnp_cmd,5,-GNUM_ENGINES=4 +test=steps +steady +cases=$(CMD_BUILD)/overlap_small.txt)
+
+test-cmd_row_overlap_small_vlt: cmd-cases
+	$(call vlt_test,cmd_row_overlap_small_vlt,$(CMD_TB),tb_fnp_cmd,5,-GNUM_ENGINES=4 +test=steps +steady +cases=$(CMD_BUILD)/overlap_small.txt)
 
 # One directed CONTRACT per field rule, at the full and the layout size
 test-cmd_fields_sim: cmd-cases

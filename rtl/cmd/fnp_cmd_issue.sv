@@ -73,6 +73,11 @@ module fnp_cmd_issue
   localparam int BLOCK_COUNT_W = $clog2(STAGE_DEPTH + 1);
   localparam int WB_COUNT_W = $clog2(WB_ENTRIES + 1);
 
+  // Updates reach the memory one a cycle in issue order, so only the newest
+  // HISTORY of them can come too close to a new one. An OS tile end gives
+  // PE_DIM updates, and we keep the last TILE_ENTRIES of them.
+  localparam int TILE_ENTRIES = (PE_DIM < HISTORY) ? PE_DIM : HISTORY;
+
   // Earliest issue of the first step of a command that starts on idle
   // engines, in cycles after the step enters the queue. Its block request
   // leaves a cycle later, and a plain first block would let it go at
@@ -340,15 +345,15 @@ module fnp_cmd_issue
 
       // Newest updates first, older ones shift down
       if (issue && os_update && !pair_held) begin
-        for (int row = 0; row < PE_DIM; row++) begin
-          history_valid_r[row] <= 1'b1;
-          history_row_r[row]   <= update_row[PE_DIM-1-row];
-          history_time_r[row]  <= update_time[PE_DIM-1-row] - 1'b1;
+        for (int past = 0; past < TILE_ENTRIES; past++) begin
+          history_valid_r[past] <= 1'b1;
+          history_row_r[past]   <= update_row[PE_DIM-1-past];
+          history_time_r[past]  <= update_time[PE_DIM-1-past] - 1'b1;
         end
-        for (int past = PE_DIM; past < HISTORY; past++) begin
-          history_valid_r[past] <= history_valid_r[past-PE_DIM];
-          history_row_r[past]   <= history_row_r[past-PE_DIM];
-          history_time_r[past]  <= count_down(history_time_r[past-PE_DIM]);
+        for (int past = TILE_ENTRIES; past < HISTORY; past++) begin
+          history_valid_r[past] <= history_valid_r[past-TILE_ENTRIES];
+          history_row_r[past]   <= history_row_r[past-TILE_ENTRIES];
+          history_time_r[past]  <= count_down(history_time_r[past-TILE_ENTRIES]);
         end
       end else if (issue && chain_update && !pair_held) begin
         history_valid_r[0] <= 1'b1;
