@@ -26,10 +26,12 @@ module fnp_fifo #(
 );
 
   localparam int PTR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int READ_SLOTS = 2 ** PTR_WIDTH;
   localparam logic [PTR_WIDTH-1:0] LAST_SLOT = PTR_WIDTH'(DEPTH - 1);
   localparam logic [COUNT_WIDTH-1:0] FULL_COUNT = COUNT_WIDTH'(DEPTH);
 
   logic [DEPTH-1:0][WIDTH-1:0] slot_r;
+  logic [READ_SLOTS-1:0][WIDTH-1:0] read_slots;
   logic [PTR_WIDTH-1:0] write_ptr_r;
   logic [PTR_WIDTH-1:0] write_ptr_nxt;
   logic [PTR_WIDTH-1:0] read_ptr_r;
@@ -41,7 +43,7 @@ module fnp_fifo #(
 
   assign o_ready = (count_r != FULL_COUNT);
   assign o_valid = (count_r != '0);
-  assign o_data = slot_r[read_ptr_r];
+  assign o_data = read_slots[read_ptr_r];
   assign o_count = count_r;
 
   assign push = i_valid && o_ready;
@@ -78,6 +80,13 @@ module fnp_fifo #(
       read_ptr_r  <= read_ptr_nxt;
       count_r     <= count_nxt;
     end
+  end
+
+  // Pointer values past the last slot read zero, so that the read mux has a
+  // power-of-two size and no index passes the end of the storage
+  always_comb begin
+    read_slots = '0;
+    read_slots[DEPTH-1:0] = slot_r;
   end
 
   // Storage, not reset. The entries are one packed vector written slot by
