@@ -186,11 +186,20 @@ module tb_fnp_vpu;
     repeat (count) @(posedge clk);
   endtask
 
+  // Resets in mid-command last 1, 4 and 2 cycles in turn, the shortest being
+  // legal too
+  int resets;
+  initial resets = 0;
+
   task automatic reset_dut();
+    int length;
+    length = (resets % 3 == 0) ? 1 : (resets % 3 == 1) ? 4 : 2;
+    resets++;
+    $display("reset: %0d cycles from cycle %0d", length, cycle);
     rst_n <= 1'b0;
     cmd_valid <= 1'b0;
     abort <= 1'b0;
-    wait_cycles(4);
+    wait_cycles(length);
     rst_n <= 1'b1;
   endtask
 
@@ -595,9 +604,16 @@ module tb_fnp_vpu;
     $finish;
   end
 
-  // Port protocol
+  // Port protocol. A reset of one cycle has ended when the properties
+  // sample, so they also wait out the cycle after it.
+  logic started;
+
+  always_ff @(posedge clk) begin
+    started <= rst_n;
+  end
+
   a_request_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
       vp_valid && !vp_ready |=> vp_valid && $stable(
       {vp_write, vp_addr, vp_en, vp_wdata}
   ))

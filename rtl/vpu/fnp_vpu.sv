@@ -558,6 +558,15 @@ module fnp_vpu
 
 `ifndef SYNTHESIS
   // Checks
+  //
+  // A reset of one cycle has ended by the time the properties sample, so the
+  // ones that span cycles also wait out the first cycle after a reset
+  logic started_r;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= i_rst_n;
+  end
+
   a_cmd_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {i_cmd_valid, i_abort, i_vp_ready, i_vp_data_valid, i_vp_done}
@@ -565,14 +574,14 @@ module fnp_vpu
   else $error("fnp_vpu: unknown handshake input");
 
   a_request_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !started_r)
       o_vp_valid && !i_vp_ready |=> o_vp_valid && $stable(
       {o_vp_write, o_vp_addr, o_vp_en, o_vp_data}
   ))
   else $error("fnp_vpu: port request dropped or changed before it was taken");
 
   a_no_request_in_abort :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !started_r)
       i_abort && !(o_vp_valid && !i_vp_ready) |=> !o_vp_valid)
   else $error("fnp_vpu: new port request during abort");
 

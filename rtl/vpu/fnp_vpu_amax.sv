@@ -103,8 +103,17 @@ module fnp_vpu_amax
 
 `ifndef SYNTHESIS
   // Checks
+  //
+  // A reset of one cycle has ended by the time the properties sample, so the
+  // ones that span cycles also wait out the first cycle after a reset
+  logic started_r;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= i_rst_n;
+  end
+
   a_tiny_from_maximum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !started_r)
       fire_r |=> tiny_r == (amax_r != '0 && amax_r < TINY_LIMIT))
   else $error("fnp_vpu_amax: small-group flag differs from the maximum");
 `endif

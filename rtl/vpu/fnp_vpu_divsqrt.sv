@@ -387,16 +387,25 @@ module fnp_vpu_divsqrt
 
 `ifndef SYNTHESIS
   // Checks
+  //
+  // A reset of one cycle has ended by the time the properties sample, so the
+  // ones that span cycles also wait out the first cycle after a reset
+  logic started_r;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= i_rst_n;
+  end
+
   a_valid_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid))
   else $error("fnp_vpu_divsqrt: i_valid unknown");
 
   a_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##LATENCY o_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !started_r) i_valid |-> ##LATENCY o_valid)
   else $error("fnp_vpu_divsqrt: result missing VPU_DIVSQRT_LATENCY cycles after its operands");
 
   a_no_spurious_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_valid |-> ##LATENCY !o_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !started_r) !i_valid |-> ##LATENCY !o_valid)
   else $error("fnp_vpu_divsqrt: result without an operation");
 
   a_result_known :

@@ -590,6 +590,15 @@ module fnp_vpu_fma
 
 `ifndef SYNTHESIS
   // Checks
+  //
+  // A reset of one cycle has ended by the time the properties sample, so the
+  // ones that span cycles also wait out the first cycle after a reset
+  logic started_r;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= i_rst_n;
+  end
+
   localparam int STAGES = 5;
 
   initial begin
@@ -603,15 +612,15 @@ module fnp_vpu_fma
   else $error("fnp_vpu_fma: i_valid unknown");
 
   a_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##VPU_FMA_LATENCY o_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !started_r) i_valid |-> ##VPU_FMA_LATENCY o_valid)
   else $error("fnp_vpu_fma: result missing VPU_FMA_LATENCY cycles after its operands");
 
   a_no_spurious_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_valid |-> ##VPU_FMA_LATENCY !o_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !started_r) !i_valid |-> ##VPU_FMA_LATENCY !o_valid)
   else $error("fnp_vpu_fma: result without an operation");
 
   a_result_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !started_r) i_valid && !$isunknown(
       {i_a, i_b, i_c}
   ) |-> ##VPU_FMA_LATENCY !$isunknown(
       o_result

@@ -396,8 +396,17 @@ module fnp_vpu_load
 
 `ifndef SYNTHESIS
   // Checks
+  //
+  // A reset of one cycle has ended by the time the properties sample, so the
+  // ones that span cycles also wait out the first cycle after a reset
+  logic started_r;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= i_rst_n;
+  end
+
   a_read_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !started_r || i_flush)
       o_read_valid && !i_read_take |=> o_read_valid && $stable(
       o_read_addr
   ))

@@ -103,8 +103,17 @@ module fnp_vpu_port
 
 `ifndef SYNTHESIS
   // Checks
+  //
+  // A reset of one cycle has ended by the time the properties sample, so the
+  // ones that span cycles also wait out the first cycle after a reset
+  logic started_r;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= i_rst_n;
+  end
+
   a_request_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !started_r)
       o_vp_valid && !i_vp_ready |=> o_vp_valid && $stable(
       {o_vp_write, o_vp_addr, o_vp_en, o_vp_data}
   ))
@@ -119,7 +128,8 @@ module fnp_vpu_port
   else $error("fnp_vpu_port: read passed over more than %0d times", READ_TURN);
 
   a_write_after_one_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_take && i_head_valid |=> !read_turn)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !started_r)
+      read_take && i_head_valid |=> !read_turn)
   else $error("fnp_vpu_port: store head passed over by two reads in a row");
 `endif
 

@@ -348,6 +348,15 @@ module fnp_vpu_store
 
 `ifndef SYNTHESIS
   // Checks
+  //
+  // A reset of one cycle has ended by the time the properties sample, so the
+  // ones that span cycles also wait out the first cycle after a reset
+  logic started_r;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= i_rst_n;
+  end
+
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(o_count) <= STORE_SLOTS)
   else $error("fnp_vpu_store: more records than the buffer holds");
@@ -357,7 +366,7 @@ module fnp_vpu_store
   else $error("fnp_vpu_store: record pushed into a full buffer");
 
   a_head_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !started_r || i_flush)
       o_head_valid && !i_head_take |=> o_head_valid && $stable(
       {o_head_addr, o_head_en}
   ))
