@@ -607,24 +607,166 @@ def suite(rng, test, memory, first_tag):
                            small(rng.choice(["COPY", "QUANT", "DIV"])),
                            small("ADD")]
                 batch(members, interrupt=(kind, after))
+    elif test == "lanes":
+        # Columns 8 to 31 of a beat, which reach the lanes only in later passes
+        # when the unit has fewer than 32 lanes
+        fp = {role: FP32 for role in ROLES}
+        add_command("COPY", 1, 32, fmts=fp,
+                    values={"X": [[float_bits(float(value)) for value in range(1, 33)]]})
+        # Every operation in every input format it takes, on rows of three beats
+        # whose last beat has 6 columns
+        for op in OPS:
+            for fmt in input_formats(op):
+                fmts = formats_for(rng, op)
+                for role in INPUTS[op]:
+                    if not (op == "DEQUANT" and role == "Y"):
+                        fmts[role] = fmt
+                kwargs = {"special": 0.05}
+                if op == "ADAMW":
+                    kwargs["params"] = adamw_params(rng)
+                    kwargs["values"] = optimizer_values(rng, op, 3, 70, fmts)
+                if op == "SGD":
+                    kwargs["params"] = [float_bits(1e-4), float_bits(0.9), float_bits(-0.01)] \
+                        + [0] * 5
+                if op == "QUANT":
+                    kwargs["values"] = {"X": quant_values(rng, 3, 70, fmt)}
+                add_command(op, 3, 70, fmts=fmts, **kwargs)
+        # A single NaN in one column of an otherwise NaN-free command
+        for op in OPS:
+            if op == "DEQUANT":
+                continue
+            for column in (8, 15, 20, 31, 37):
+                fmts = formats_for(rng, op)
+                fmts["X"] = rng.choice([BF16, FP32])
+                kwargs = {"values": nan_free_values(rng, op, 40, fmts, column)}
+                if op == "ADAMW":
+                    kwargs["params"] = adamw_params(rng)
+                if op == "SGD":
+                    kwargs["params"] = [float_bits(1e-4), float_bits(0.9), float_bits(-0.01)] \
+                        + [0] * 5
+                add_command(op, 1, 40, fmts=fmts, **kwargs)
+        # QUANT groups whose largest magnitude lies in the last columns of the
+        # group, in the last pass at 8 or 16 lanes, normal and small groups
+        for fmt in (BF16, FP32):
+            for first, last in ((24, 31), (16, 31), (8, 15)):
+                for cols in (64, 45):
+                    rows = 2
+                    values = [quant_peak_row(rng, cols, first, last, small, fmt)
+                              for small in (False, rng.random() < 0.5)[:rows]]
+                    add_command("QUANT", rows, cols, fmts={"X": fmt, "Z": INT8, "Z2": FP32},
+                                values={"X": values})
+        # The scale of a QUANT whose last beat is short, right behind an SGD
+        # whose second output is gathered over the passes
+        sgd_params = [float_bits(1e-4), float_bits(0.9), float_bits(-0.01)] + [0] * 5
+        for cols, rows, nan_column in ((8, 1, 5), (70, 2, 66), (20, 1, 3), (20, 1, None)):
+            fmts = formats_for(rng, "SGD")
+            members = [add_command("SGD", rows, 40, fmts=fmts, params=sgd_params,
+                                   values=optimizer_values(rng, "SGD", rows, 40, fmts))]
+            fmt = rng.choice([BF16, FP32])
+            values = [quant_peak_row(rng, cols, 0, 31, False, fmt) for _ in range(rows)]
+            if nan_column is not None:
+                values[-1][nan_column] = NAN16 if fmt == BF16 else NAN32
+            members.append(add_command("QUANT", rows, cols, fmts={"X": fmt, "Z": INT8, "Z2": FP32},
+                                       values={"X": values}))
+            members[0].batch = (len(members), False, None)
+    elif test == "alternate":
+        # Measured batches whose operations alternate, so that every command
+        # waits for the program of the one before it to clear the lanes
+        fp = {role: FP32 for role in ROLES}
+        qfmts = {"X": BF16, "Z": INT8, "Z2": FP32}
+        for first, second, rows in (("QUANT", "ADAMW", 1), ("ADAMW", "SGD", 1),
+                                    ("QUANT", "ADAMW", 4)):
+            members = []
+            for index in range(8):
+                op = first if index % 2 == 0 else second
+                kwargs = {}
+                if op == "ADAMW":
+                    kwargs["params"] = adamw_params(rng)
+                    kwargs["values"] = optimizer_values(rng, op, rows, 32, fp)
+                if op == "SGD":
+                    kwargs["params"] = [float_bits(1e-4), float_bits(0.9), float_bits(-0.01)] \
+                        + [0] * 5
+                    kwargs["values"] = optimizer_values(rng, op, rows, 32, fp)
+                if op == "QUANT":
+                    kwargs["values"] = {"X": quant_values(rng, rows, 32, BF16)}
+                members.append(add_command(op, rows, 32, fmts=qfmts if op == "QUANT" else fp,
+                                           **kwargs))
+            members[0].batch = (len(members), True, None)
     else:
         raise SystemExit(f"unknown test {test}")
     return commands
 
 
-SUITES = ["ops", "random", "formats", "inplace", "quant", "nan", "abort", "reset", "perf", "b2b"]
+def input_formats(op):
+    if op == "DEQUANT":
+        return [INT8]
+    if op in ("QUANT", "SGD", "ADAMW"):
+        return [BF16, FP32]
+    return [BF16, FP32, INT8]
+
+
+def nan_free_values(rng, op, cols, fmts, column):
+    """Inputs of one row that give no NaN anywhere, then a NaN in X at column."""
+    if op == "ADAMW":
+        values = {role: rows[0] for role, rows in optimizer_values(rng, op, 1, cols, fmts).items()}
+    else:
+        values = {}
+        for role in INPUTS[op]:
+            row = []
+            for _ in range(cols):
+                # Magnitudes in [0.5, 2), positive for SQRT, so that no operation
+                # overflows or meets an invalid case
+                sign = 0 if op == "SQRT" else rng.getrandbits(1) << 31
+                bits = sign | (rng.choice([126, 127]) << 23) | rng.getrandbits(23)
+                if fmts[role] == BF16:
+                    bits >>= 16
+                elif fmts[role] == INT8:
+                    bits = rng.randrange(1, 128)
+                row.append(bits)
+            values[role] = row
+    values["X"][column] = NAN16 if fmts["X"] == BF16 else NAN32
+    return {role: [row] for role, row in values.items()}
+
+
+def quant_peak_row(rng, cols, first, last, small, fmt):
+    """One QUANT row whose groups each have their largest magnitude in columns
+    first to last of the group (or in the group's last column, if it is shorter)."""
+    row = []
+    for start in range(0, cols, 32):
+        width = min(32, cols - start)
+        peak = rng.randrange(min(first, width - 1), min(last, width - 1) + 1)
+        for index in range(width):
+            sign = rng.getrandbits(1) << 31
+            if small:
+                exponent = 6 if index == peak else rng.randrange(1, 6)
+                mantissa = 0x7F0000 if index == peak else rng.getrandbits(23)
+            else:
+                exponent = 133 if index == peak else rng.randrange(118, 132)
+                mantissa = 0x400000 if index == peak else rng.getrandbits(23)
+            row.append(sign | (exponent << 23) | mantissa)
+    if fmt == BF16:
+        row = [bits >> 16 for bits in row]
+    return row
+
+
+SUITES = ["ops", "random", "formats", "inplace", "quant", "nan", "abort", "reset", "perf", "b2b",
+          "lanes"]
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--test", required=True, help="a suite, or all of them in turn")
+    parser.add_argument("--test", required=True,
+                        help="suites separated by commas, all standing for every suite but alternate")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     rng = random.Random(f"{args.test}:{args.seed}")
     memory = Memory(rng)
     commands = []
-    for test in SUITES if args.test == "all" else [args.test]:
+    tests = []
+    for name in args.test.split(","):
+        tests += SUITES if name == "all" else [name]
+    for test in tests:
         commands += suite(rng, test, memory, len(commands))
     lines = []
     for command in commands:

@@ -1,8 +1,11 @@
 // Runs generated VECTOR commands through fnp_vpu against a behavioral vector
 // port of the unified memory and checks every written word, NaN report,
 // abort and reset
-module tb_fnp_vpu;
+module tb_fnp_vpu
   import fnp_pkg::*;
+#(
+    parameter int LANES = VPU_LANES_MAX
+);
 
   localparam int MEM_WORDS = 1 << UMEM_ADDR_W;
   localparam longint QUIET_LIMIT = 2000;
@@ -29,7 +32,9 @@ module tb_fnp_vpu;
   logic abort;
   logic quiet;
 
-  fnp_vpu u_dut (
+  fnp_vpu #(
+      .LANES(LANES)
+  ) u_dut (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
       .i_cmd_valid    (cmd_valid),
@@ -203,6 +208,43 @@ module tb_fnp_vpu;
     rst_n <= 1'b1;
   endtask
 
+  // The lanes take a beat in 32 / LANES passes, each pass the lane units'
+  // own initiation interval, so a command at fewer lanes may be bound by its
+  // lanes rather than by the port
+  function automatic int lane_bound(input int op, input int rows, input int cols);
+    int per_pass;
+    case (vec_op_e'(op))
+      VOP_QUANT: per_pass = 2;
+      VOP_SGD:   per_pass = 3;
+      VOP_ADAMW: per_pass = 7;
+      default:   per_pass = 1;
+    endcase
+    return (LANES >= VPU_LANES_MAX) ? 0
+        : rows * ((cols + 31) / 32) * (VPU_LANES_MAX / LANES) * per_pass;
+  endfunction
+
+  // With fewer lanes, a command whose operation differs from the one before
+  // it may wait for that one's program to clear the lanes, the program
+  // lengths of the interface specification
+  function automatic int program_length(input vec_op_e op);
+    int length;
+    case (op)
+      VOP_MIN, VOP_MAX: length = (LANES == 16) ? 5 : 7;
+      VOP_SGD: length = (LANES == 16) ? 27 : 33;
+      VOP_DIV, VOP_SQRT: length = (LANES == 16) ? 34 : 36;
+      VOP_QUANT: length = (LANES == 16) ? 45 : 49;
+      VOP_ADAMW: length = (LANES == 16) ? 113 : 127;
+      default: length = (LANES == 16) ? 11 : 13;
+    endcase
+    return (LANES >= VPU_LANES_MAX) ? 0 : length;
+  endfunction
+
+  function automatic int bound_count(input vpu_cmd_t command, input int accesses);
+    int lanes;
+    lanes = lane_bound(int'(command.op), int'(command.rows), int'(command.cols));
+    return (lanes > accesses) ? lanes : accesses;
+  endfunction
+
   // Abort, wait for quiet and release. At most the one write that the port
   // held when abort rose may be taken while abort is high.
   task automatic abort_until_quiet(output longint quiet_cycles);
@@ -343,7 +385,10 @@ module tb_fnp_vpu;
     batch_words.delete();
     foreach (members[index]) begin
       batch_tags.push_back(members[index].command.tag);
-      sum += members[index].accesses;
+      sum += bound_count(members[index].command, members[index].accesses);
+      if (index > 0 && members[index].command.op != members[index-1].command.op) begin
+        sum += program_length(members[index-1].command.op);
+      end
       foreach (members[index].words[addr]) batch_words[addr] = members[index].words[addr];
     end
     sent = 0;
@@ -422,7 +467,7 @@ module tb_fnp_vpu;
       longint bound;
       taken = finish_cycle - first_taken;
       bound = (longint'(sum) * 105 + 99) / 100 + 200;
-      $display("perf: batch of %0d commands, %0d cycles for %0d port accesses, bound %0d",
+      $display("perf: batch of %0d commands, %0d cycles for a bound count of %0d, bound %0d",
                members.size(), taken, sum, bound);
       if (taken > bound) begin
         $error("batch took %0d cycles, bound %0d", taken, bound);
@@ -562,11 +607,13 @@ module tb_fnp_vpu;
         latency_max = latency_setting;
         if (perf_flag != 0) begin
           longint overhead;
-          overhead = taken - longint'(accesses);
-          $display("perf: op %0d %0d x %0d, %0d cycles for %0d port accesses, overhead %0d", op,
-                   rows, cols, taken, accesses, overhead);
+          int count;
+          count = bound_count(command, accesses);
+          overhead = taken - longint'(count);
+          $display("perf: op %0d %0d x %0d, %0d cycles for a bound count of %0d, overhead %0d", op,
+                   rows, cols, taken, count, overhead);
           if (overhead > longint'(max_overhead)) begin
-            $error("op %0d took %0d cycles over its port-bound count, limit %0d", op, overhead,
+            $error("op %0d took %0d cycles over its bound count, limit %0d", op, overhead,
                    max_overhead);
             errors++;
           end

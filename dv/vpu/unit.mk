@@ -1,6 +1,7 @@
 # fnp_vpu: every operation and format, in-place outputs, quantization corners,
 # NaN reports, abort and reset in mid-command, and the cycle count of ADAMW and
-# QUANT against their port-bound counts
+# QUANT against their bound counts, at 32 lanes and at the 8 and 16 lanes
+# whose beats take several passes
 
 VPU_BUILD := $(BUILD)/vpu
 VPU_SEED  := 1
@@ -16,17 +17,27 @@ VPU_SLOW_ARGS := +stall=75 +lat_min=6 +lat_max=40 +max_overhead=150 +max_growth=
 # build runs without optimization, which the short run does not miss
 VPU_VLT_BUILD_ARGS := -CFLAGS -O0
 
-TESTS += vpu_sim vpu_slow_sim vpu_vlt
+TESTS += vpu_sim vpu_slow_sim vpu_vlt vpu_l8_sim vpu_l16_sim vpu_l8_vlt vpu_l16_vlt vpu_alt_sim
 
 # Port, command and load-side proofs of the vector unit (dv/vpu/formal)
 FORMAL += vpu_port vpu_load
 
-.PHONY: vpu-cases test-vpu_sim test-vpu_slow_sim test-vpu_vlt
+.PHONY: vpu-cases vpu-lane-cases vpu-alt-cases test-vpu_sim test-vpu_slow_sim test-vpu_vlt \
+  test-vpu_l8_sim test-vpu_l16_sim test-vpu_l8_vlt test-vpu_l16_vlt test-vpu_alt_sim
 
-# Expected images come from the generator, written afresh on every run
+# Expected images come from the generator, written afresh on every run. The
+# batches of alternating operations run apart at 32 lanes.
 vpu-cases:
 	@mkdir -p $(VPU_BUILD)
 	$(PYTHON) $(VPU_GEN) --test all --seed $(VPU_SEED) --out $(VPU_BUILD)/cases_all.txt
+
+vpu-lane-cases:
+	@mkdir -p $(VPU_BUILD)
+	$(PYTHON) $(VPU_GEN) --test all,alternate --seed $(VPU_SEED) --out $(VPU_BUILD)/cases_lanes.txt
+
+vpu-alt-cases:
+	@mkdir -p $(VPU_BUILD)
+	$(PYTHON) $(VPU_GEN) --test alternate --seed $(VPU_SEED) --out $(VPU_BUILD)/cases_alt.txt
 
 # Registers start from random two-state values, as in Verilator
 test-vpu_sim: vpu-cases
@@ -40,3 +51,24 @@ test-vpu_slow_sim: vpu-cases
 test-vpu_vlt: vpu-cases
 	$(call vlt_test,vpu_vlt,$(VPU_TB_F),tb_fnp_vpu,$(VPU_SEED),+cases=$(VPU_BUILD)/cases_all.txt \
 	  $(VPU_ARGS) $(VPU_VLT_BUILD_ARGS))
+
+# 8 and 16 lanes, the layout build's 8 among them
+test-vpu_l8_sim: vpu-lane-cases
+	$(call sim_test,vpu_l8_sim,$(VPU_TB_F),tb_fnp_vpu,$(VPU_SEED),-GLANES=8 \
+	  +cases=$(VPU_BUILD)/cases_lanes.txt $(VPU_ARGS) $(call sim_random_state,$(VPU_SEED),fnp_vpu))
+
+test-vpu_l16_sim: vpu-lane-cases
+	$(call sim_test,vpu_l16_sim,$(VPU_TB_F),tb_fnp_vpu,$(VPU_SEED),-GLANES=16 \
+	  +cases=$(VPU_BUILD)/cases_lanes.txt $(VPU_ARGS) $(call sim_random_state,$(VPU_SEED),fnp_vpu))
+
+test-vpu_l8_vlt: vpu-lane-cases
+	$(call vlt_test,vpu_l8_vlt,$(VPU_TB_F),tb_fnp_vpu,$(VPU_SEED),-GLANES=8 \
+	  +cases=$(VPU_BUILD)/cases_lanes.txt $(VPU_ARGS) $(VPU_VLT_BUILD_ARGS))
+
+test-vpu_l16_vlt: vpu-lane-cases
+	$(call vlt_test,vpu_l16_vlt,$(VPU_TB_F),tb_fnp_vpu,$(VPU_SEED),-GLANES=16 \
+	  +cases=$(VPU_BUILD)/cases_lanes.txt $(VPU_ARGS) $(VPU_VLT_BUILD_ARGS))
+
+test-vpu_alt_sim: vpu-alt-cases
+	$(call sim_test,vpu_alt_sim,$(VPU_TB_F),tb_fnp_vpu,$(VPU_SEED),+cases=$(VPU_BUILD)/cases_alt.txt \
+	  $(VPU_ARGS) $(call sim_random_state,$(VPU_SEED),fnp_vpu))

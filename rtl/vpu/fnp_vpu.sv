@@ -1,15 +1,16 @@
-// Vector unit: up to eight VECTOR commands on 32 FP32 lanes
+// Vector unit: up to eight VECTOR commands on LANES FP32 lanes
 //
 // Each command takes a context that holds its scalars, formats and output
 // walkers until it reports done. The load side walks one command at a time in
 // beats of up to 32 columns, the schedule lets each loaded beat into the lanes
 // once its program's resources are free and fires the actions as the beat
-// moves down its token pipeline, and the store side packs and writes the
-// output beats. The port takes a write whenever the store buffer has one and
+// moves down its token pipeline, in 32 / LANES passes, and the store side
+// gathers, packs and writes the output beats. The port takes a write whenever the store buffer has one and
 // a read otherwise. Abort drops everything except the count of accesses the
 // port still owes.
 module fnp_vpu
   import fnp_pkg::*;
+  import fnp_vpu_program_pkg::PASS_W;
 #(
     parameter int LANES = VPU_LANES_MAX
 ) (
@@ -42,6 +43,7 @@ module fnp_vpu
     output logic o_idle
 );
 
+  localparam int PASSES = VPU_LANES_MAX / LANES;
   localparam int SLOT_W = $clog2(VPU_SLOTS);
   localparam int STORE_COUNT_W = $clog2(VPU_STORE_SLOTS + 1);
   localparam int BEAT_W = UMEM_WORD_W * VPU_PORT_WORDS;
@@ -114,6 +116,7 @@ module fnp_vpu
   logic [VEC_INPUTS-1:0] read_buffer;
   logic [VEC_INPUTS-1:0][SLOT_W-1:0] read_slot;
   vpu_context_t [VEC_INPUTS-1:0] read_context;
+  logic [VEC_INPUTS-1:0][PASS_W-1:0] read_pass;
   prec_e [VEC_INPUTS-1:0] read_fmt;
   logic fma_fire;
   vpu_src_t fma_a;
@@ -138,9 +141,11 @@ module fnp_vpu
   logic [1:0] store_group;
   logic store_scale_push;
   vpu_context_t store_context;
+  logic [PASS_W-1:0] store_pass;
 
   // Datapath
   logic [VEC_INPUTS-1:0][LANES-1:0][FP32_W-1:0] input_lanes;
+  logic [VPU_LANES_MAX-1:0][FP32_W-1:0] beat_x;
   logic [LANES-1:0][VPU_HOLDS-1:0][FP32_W-1:0] holds;
   logic [FP32_W-1:0] amax;
   logic tiny;
@@ -388,14 +393,16 @@ module fnp_vpu
   fnp_vpu_inbuf #(
       .LANES(LANES)
   ) u_inbuf (
-      .i_clk  (i_clk),
-      .i_we   (buffer_we),
-      .i_wslot(buffer_slot),
-      .i_wdata(buffer_data),
-      .i_re   (read_buffer),
-      .i_rslot(read_slot),
-      .i_fmt  (read_fmt),
-      .o_lanes(input_lanes)
+      .i_clk   (i_clk),
+      .i_we    (buffer_we),
+      .i_wslot (buffer_slot),
+      .i_wdata (buffer_data),
+      .i_re    (read_buffer),
+      .i_rslot (read_slot),
+      .i_fmt   (read_fmt),
+      .i_pass  (read_pass),
+      .o_lanes (input_lanes),
+      .o_beat_x(beat_x)
   );
 
   for (genvar operand = 0; operand < VEC_INPUTS; operand++) begin : g_read_fmt
@@ -403,7 +410,9 @@ module fnp_vpu
   end
 
   // Schedule
-  fnp_vpu_sched u_sched (
+  fnp_vpu_sched #(
+      .PASSES(PASSES)
+  ) u_sched (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_flush           (i_abort),
@@ -424,6 +433,7 @@ module fnp_vpu
       .o_read_en         (read_buffer),
       .o_read_slot       (read_slot),
       .o_read_context    (read_context),
+      .o_read_pass       (read_pass),
       .o_fma_fire        (fma_fire),
       .o_fma_a           (fma_a),
       .o_fma_b           (fma_b),
@@ -447,7 +457,8 @@ module fnp_vpu
       .o_store_hold      (store_hold),
       .o_store_group     (store_group),
       .o_store_scale_push(store_scale_push),
-      .o_store_context   (store_context)
+      .o_store_context   (store_context),
+      .o_store_pass      (store_pass)
   );
 
 
@@ -483,14 +494,15 @@ module fnp_vpu
   assign divsqrt_scalar[0] = scalar_value(divsqrt_a.index, divsqrt_params, amax, fma_tiny, tiny);
   assign divsqrt_scalar[1] = scalar_value(divsqrt_b.index, divsqrt_params, amax, fma_tiny, tiny);
 
+  // The group maximum spans the whole beat in every pass
   fnp_vpu_amax #(
-      .LANES(LANES)
+      .LANES(VPU_LANES_MAX)
   ) u_amax (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_fire   (amax_fire),
       .i_cols_m1(amax_cols_m1),
-      .i_lanes  (input_lanes[VOPND_X]),
+      .i_lanes  (beat_x),
       .o_amax   (amax),
       .o_tiny   (tiny)
   );
@@ -543,6 +555,7 @@ module fnp_vpu
       .i_hold         (store_hold),
       .i_group        (store_group),
       .i_scale_push   (store_scale_push),
+      .i_pass         (store_pass),
       .i_holds        (holds),
       .o_count        (store_count),
       .o_push         (store_push),
@@ -556,6 +569,12 @@ module fnp_vpu
       .i_head_take    (head_take)
   );
 
+  // Lane counts other than these would leave columns out or wrap the pass
+  // index, and synthesis sees only this check
+  if (LANES != 8 && LANES != 16 && LANES != 32) begin : g_bad_lanes
+    $error("fnp_vpu: LANES is %0d, and must be 8, 16 or 32", LANES);
+  end
+
 `ifndef SYNTHESIS
   // Checks
   //
@@ -565,6 +584,12 @@ module fnp_vpu
 
   always_ff @(posedge i_clk) begin
     started_r <= i_rst_n;
+  end
+
+  initial begin
+    if (LANES != 8 && LANES != 16 && LANES != 32) begin
+      $fatal(1, "fnp_vpu: LANES is %0d, and must be 8, 16 or 32", LANES);
+    end
   end
 
   a_cmd_known :

@@ -2,7 +2,8 @@
 //
 // Each action of the program looks at the token of its own operation one
 // stage ahead of its own stage (two ahead for its buffer reads, one ahead of
-// its capture), and drives the controls of its unit. A control is zero unless
+// its capture), and drives the controls of its unit. Buffer reads and stores
+// also carry the token's pass. A control is zero unless
 // its action fires, so the schedule ORs the decodes of every operation and
 // registers the result. The reservation table keeps beats of different
 // operations off one unit in one cycle.
@@ -11,15 +12,18 @@ module fnp_vpu_decode
   import fnp_vpu_program_pkg::*;
 #(
     parameter vec_op_e OP = VOP_COPY,
+    parameter int PASSES = 1,
     parameter int STAGES = 64,
     parameter int SLOT_W = $clog2(VPU_SLOTS)
 ) (
-    input vpu_token_t [STAGES-1:0] i_tokens,
+    input vpu_token_t [STAGES-1:0]             i_tokens,
+    input logic       [STAGES-1:0][PASS_W-1:0] i_passes,
 
     // Input buffer reads
     output logic         [VEC_INPUTS-1:0]             o_read_en,
     output logic         [VEC_INPUTS-1:0][SLOT_W-1:0] o_read_slot,
     output vpu_context_t [VEC_INPUTS-1:0]             o_read_context,
+    output logic         [VEC_INPUTS-1:0][PASS_W-1:0] o_read_pass,
 
     // FMA
     output logic         o_fma_fire,
@@ -49,21 +53,31 @@ module fnp_vpu_decode
     output logic [VPU_HOLDS-1:0][2:0] o_hold_unit,
 
     // Stores
-    output logic               o_store_fire,
-    output logic         [2:0] o_store_output,
-    output logic         [3:0] o_store_hold,
-    output logic         [1:0] o_store_group,
-    output logic               o_store_scale_push,
-    output vpu_context_t       o_store_context
+    output logic                      o_store_fire,
+    output logic         [       2:0] o_store_output,
+    output logic         [       3:0] o_store_hold,
+    output logic         [       1:0] o_store_group,
+    output logic                      o_store_scale_push,
+    output vpu_context_t              o_store_context,
+    output logic         [PASS_W-1:0] o_store_pass
 );
 
-  localparam vpu_program_t PROGRAM = build_program(OP);
+  localparam vpu_program_t PROGRAM = build_program(OP, pass_ii(OP, PASSES));
 
   // Token of this operation at a stage, empty elsewhere
   function automatic vpu_token_t token_at(input vpu_token_t [STAGES-1:0] tokens, input int stage);
     vpu_token_t result;
     result = '0;
     if (stage >= 0 && stage < STAGES && tokens[stage].op == OP) result = tokens[stage];
+    return result;
+  endfunction
+
+  function automatic logic [PASS_W-1:0] pass_at(input vpu_token_t [STAGES-1:0] tokens,
+                                                input logic [STAGES-1:0][PASS_W-1:0] passes,
+                                                input int stage);
+    logic [PASS_W-1:0] result;
+    result = '0;
+    if (stage >= 0 && stage < STAGES && tokens[stage].op == OP) result = passes[stage];
     return result;
   endfunction
 
@@ -89,11 +103,13 @@ module fnp_vpu_decode
     o_store_group = '0;
     o_store_scale_push = 1'b0;
     o_store_context = '0;
+    o_store_pass = '0;
     o_hold_we = '0;
     o_hold_unit = '0;
     o_read_en = '0;
     o_read_slot = '0;
     o_read_context = '0;
+    o_read_pass = '0;
     for (int act = 0; act < VPU_ACTIONS; act++) begin
       vpu_action_t step;
       // An action reads only some fields of the tokens it looks at
@@ -140,6 +156,7 @@ module fnp_vpu_decode
             o_store_group = fire_token.group;
             o_store_scale_push = fire_token.scale_push;
             o_store_context = fire_token.command;
+            o_store_pass = pass_at(i_tokens, i_passes, int'(step.stage) - 1);
           end
           default: ;
         endcase
@@ -152,6 +169,7 @@ module fnp_vpu_decode
             o_read_en[operand] = 1'b1;
             o_read_slot[operand] = read_token.slot;
             o_read_context[operand] = read_token.command;
+            o_read_pass[operand] = pass_at(i_tokens, i_passes, int'(step.stage) - 2);
           end
         end
       end

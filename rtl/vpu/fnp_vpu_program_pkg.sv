@@ -17,9 +17,9 @@ package fnp_vpu_program_pkg;
   localparam int FIRST_STAGE = 2;
   localparam int OPS = 16;
   localparam int II_MAX = 8;
-  localparam int PROGRAM_W = $bits(vpu_program_t);
+  localparam int PASSES_MAX = VPU_LANES_MAX / 8;
+  localparam int PASS_W = $clog2(PASSES_MAX);
 
-  typedef logic [OPS-1:0][PROGRAM_W-1:0] program_table_t;
   typedef logic [II_MAX-1:0] residues_t;
 
   // Program construction. These functions run only at elaboration and take
@@ -33,6 +33,18 @@ package fnp_vpu_program_pkg;
       VOP_SGD: return 5;
       VOP_ADAMW: return 7;
       default: return 3;
+    endcase
+  endfunction
+
+  // With fewer than 32 lanes a beat takes several passes, and each pass
+  // runs at the lanes' own rate, the uses of the program's busiest unit
+  function automatic int pass_ii(input vec_op_e op, input int passes);
+    if (passes <= 1) return op_ii(op);
+    case (op)
+      VOP_QUANT: return 2;
+      VOP_SGD:   return 3;
+      VOP_ADAMW: return 7;
+      default:   return 1;
     endcase
   endfunction
 
@@ -114,20 +126,18 @@ package fnp_vpu_program_pkg;
     return result;
   endfunction
 
-  function automatic vpu_program_t build_program(input vec_op_e op);
+  function automatic vpu_program_t build_program(input vec_op_e op, input int ii);
     vpu_program_t steps;
     residues_t fma_used;
     residues_t divsqrt_used;
     residues_t store_used;
     vpu_src_t x, y, u, v, one, neg_zero;
-    int ii;
     int f0, f1, f2, f3, f4, f5, f6, d0, d1, s0, s1, s2, amax;
 
     steps = '0;
     fma_used = '0;
     divsqrt_used = '0;
     store_used = '0;
-    ii = op_ii(vec_op_e'(op));
     x = src(VSRC_INPUT, VOPND_X);
     y = src(VSRC_INPUT, VOPND_Y);
     u = src(VSRC_INPUT, VOPND_U);
@@ -307,14 +317,6 @@ package fnp_vpu_program_pkg;
 
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic program_table_t build_table();
-    program_table_t table_value;
-    for (int op = 0; op < OPS; op++) begin
-      table_value[op] = build_program(vec_op_e'(op));
-    end
-    return table_value;
-  endfunction
-
   // Program checks
 
   function automatic logic uses_scalar(input vpu_src_t a, input vpu_src_t b, input vpu_src_t c,
@@ -342,15 +344,15 @@ package fnp_vpu_program_pkg;
     return result;
   endfunction
 
-  function automatic logic program_ok(input vec_op_e op);
+  function automatic logic program_ok(input vec_op_e op, input int passes);
     vpu_program_t steps;
     logic result;
     int ii;
     int stage_a;
     int stage_b;
     int amax_stage;
-    steps = build_program(vec_op_e'(op));
-    ii = op_ii(vec_op_e'(op));
+    ii = pass_ii(op, passes);
+    steps = build_program(op, ii);
     result = 1'b1;
     amax_stage = -1;
     for (int act = 0; act < VPU_ACTIONS; act++) begin
@@ -405,19 +407,19 @@ package fnp_vpu_program_pkg;
     return result;
   endfunction
 
-  function automatic logic all_programs_ok();
+  function automatic logic all_programs_ok(input int passes);
     logic result;
     result = 1'b1;
     for (int op = 0; op < OPS - 1; op++) begin
-      if (!program_ok(vec_op_e'(op))) result = 1'b0;
+      if (!program_ok(vec_op_e'(op), passes)) result = 1'b0;
     end
     return result;
   endfunction
 
-  function automatic int last_stage_of(input vec_op_e op);
+  function automatic int last_stage_of(input vec_op_e op, input int passes);
     vpu_program_t steps;
     int last;
-    steps = build_program(vec_op_e'(op));
+    steps = build_program(op, pass_ii(op, passes));
     last  = 0;
     for (int act = 0; act < VPU_ACTIONS; act++) begin
       if (steps[act].unit != VUNIT_NONE && int'(steps[act].stage) > last) begin
@@ -431,10 +433,10 @@ package fnp_vpu_program_pkg;
   endfunction
 
   // The last stage in which a beat reads its input slot
-  function automatic int last_read_of(input vec_op_e op);
+  function automatic int last_read_of(input vec_op_e op, input int passes);
     vpu_program_t steps;
     int last;
-    steps = build_program(vec_op_e'(op));
+    steps = build_program(op, pass_ii(op, passes));
     last  = 0;
     for (int act = 0; act < VPU_ACTIONS; act++) begin
       for (int operand = 0; operand < VEC_INPUTS; operand++) begin
@@ -448,21 +450,35 @@ package fnp_vpu_program_pkg;
     return last;
   endfunction
 
-  function automatic int max_last_stage();
+  function automatic int max_last_stage(input int passes);
     int last;
     last = 0;
     for (int op = 0; op < OPS - 1; op++) begin
-      if (last_stage_of(vec_op_e'(op)) > last) last = last_stage_of(vec_op_e'(op));
+      if (last_stage_of(vec_op_e'(op), passes) > last) last = last_stage_of(vec_op_e'(op), passes);
     end
     return last;
   endfunction
 
-  function automatic logic [OPS-1:0][VPU_STAGE_W-1:0] build_last_reads();
+  function automatic logic [OPS-1:0][VPU_STAGE_W-1:0] build_last_reads(input int passes);
     logic [OPS-1:0][VPU_STAGE_W-1:0] result;
     for (int op = 0; op < OPS; op++) begin
-      result[op] = VPU_STAGE_W'(last_read_of(vec_op_e'(op)));
+      result[op] = VPU_STAGE_W'(last_read_of(vec_op_e'(op), passes));
     end
     return result;
+  endfunction
+
+  // Cycles until a beat's bookings have all left the reservation table
+  function automatic int beat_length(input vec_op_e op, input int passes);
+    return last_stage_of(op, passes) + (passes - 1) * pass_ii(op, passes) + 1;
+  endfunction
+
+  function automatic int table_stages(input int passes);
+    int stages;
+    stages = 0;
+    for (int op = 0; op < OPS - 1; op++) begin
+      if (beat_length(vec_op_e'(op), passes) > stages) stages = beat_length(vec_op_e'(op), passes);
+    end
+    return stages;
   endfunction
 
   // Reservation masks
@@ -471,8 +487,11 @@ package fnp_vpu_program_pkg;
   // a unit in the stage its controls reach it, an input buffer's read port in
   // the stage of the read, and a result register or the group maximum from
   // its write until the stage before its last read, so that no other beat
-  // writes it in between. A beat may enter only when its mask meets nothing
-  // booked, which keeps beats of different programs apart.
+  // writes it in between. A beat of several passes books all of them at
+  // entry, each pass shifted by its start, and holds the assembly register of
+  // each output it stores from its first pass's store to its last. A beat may
+  // enter only when its mask meets nothing booked, which keeps beats of
+  // different programs apart.
   localparam int RES_FMA = 0;
   localparam int RES_DIVSQRT = 1;
   localparam int RES_MINMAX = 2;
@@ -481,16 +500,18 @@ package fnp_vpu_program_pkg;
   localparam int RES_READ = 5;
   localparam int RES_HOLD = RES_READ + VEC_INPUTS;
   localparam int RESOURCES = RES_HOLD + VPU_HOLDS;
-  localparam int RESERVE_STAGES = max_last_stage() + 1;
+  localparam int RES_ASSEMBLY = RESOURCES;
+  localparam int ASSEMBLIES = VEC_OPERANDS - VEC_INPUTS;
+  localparam int BEAT_RESOURCES = RES_ASSEMBLY + ASSEMBLIES;
+  localparam int BEAT_STAGES_MAX = table_stages(PASSES_MAX);
 
-  typedef logic [RESOURCES-1:0][RESERVE_STAGES-1:0] reserve_mask_t;
-  typedef reserve_mask_t [OPS-1:0] reserve_table_t;
+  typedef logic [BEAT_RESOURCES-1:0][BEAT_STAGES_MAX-1:0] beat_mask_t;
 
-  function automatic reserve_mask_t book(input reserve_mask_t mask, input int resource,
-                                         input int first, input int last);
-    reserve_mask_t result;
+  function automatic beat_mask_t book(input beat_mask_t mask, input int resource, input int first,
+                                      input int last);
+    beat_mask_t result;
     result = mask;
-    for (int stage = 0; stage < RESERVE_STAGES; stage++) begin
+    for (int stage = 0; stage < BEAT_STAGES_MAX; stage++) begin
       if (stage >= first && stage <= last) result[resource][stage] = 1'b1;
     end
     return result;
@@ -503,20 +524,20 @@ package fnp_vpu_program_pkg;
         || (step.c.kind == VSRC_HOLD && int'(step.c.index) == hold));
   endfunction
 
-  function automatic reserve_mask_t build_mask(input vec_op_e op);
-    vpu_program_t steps;
-    reserve_mask_t mask;
+  // Bookings of one pass that starts shift stages after the beat
+  function automatic beat_mask_t book_pass(input beat_mask_t mask, input vpu_program_t steps,
+                                           input int shift);
+    beat_mask_t result;
     int stage;
     int last_use;
-    steps = build_program(op);
-    mask  = '0;
+    result = mask;
     for (int act = 0; act < VPU_ACTIONS; act++) begin
-      stage = int'(steps[act].stage);
+      stage = int'(steps[act].stage) + shift;
       case (steps[act].unit)
-        VUNIT_FMA: mask = book(mask, RES_FMA, stage, stage);
-        VUNIT_DIVSQRT: mask = book(mask, RES_DIVSQRT, stage, stage);
-        VUNIT_MINMAX: mask = book(mask, RES_MINMAX, stage, stage);
-        VUNIT_STORE: mask = book(mask, RES_STORE, stage, stage);
+        VUNIT_FMA: result = book(result, RES_FMA, stage, stage);
+        VUNIT_DIVSQRT: result = book(result, RES_DIVSQRT, stage, stage);
+        VUNIT_MINMAX: result = book(result, RES_MINMAX, stage, stage);
+        VUNIT_STORE: result = book(result, RES_STORE, stage, stage);
         VUNIT_AMAX: begin
           last_use = FIRST_STAGE + AMAX_READY;
           for (int other = 0; other < VPU_ACTIONS; other++) begin
@@ -528,7 +549,7 @@ package fnp_vpu_program_pkg;
               last_use = int'(steps[other].stage);
             end
           end
-          mask = book(mask, RES_AMAX, stage, last_use - AMAX_READY);
+          result = book(result, RES_AMAX, stage, last_use + shift - AMAX_READY);
         end
         default: ;
       endcase
@@ -536,7 +557,7 @@ package fnp_vpu_program_pkg;
         if (vpu_reads_input(
                 steps[act].unit, steps[act].a, steps[act].b, steps[act].c, operand
             )) begin
-          mask = book(mask, RES_READ + operand, stage - 1, stage - 1);
+          result = book(result, RES_READ + operand, stage - 1, stage - 1);
         end
       end
       if (steps[act].unit == VUNIT_FMA || steps[act].unit == VUNIT_DIVSQRT
@@ -549,33 +570,71 @@ package fnp_vpu_program_pkg;
             last_use = int'(steps[other].stage);
           end
         end
-        mask = book(mask, RES_HOLD + int'(steps[act].dest), int'(steps[act].capture), last_use - 1);
+        result = book(
+            result,
+            RES_HOLD + int'(steps[act].dest),
+            int'(steps[act].capture) + shift,
+            last_use + shift - 1
+        );
+      end
+    end
+    return result;
+  endfunction
+
+  // An output whose beat is gathered over the passes. The scales of QUANT
+  // come from the last pass alone.
+  function automatic logic assembled(input vec_op_e op, input vpu_action_t step);
+    return step.unit == VUNIT_STORE && !(op == VOP_QUANT && int'(step.dest) == VOPND_Z2);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic beat_mask_t build_beat_mask(input vec_op_e op, input int passes);
+    vpu_program_t steps;
+    beat_mask_t mask;
+    int ii;
+    int first;
+    ii = pass_ii(op, passes);
+    steps = build_program(op, ii);
+    mask = '0;
+    if (op != VOP_RSVD) begin
+      for (int pass = 0; pass < passes; pass++) mask = book_pass(mask, steps, pass * ii);
+      if (passes > 1) begin
+        for (int act = 0; act < VPU_ACTIONS; act++) begin
+          if (assembled(op, steps[act])) begin
+            first = int'(steps[act].stage);
+            mask = book(
+                mask,
+                RES_ASSEMBLY + int'(steps[act].dest) - VEC_INPUTS,
+                first,
+                first + (passes - 1) * ii
+            );
+          end
+        end
       end
     end
     return mask;
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic reserve_table_t build_masks();
-    reserve_table_t table_value;
-    for (int op = 0; op < OPS; op++) begin
-      table_value[op] = (op == int'(VOP_RSVD)) ? '0 : build_mask(vec_op_e'(op));
-    end
-    return table_value;
-  endfunction
-
-  // Beats of one program II cycles apart book nothing twice
-  function automatic logic masks_ok();
-    reserve_mask_t mask;
+  // Passes of one beat ii cycles apart, and beats of one command P * ii
+  // cycles apart, book nothing twice
+  function automatic logic masks_ok(input int passes);
+    beat_mask_t pass_mask;
+    beat_mask_t beat_mask;
     logic result;
     int ii;
     result = 1'b1;
     for (int op = 0; op < OPS - 1; op++) begin
-      mask = build_mask(vec_op_e'(op));
-      ii   = op_ii(vec_op_e'(op));
-      for (int shift = ii; shift < RESERVE_STAGES; shift += ii) begin
-        for (int resource = 0; resource < RESOURCES; resource++) begin
-          if ((mask[resource] & (mask[resource] >> shift)) != '0) result = 1'b0;
+      ii = pass_ii(vec_op_e'(op), passes);
+      pass_mask = book_pass('0, build_program(vec_op_e'(op), ii), 0);
+      beat_mask = build_beat_mask(vec_op_e'(op), passes);
+      for (int shift = ii; shift < BEAT_STAGES_MAX; shift += ii) begin
+        for (int resource = 0; resource < BEAT_RESOURCES; resource++) begin
+          if ((pass_mask[resource] & (pass_mask[resource] >> shift)) != '0) result = 1'b0;
+        end
+      end
+      for (int shift = passes * ii; shift < BEAT_STAGES_MAX; shift += passes * ii) begin
+        for (int resource = 0; resource < BEAT_RESOURCES; resource++) begin
+          if ((beat_mask[resource] & (beat_mask[resource] >> shift)) != '0) result = 1'b0;
         end
       end
     end
@@ -583,9 +642,9 @@ package fnp_vpu_program_pkg;
   endfunction
 
   // Constants of each operation, for a beat's own op
-  function automatic logic [OPS-1:0][2:0] build_iis();
+  function automatic logic [OPS-1:0][2:0] build_iis(input int passes);
     logic [OPS-1:0][2:0] result;
-    for (int op = 0; op < OPS; op++) result[op] = 3'(op_ii(vec_op_e'(op)));
+    for (int op = 0; op < OPS; op++) result[op] = 3'(pass_ii(vec_op_e'(op), passes));
     return result;
   endfunction
 
@@ -618,7 +677,7 @@ package fnp_vpu_program_pkg;
     logic [VEC_INPUTS-1:0] used;
     used = '0;
     for (int op = 0; op < OPS; op++) begin
-      steps = build_program(vec_op_e'(op));
+      steps = build_program(vec_op_e'(op), op_ii(vec_op_e'(op)));
       for (int act = 0; act < VPU_ACTIONS; act++) begin
         source = operand_of(steps[act], role);
         if (steps[act].unit == unit && source.kind == VSRC_INPUT) begin
@@ -635,7 +694,7 @@ package fnp_vpu_program_pkg;
     logic [VPU_HOLDS-1:0] used;
     used = '0;
     for (int op = 0; op < OPS; op++) begin
-      steps = build_program(vec_op_e'(op));
+      steps = build_program(vec_op_e'(op), op_ii(vec_op_e'(op)));
       for (int act = 0; act < VPU_ACTIONS; act++) begin
         source = operand_of(steps[act], role);
         if (steps[act].unit == unit && source.kind == VSRC_HOLD && int'(source.index) < VPU_HOLDS)

@@ -1,9 +1,10 @@
 // Vector unit schedule: beat entry, token pipeline and unit controls
 //
-// Loaded beats enter the lanes in command order, at most one every II cycles
-// of their command, once the store buffer has room for all their records and
-// their operation's reservation mask meets nothing that beats already in
-// flight have booked. A beat then travels down a token shift register that
+// Loaded beats enter the lanes in command order once the store buffer has
+// room for all their records and their operation's reservation mask meets
+// nothing that beats already in flight have booked. With fewer than 32 lanes
+// a beat then goes through in PASSES passes, II cycles apart and booked
+// together at entry. Each pass travels down a token shift register that
 // carries its operation and command context, and every action of that
 // operation's program fires when the token reaches its stage. Unit controls
 // are decoded one stage early and registered, so the lanes see flops.
@@ -11,6 +12,7 @@ module fnp_vpu_sched
   import fnp_pkg::*;
   import fnp_vpu_program_pkg::*;
 #(
+    parameter int PASSES = 1,
     parameter int BUFFER_SLOTS = VPU_SLOTS,
     parameter int STORE_SLOTS = VPU_STORE_SLOTS,
     parameter int SLOT_W = $clog2(BUFFER_SLOTS),
@@ -46,6 +48,7 @@ module fnp_vpu_sched
     output logic         [VEC_INPUTS-1:0]             o_read_en,
     output logic         [VEC_INPUTS-1:0][SLOT_W-1:0] o_read_slot,
     output vpu_context_t [VEC_INPUTS-1:0]             o_read_context,
+    output logic         [VEC_INPUTS-1:0][PASS_W-1:0] o_read_pass,
 
     // FMA
     output logic         o_fma_fire,
@@ -76,24 +79,47 @@ module fnp_vpu_sched
     output vpu_unit_e [VPU_HOLDS-1:0] o_hold_unit,
 
     // Stores
-    output logic               o_store_fire,
-    output logic         [2:0] o_store_output,
-    output logic         [3:0] o_store_hold,
-    output logic         [1:0] o_store_group,
-    output logic               o_store_scale_push,
-    output vpu_context_t       o_store_context
+    output logic                      o_store_fire,
+    output logic         [       2:0] o_store_output,
+    output logic         [       3:0] o_store_hold,
+    output logic         [       1:0] o_store_group,
+    output logic                      o_store_scale_push,
+    output vpu_context_t              o_store_context,
+    output logic         [PASS_W-1:0] o_store_pass
 );
 
   // Programs and their checks
-  localparam int STAGES = RESERVE_STAGES;
+  localparam int STAGES = max_last_stage(PASSES) + 1;
   localparam int DECODES = OPS - 1;
   localparam int TINY_STAGE = FIRST_STAGE + AMAX_READY;
-  localparam logic [OPS-1:0][VPU_STAGE_W-1:0] LAST_READS = build_last_reads();
-  localparam logic [OPS-1:0][2:0] IIS = build_iis();
+  localparam logic [OPS-1:0][VPU_STAGE_W-1:0] LAST_READS = build_last_reads(PASSES);
+  localparam logic [OPS-1:0][2:0] IIS = build_iis(PASSES);
   localparam logic [OPS-1:0][1:0] RECORDS = build_records();
-  localparam reserve_table_t MASKS = build_masks();
-  localparam bit PROGRAMS_OK = all_programs_ok();
-  localparam bit MASKS_OK = masks_ok();
+  localparam bit PROGRAMS_OK = all_programs_ok(PASSES);
+  localparam bit MASKS_OK = masks_ok(PASSES);
+  localparam logic [PASS_W-1:0] LAST_PASS = PASS_W'(PASSES - 1);
+
+  // The reservation table holds the assembly registers only where beats
+  // take several passes
+  localparam int TABLE_STAGES = table_stages(PASSES);
+  localparam int TABLE_RESOURCES = (PASSES > 1) ? BEAT_RESOURCES : RESOURCES;
+
+  typedef logic [TABLE_RESOURCES-1:0][TABLE_STAGES-1:0] table_mask_t;
+  typedef table_mask_t [OPS-1:0] mask_table_t;
+
+  function automatic mask_table_t build_masks();
+    mask_table_t result;
+    beat_mask_t  full;
+    for (int op = 0; op < OPS; op++) begin
+      full = build_beat_mask(vec_op_e'(op), PASSES);
+      for (int resource = 0; resource < TABLE_RESOURCES; resource++) begin
+        result[op][resource] = full[resource][TABLE_STAGES-1:0];
+      end
+    end
+    return result;
+  endfunction
+
+  localparam mask_table_t MASKS = build_masks();
 
   if (!PROGRAMS_OK || !MASKS_OK) begin : g_bad_program
     $error("fnp_vpu_sched: a program breaks the modulo, lifetime or booking rules");
@@ -116,6 +142,11 @@ module fnp_vpu_sched
   // Entry
   vpu_context_t enter_context_r;
   vec_op_e enter_op;
+  logic [PASS_W-1:0] pass_r;
+  logic pass_issue;
+  logic token_valid;
+  logic last_pass;
+  logic beat_done;
   logic first_r;
   logic [2:0] phase_r;
   logic [STORE_COUNT_W-1:0] reserved_r;
@@ -126,8 +157,8 @@ module fnp_vpu_sched
   logic room_r;
   logic collide;
   logic enter;
-  reserve_mask_t reserve_r;
-  reserve_mask_t enter_mask;
+  table_mask_t reserve_r;
+  table_mask_t enter_mask;
 
   assign enter_op = i_ops[enter_context_r];
   assign enter_mask = MASKS[enter_op];
@@ -152,16 +183,38 @@ module fnp_vpu_sched
 
   always_comb begin
     collide = 1'b0;
-    for (int resource = 0; resource < RESOURCES; resource++) begin
+    for (int resource = 0; resource < TABLE_RESOURCES; resource++) begin
       if ((enter_mask[resource] & reserve_r[resource]) != '0) collide = 1'b1;
     end
   end
 
   assign enter = i_held[enter_context_r] && i_loaded && (first_r || phase_r == '0) && room_r
-      && !collide && !i_flush;
-  assign o_enter = enter;
+      && !collide && !i_flush && pass_r == '0;
+  assign token_valid = enter || pass_issue;
+  assign beat_done = token_valid && last_pass;
+  assign o_enter = beat_done;
   assign o_enter_context = enter_context_r;
   assign o_enter_records = 2'(need);
+
+  // Passes after the first follow on the grid with no further check, since
+  // the beat booked them all at entry. The load side keeps the beat at its
+  // head until the last pass has gone.
+  if (PASSES > 1) begin : g_passes
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_flush) begin
+        pass_r <= '0;
+      end else if (token_valid) begin
+        pass_r <= last_pass ? '0 : pass_r + PASS_W'(1);
+      end
+    end
+
+    assign pass_issue = pass_r != '0 && phase_r == '0 && !i_flush;
+    assign last_pass  = pass_r == LAST_PASS;
+  end else begin : g_one_pass
+    assign pass_r = '0;
+    assign pass_issue = 1'b0;
+    assign last_pass = 1'b1;
+  end
 
   // The first beat of a command enters in any cycle that its mask allows, and
   // the later ones only on its grid, a multiple of II cycles after it. Beats
@@ -174,9 +227,9 @@ module fnp_vpu_sched
       first_r <= 1'b1;
       phase_r <= '0;
     end else begin
-      if (enter && i_enter_last) enter_context_r <= enter_context_r + VPU_CONTEXT_W'(1);
-      if (enter) first_r <= i_enter_last;
-      if (enter || (!first_r && phase_r == '0)) begin
+      if (beat_done && i_enter_last) enter_context_r <= enter_context_r + VPU_CONTEXT_W'(1);
+      if (beat_done) first_r <= i_enter_last;
+      if (token_valid || (!first_r && phase_r == '0)) begin
         phase_r <= IIS[enter_op] - 3'd1;
       end else if (phase_r != '0) begin
         phase_r <= phase_r - 3'd1;
@@ -190,7 +243,7 @@ module fnp_vpu_sched
     if (!i_rst_n || i_flush) begin
       reserve_r <= '0;
     end else begin
-      for (int resource = 0; resource < RESOURCES; resource++) begin
+      for (int resource = 0; resource < TABLE_RESOURCES; resource++) begin
         reserve_r[resource] <= (reserve_r[resource] | (enter ? enter_mask[resource] : '0)) >> 1;
       end
     end
@@ -216,10 +269,11 @@ module fnp_vpu_sched
   // Token pipeline
   vpu_token_t token_in;
   vpu_token_t [STAGES-1:0] token_r;
+  logic [STAGES-1:0][PASS_W-1:0] token_pass;
 
   always_comb begin
     token_in = '0;
-    token_in.valid = enter;
+    token_in.valid = token_valid;
     token_in.op = enter_op;
     token_in.command = enter_context_r;
     token_in.slot = i_enter_slot;
@@ -243,11 +297,21 @@ module fnp_vpu_sched
     end
   end
 
-  // Slots of beats past their last read
+  // The pass of each token, beside the token register
+  if (PASSES > 1) begin : g_token_pass
+    always_ff @(posedge i_clk) begin
+      token_pass[0] <= pass_r;
+      for (int stage = 1; stage < STAGES; stage++) token_pass[stage] <= token_pass[stage-1];
+    end
+  end else begin : g_token_one_pass
+    assign token_pass = '0;
+  end
+
+  // Slots of beats whose last pass is past its last read
   always_comb begin
     o_free_mask = '0;
     for (int stage = 0; stage < STAGES; stage++) begin
-      if (FREE_STAGES[stage] && token_r[stage].valid
+      if (FREE_STAGES[stage] && token_r[stage].valid && token_pass[stage] == LAST_PASS
           && int'(LAST_READS[token_r[stage].op]) == stage) begin
         o_free_mask[token_r[stage].slot] = 1'b1;
       end
@@ -258,6 +322,7 @@ module fnp_vpu_sched
   logic [DECODES-1:0][VEC_INPUTS-1:0] dec_read_en;
   logic [DECODES-1:0][VEC_INPUTS-1:0][SLOT_W-1:0] dec_read_slot;
   vpu_context_t [DECODES-1:0][VEC_INPUTS-1:0] dec_read_context;
+  logic [DECODES-1:0][VEC_INPUTS-1:0][PASS_W-1:0] dec_read_pass;
   logic [DECODES-1:0] dec_fma_fire;
   vpu_src_t [DECODES-1:0] dec_fma_a;
   vpu_src_t [DECODES-1:0] dec_fma_b;
@@ -281,17 +346,21 @@ module fnp_vpu_sched
   logic [DECODES-1:0][1:0] dec_store_group;
   logic [DECODES-1:0] dec_store_scale_push;
   vpu_context_t [DECODES-1:0] dec_store_context;
+  logic [DECODES-1:0][PASS_W-1:0] dec_store_pass;
 
   for (genvar op = 0; op < DECODES; op++) begin : g_decode
     fnp_vpu_decode #(
         .OP    (vec_op_e'(op)),
+        .PASSES(PASSES),
         .STAGES(STAGES),
         .SLOT_W(SLOT_W)
     ) u_decode (
         .i_tokens          (token_r),
+        .i_passes          (token_pass),
         .o_read_en         (dec_read_en[op]),
         .o_read_slot       (dec_read_slot[op]),
         .o_read_context    (dec_read_context[op]),
+        .o_read_pass       (dec_read_pass[op]),
         .o_fma_fire        (dec_fma_fire[op]),
         .o_fma_a           (dec_fma_a[op]),
         .o_fma_b           (dec_fma_b[op]),
@@ -314,7 +383,8 @@ module fnp_vpu_sched
         .o_store_hold      (dec_store_hold[op]),
         .o_store_group     (dec_store_group[op]),
         .o_store_scale_push(dec_store_scale_push[op]),
-        .o_store_context   (dec_store_context[op])
+        .o_store_context   (dec_store_context[op]),
+        .o_store_pass      (dec_store_pass[op])
     );
   end
 
@@ -344,6 +414,8 @@ module fnp_vpu_sched
   logic [VEC_INPUTS-1:0] read_en_nxt;
   logic [VEC_INPUTS-1:0][SLOT_W-1:0] read_slot_nxt;
   vpu_context_t [VEC_INPUTS-1:0] read_context_nxt;
+  logic [VEC_INPUTS-1:0][PASS_W-1:0] read_pass_nxt;
+  logic [PASS_W-1:0] store_pass_nxt;
 
   always_comb begin
     fma_fire_nxt = 1'b0;
@@ -372,6 +444,8 @@ module fnp_vpu_sched
     read_en_nxt = '0;
     read_slot_nxt = '0;
     read_context_nxt = '0;
+    read_pass_nxt = '0;
+    store_pass_nxt = '0;
     for (int op = 0; op < DECODES; op++) begin
       fma_fire_nxt = fma_fire_nxt | dec_fma_fire[op];
       fma_a_nxt = fma_a_nxt | dec_fma_a[op];
@@ -399,6 +473,8 @@ module fnp_vpu_sched
       read_en_nxt = read_en_nxt | dec_read_en[op];
       read_slot_nxt = read_slot_nxt | dec_read_slot[op];
       read_context_nxt = read_context_nxt | dec_read_context[op];
+      read_pass_nxt = read_pass_nxt | dec_read_pass[op];
+      store_pass_nxt = store_pass_nxt | dec_store_pass[op];
     end
   end
 
@@ -443,6 +519,18 @@ module fnp_vpu_sched
     for (int hold = 0; hold < VPU_HOLDS; hold++) begin
       o_hold_unit[hold] <= vpu_unit_e'(hold_unit_nxt[hold]);
     end
+  end
+
+  if (PASSES > 1) begin : g_pass_controls
+    always_ff @(posedge i_clk) begin
+      o_read_pass  <= read_pass_nxt;
+      o_store_pass <= store_pass_nxt;
+    end
+  end else begin : g_one_pass_controls
+    logic unused_passes;
+    assign unused_passes = ^{read_pass_nxt, store_pass_nxt};
+    assign o_read_pass   = '0;
+    assign o_store_pass  = '0;
   end
 
 `ifndef SYNTHESIS
@@ -526,6 +614,11 @@ module fnp_vpu_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       i_store_push |-> reserved_r != '0)
   else $error("fnp_vpu_sched: store record without a reservation");
+
+  a_pass_of_loaded_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pass_issue |-> i_held[enter_context_r] && i_loaded)
+  else $error("fnp_vpu_sched: pass of a beat that is no longer at the head");
 `endif
 
 endmodule

@@ -1,8 +1,10 @@
 // Vector unit store side: conversion, packing and the store buffer
 //
-// A store action takes one result register of every lane, converts it to the
-// output's format, zeroes the lanes past the beat's last column and packs the
-// beat into a write record at the address of the output's walker. Every
+// A store action takes one result register of every lane. With fewer than 32
+// lanes the passes of a beat are gathered in an assembly register of their
+// output until the last one arrives. The whole beat is then converted to the
+// output's format, the columns past its last column are zeroed, and it is
+// packed into a write record at the address of the output's walker. Every
 // command context has its own walkers, so the records of several commands can
 // interleave. QUANT scales are collected four to a word and written when the
 // word is full or the row ends. Records wait in a RAM, whose read data is the
@@ -12,6 +14,7 @@ module fnp_vpu_store
   import fnp_vpu_program_pkg::*;
 #(
     parameter int LANES = VPU_LANES_MAX,
+    parameter int PASSES = VPU_LANES_MAX / LANES,
     parameter int STORE_SLOTS = VPU_STORE_SLOTS,
     parameter int STORE_COUNT_W = $clog2(STORE_SLOTS + 1),
     parameter int BEAT_W = UMEM_WORD_W * VPU_PORT_WORDS
@@ -28,13 +31,14 @@ module fnp_vpu_store
     input vec_operand_t [VEC_OPERANDS-1:VEC_INPUTS] i_operand,
 
     // Store actions
-    input logic                                                i_fire,
-    input vpu_context_t                                        i_fire_context,
-    input logic         [      2:0]                            i_output,
-    input logic         [      3:0]                            i_hold,
-    input logic         [      1:0]                            i_group,
-    input logic                                                i_scale_push,
-    input logic         [LANES-1:0][VPU_HOLDS-1:0][FP32_W-1:0] i_holds,
+    input logic                                                 i_fire,
+    input vpu_context_t                                         i_fire_context,
+    input logic         [       2:0]                            i_output,
+    input logic         [       3:0]                            i_hold,
+    input logic         [       1:0]                            i_group,
+    input logic                                                 i_scale_push,
+    input logic         [PASS_W-1:0]                            i_pass,
+    input logic         [ LANES-1:0][VPU_HOLDS-1:0][FP32_W-1:0] i_holds,
 
     // Occupancy
     output logic         [STORE_COUNT_W-1:0] o_count,
@@ -55,6 +59,9 @@ module fnp_vpu_store
   localparam int PTR_W = $clog2(STORE_SLOTS);
   localparam int RECORD_W = VPU_CONTEXT_W + UMEM_ADDR_W + VPU_PORT_WORDS + BEAT_W;
   localparam int SCALES = UMEM_WORD_W / FP32_W;
+  localparam int COLUMNS = VPU_LANES_MAX;
+  localparam int SCALE_COLUMN = (PASSES - 1) * LANES;
+  localparam logic [PASS_W-1:0] LAST_PASS = PASS_W'(PASSES - 1);
 
   typedef struct packed {
     vpu_context_t command;
@@ -122,6 +129,11 @@ module fnp_vpu_store
     end
   end
 
+  // Only the last pass of a beat moves on to the next record
+  logic last_pass;
+
+  assign last_pass = i_pass == LAST_PASS;
+
   // Walkers, one set per context
   umem_addr_t [VPU_CONTEXTS-1:0][OUTPUTS-1:0] walk_addr;
   logic [VPU_CONTEXTS-1:0][OUTPUTS-1:0][2:0] walk_words_m1;
@@ -134,7 +146,7 @@ module fnp_vpu_store
     assign walk_start[entry] = i_start && int'(i_start_context) == entry;
 
     for (genvar out = 0; out < OUTPUTS; out++) begin : g_walk
-      assign walk_advance[entry][out] = i_fire && int'(i_fire_context) == entry
+      assign walk_advance[entry][out] = i_fire && last_pass && int'(i_fire_context) == entry
           && int'(i_output) == VEC_INPUTS + out;
 
       fnp_vpu_store_walk u_walk (
@@ -166,16 +178,18 @@ module fnp_vpu_store
   logic [2:0] pack_words_m1_r;
   logic [4:0] pack_cols_m1_r;
   prec_e pack_fmt_r;
-  logic [LANES-1:0][FP32_W-1:0] pack_lanes_r;
+  logic [COLUMNS-1:0][FP32_W-1:0] pack_lanes_r;
 
   assign out_index   = 2'(int'(i_output) - VEC_INPUTS);
   assign scale_store = quant_r[i_fire_context] && int'(i_output) == VOPND_Z2;
+
+  logic [COLUMNS-1:0][FP32_W-1:0] beat_lanes;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       pack_valid_r <= 1'b0;
     end else begin
-      pack_valid_r <= i_fire;
+      pack_valid_r <= i_fire && last_pass;
     end
   end
 
@@ -210,8 +224,36 @@ module fnp_vpu_store
     end
   end
 
+  // Passes before the last wait in their output's assembly register. The
+  // reservation table keeps a second beat off an output until the last pass
+  // of the first has been stored. QUANT's scale is taken from its last pass
+  // alone and never enters an assembly register.
+  if (PASSES > 1) begin : g_assembly
+    logic [OUTPUTS-1:0][PASSES-2:0][LANES-1:0][FP32_W-1:0] assembly_r;
+
+    always_ff @(posedge i_clk) begin
+      for (int out = 0; out < OUTPUTS; out++) begin
+        for (int pass = 0; pass < PASSES - 1; pass++) begin
+          if (i_fire && !scale_store && int'(out_index) == out && int'(i_pass) == pass) begin
+            assembly_r[out][pass] <= fire_lanes;
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      beat_lanes = '0;
+      for (int out = 0; out < OUTPUTS; out++) begin
+        if (int'(out_index) == out) beat_lanes[SCALE_COLUMN-1:0] = assembly_r[out];
+      end
+      beat_lanes[COLUMNS-1:SCALE_COLUMN] = fire_lanes;
+    end
+  end else begin : g_one_pass
+    assign beat_lanes = fire_lanes;
+  end
+
   always_ff @(posedge i_clk) begin
-    if (i_fire) begin
+    if (i_fire && last_pass) begin
       pack_context_r <= i_fire_context;
       pack_quant_r <= quant_r[i_fire_context];
       pack_scale_r <= scale_store;
@@ -221,7 +263,7 @@ module fnp_vpu_store
       pack_words_m1_r <= fire_words_m1;
       pack_cols_m1_r <= fire_cols_m1;
       pack_fmt_r <= fire_fmt;
-      pack_lanes_r <= fire_lanes;
+      pack_lanes_r <= beat_lanes;
     end
   end
 
@@ -234,7 +276,9 @@ module fnp_vpu_store
   logic record_nan;
   logic push;
 
-  assign scale_value = is_nan(pack_lanes_r[0][FP32_W-2:0]) ? FP32_CANONICAL_NAN : pack_lanes_r[0];
+  assign scale_value = is_nan(
+      pack_lanes_r[SCALE_COLUMN][FP32_W-2:0]
+  ) ? FP32_CANONICAL_NAN : pack_lanes_r[SCALE_COLUMN];
 
   always_comb begin
     for (int group = 0; group < SCALES; group++) begin
@@ -264,21 +308,21 @@ module fnp_vpu_store
     end
     if (pack_scale_r) begin
       record.data[UMEM_WORD_W-1:0] = scale_word;
-      record_nan = is_nan(pack_lanes_r[0][FP32_W-2:0]);
+      record_nan = is_nan(pack_lanes_r[SCALE_COLUMN][FP32_W-2:0]);
     end else begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (lane <= int'(pack_cols_m1_r)) begin
+      for (int column = 0; column < COLUMNS; column++) begin
+        if (column <= int'(pack_cols_m1_r)) begin
           case (pack_fmt_r)
-            PREC_INT8: record.data[8*lane+:8] = to_int8(pack_lanes_r[lane], pack_quant_r);
-            PREC_BF16: record.data[BF16_W*lane+:BF16_W] = to_bf16(pack_lanes_r[lane]);
+            PREC_INT8: record.data[8*column+:8] = to_int8(pack_lanes_r[column], pack_quant_r);
+            PREC_BF16: record.data[BF16_W*column+:BF16_W] = to_bf16(pack_lanes_r[column]);
             default: begin
-              record.data[FP32_W*lane+:FP32_W] = is_nan(pack_lanes_r[lane][FP32_W-2:0]) ?
-                  FP32_CANONICAL_NAN : pack_lanes_r[lane];
+              record.data[FP32_W*column+:FP32_W] = is_nan(pack_lanes_r[column][FP32_W-2:0]) ?
+                  FP32_CANONICAL_NAN : pack_lanes_r[column];
             end
           endcase
           // A NaN that an INT8 output stores as 0 still counts, except in QUANT
           // codes, whose group scale carries the NaN
-          if (!pack_quant_r && is_nan(pack_lanes_r[lane][FP32_W-2:0])) record_nan = 1'b1;
+          if (!pack_quant_r && is_nan(pack_lanes_r[column][FP32_W-2:0])) record_nan = 1'b1;
         end
       end
     end
@@ -371,6 +415,50 @@ module fnp_vpu_store
       {o_head_addr, o_head_en}
   ))
   else $error("fnp_vpu_store: head record changed before it was taken");
+
+  // The passes of a beat reach an output's assembly in order, from one
+  // command, and none is missing when the last pass comes
+  if (PASSES > 1) begin : g_assembly_checks
+    logic [OUTPUTS-1:0][PASSES-2:0] gathered_r;
+    vpu_context_t [OUTPUTS-1:0] gathered_context_r;
+    logic gather;
+    logic [PASSES-2:0] expected;
+    logic in_order;
+
+    assign gather = i_fire && !scale_store;
+
+    always_comb begin
+      expected = '0;
+      for (int pass = 0; pass < PASSES - 1; pass++) expected[pass] = pass < int'(i_pass);
+    end
+
+    always_comb begin
+      in_order = 1'b1;
+      for (int out = 0; out < OUTPUTS; out++) begin
+        if (gather && int'(out_index) == out) begin
+          in_order = gathered_r[out] == expected
+              && (i_pass == '0 || gathered_context_r[out] == i_fire_context);
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_flush) begin
+        gathered_r <= '0;
+      end else begin
+        for (int out = 0; out < OUTPUTS; out++) begin
+          if (gather && int'(out_index) == out) begin
+            gathered_r[out] <= last_pass ? '0 : expected | (PASSES - 1)'(1) << i_pass;
+            gathered_context_r[out] <= i_fire_context;
+          end
+        end
+      end
+    end
+
+    a_passes_gathered :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) gather |-> in_order)
+    else $error("fnp_vpu_store: pass %0d of output %0d stored out of turn", i_pass, out_index);
+  end
 `endif
 
 endmodule
