@@ -1172,7 +1172,8 @@ from the queue entry and its own counters.
 Vector unit
 -----------
 
-``fnp_vpu`` holds up to eight ``VECTOR`` commands on 32 FP32 lanes. A command is cut
+``fnp_vpu`` holds up to eight ``VECTOR`` commands and computes on ``LANES`` FP32
+lanes, 32 at full size and 8 in the layout build. A command is cut
 into beats, each up to 32 consecutive columns of one row, and a beat is the
 unit that moves through the three parts of the vector unit: the load side
 reads the input beats through the vector port of the unified memory, the
@@ -1223,10 +1224,10 @@ output written with one. The scale row of ``QUANT`` and ``DEQUANT`` holds
 four groups a word, so it costs one access every four beats and one at the
 end of each row.
 
-A beat therefore needs ``A`` accesses, the sum of its inputs and outputs, and
-this is also the initiation interval ``II`` of the operation: the lanes take
-a new beat every ``II`` cycles, exactly the rate at which the port can feed
-them.
+A beat therefore needs ``A`` accesses, the sum of its inputs and outputs. At
+32 lanes this is also the initiation interval ``II`` of the operation: the
+lanes take a new beat every ``II`` cycles, exactly the rate at which the
+port can feed them.
 
 ========================== ==== =====================================================
 Operation                  II   Accesses per beat
@@ -1241,9 +1242,40 @@ SGD                        5    3 reads, 2 writes
 ADAMW                      7    4 reads, 3 writes
 ========================== ==== =====================================================
 
-For ``QUANT`` and ``DEQUANT`` the lanes run at one beat every two cycles,
+For ``QUANT`` and ``DEQUANT`` the 32 lanes run at one beat every two cycles,
 faster than the 2.25 accesses a beat of the port, so the port stays the
 limit.
+
+Passes
+~~~~~~
+
+With 8 or 16 lanes a beat goes through the lanes in ``P = 32 / LANES``
+passes, and pass ``p`` computes columns ``p * LANES`` to
+``p * LANES + LANES - 1``. The port side does not change: every input of a
+beat is still read with one access, the input buffers hold the whole beat,
+and every output is written with one access once its last pass is done.
+Each pass runs the operation's program unchanged, but we start passes at
+the lanes' own rate rather than the port's. That rate ``Lp`` is the number
+of times the program uses its busiest unit, so a beat takes ``P * Lp``
+cycles of the lanes, and its initiation interval is the larger of that and
+``A``:
+
+========================================= ===== ==== ========= =========
+Operation                                 A     Lp   16 lanes  8 lanes
+========================================= ===== ==== ========= =========
+COPY, SCALE, SQRT                         2     1    2         4
+ADD, SUB, MUL, MIN, MAX, AXPY, DIV        3     1    3         4
+FMA                                       4     1    4         4
+DEQUANT                                   2.25  1    2.25      4
+QUANT                                     2.25  2    4         8
+SGD                                       5     3    6         12
+ADAMW                                     7     7    14        28
+========================================= ===== ==== ========= =========
+
+Every beat makes all ``P`` passes, also a short last beat of a row. The
+columns past its last column are computed from whatever the buffer holds
+there and dropped at the store, as the lanes past the last column are at
+32 lanes. At 32 lanes ``P`` is 1, and the pass logic below is not built.
 
 Load side
 ~~~~~~~~~
@@ -1263,11 +1295,12 @@ flags of its command that the landing needs (``QUANT`` and ``DEQUANT``), and
 the walker stops when it is full. Each input operand has its own buffer (``fnp_vpu_inbuf``) of 32
 slots of 1,024 bits in ``fnp_ram_1r1w``, one write and one read a cycle,
 holding the raw words of a beat. The words are converted to FP32 when they
-are read out, not when they land. Two operations fill their buffers
-differently:
+are read out, not when they land. A read carries the pass of its token and
+returns ``LANES`` columns from column ``pass * LANES``. Two operations fill
+their buffers differently:
 
 * ``DEQUANT`` keeps the last scale word in a register, and when the codes of
-  a beat arrive it writes the beat's FP32 scale into all 32 lanes of the Y
+  a beat arrive it writes the beat's FP32 scale into all 32 columns of the Y
   buffer, so the lanes see an ordinary second operand.
 * ``QUANT`` writes X into the U buffer as well, because it reads X twice
   (once for the group maximum and once for the codes) at stages that can
@@ -1294,11 +1327,11 @@ pack. Each is fully pipelined. A stage of two digits met the clock by only
 full-size run, so each digit stage now holds one digit and a whole digit
 step of margin, at the cost of 13 more stages of recurrence registers
 (38,628 more cells with the unit alone). The group maximum of ``QUANT`` is a
-shared two-stage tree over the 32 lanes (``fnp_vpu_amax``). A loaded beat
-enters the lanes at least ``II`` cycles after the previous beat of its
-command, only when the store side has room for all its records and only
-when the reservation table below has its resources free, so nothing after
-the entry point ever stalls.
+shared two-stage tree over the 32 columns of the beat (``fnp_vpu_amax``).
+A loaded beat enters the lanes at least ``P * II`` cycles after the previous
+beat of its command, only when the store side has room for all its records
+and only when the reservation table below has its resources free, so
+nothing after the entry point ever stalls.
 
 The FMA's five stages divide the work as follows.
 
@@ -1349,10 +1382,11 @@ Stage Worst setup slack (ps)
 5     820
 ===== ======================
 
-The entered beat is a token that moves down a shift register in
+Each pass of an entered beat is a token that moves down a shift register in
 ``fnp_vpu_sched`` one stage a cycle, carrying its operation, its command
 context, its slot, its column count, its group position and, for ``QUANT``,
-the small-group flag. Each operation has a program, a constant table of
+the small-group flag. The pass number travels in a register beside it.
+Each operation has a program, a constant table of
 actions, and an action fires when a token of that operation reaches its
 stage. The schedule has one decode for each operation, with the program
 built in, and ORs their controls, because at most one of them drives a unit
@@ -1366,11 +1400,14 @@ early so the lanes see flops. An FMA result can therefore be used
 ``VPU_DIVSQRT_LATENCY + 2`` stages after.
 
 The tables are computed at elaboration from the two latency constants by
-modulo scheduling. Every action is placed at the first stage at or after the
-one where its operands are ready whose stage modulo ``II`` is free for its
-unit. In one program every unit (the FMA, the divider, each input buffer's
-read port and the store buffer's write port) is used at distinct stages
-modulo ``II``, so beats that enter ``II`` cycles apart never meet on a unit.
+modulo scheduling, with ``II`` the port-matched interval at 32 lanes and
+``Lp`` with fewer lanes. Every action is placed at the first stage at or
+after the one where its operands are ready whose stage modulo ``II`` is free
+for its unit. In one program every unit (the FMA, the divider, each input
+buffer's read port and the store buffer's write port) is used at distinct
+stages modulo ``II``, so passes that enter ``II`` cycles apart never meet on
+a unit. The placement gives the same stages at ``Lp`` as at the port's
+``II``, and the checks below are made at the interval the build uses.
 Each result has its own register, and the next beat overwrites it ``II``
 cycles later, so every use of a result must fall within ``II`` stages of its
 production. Where an action has two producers, the earlier chain is placed
@@ -1406,29 +1443,38 @@ returns every value unchanged and makes its NaN canonical, ``DEQUANT`` is
 ``q * s + (-0)``, and ``DIV`` and ``SQRT`` are a single divider action.
 
 ``QUANT`` takes the group maximum of the masked magnitudes in the max tree.
-The tree compares the low 31 bits as integers, which orders NaN above
-infinity above every finite value, and counts lanes past the last column as
-zero. Two divider actions follow, ``scale = amax / 127`` and
-``r = C / amax``, and then two FMA actions, ``x' = x * S`` and
-``code = x' * r``. For a small group (``amax`` nonzero and below 2^-120)
+The tree compares the low 31 bits as integers, which orders NaN above infinity
+above every finite value, and counts columns past the last column as zero.
+With fewer lanes the X buffer gives the tree every column of the beat beside
+the pass's lanes, so each pass finds the maximum of the whole group and its
+divides compute the same scale and ``r``. The tree then decodes only BF16 and
+FP32, the formats that ``QUANT`` takes. Two divider actions follow, ``scale =
+amax / 127`` and ``r = C / amax``, and then two FMA actions, ``x' = x * S``
+and ``code = x' * r``. For a small group (``amax`` nonzero and below 2^-120)
 ``S`` is 2^64 and ``C`` is ``127 * 2^-64``, otherwise 1 and 127, so ``r``
 equals ``RN(127 / amax')`` exactly without forming ``amax'``. The special
 groups need no path of their own: a NaN maximum gives a NaN scale and NaN
-products that store as code 0, a zero maximum gives a zero scale and
-``0 * inf`` codes that store as 0, and an infinite maximum gives an infinite
-scale and ``r = 0``.
+products that store as code 0, a zero maximum gives a zero scale and ``0 *
+inf`` codes that store as 0, and an infinite maximum gives an infinite scale
+and ``r = 0``.
 
 Store side
 ~~~~~~~~~~
 
 A store action (``fnp_vpu_store``) takes one result register of every lane.
-A cycle later the values are converted to the output format, the lanes past
+With fewer lanes, the actions of the passes before the last write their
+lanes into an assembly register of their output (one each for Z, Z2 and
+Z3), and the last pass's action takes that register and its own lanes as
+the whole beat. Only the last pass moves the output's walker on. A cycle
+later the 32 columns are converted to the output format, the columns past
 the beat's last column are zeroed, and the beat is packed into one record
 (address, word enables, 8 words) in the store buffer. Each output has its own
 address walker (``fnp_vpu_store_walk``), the same row and beat walk as the
 load side advanced by its store action, so no addresses travel with the
 beats. The ``QUANT`` scales are collected four to a word and written when a
-word is full or a row ends.
+word is full or a row ends. A scale is lane 0 of the last pass, which lands
+in column ``(P - 1) * LANES`` of the beat, and it never enters an assembly
+register, so it cannot disturb an ``SGD`` or ``ADAMW`` beat gathering Z2.
 
 The store buffer is a 64-entry ``fnp_ram_1r1w`` whose read data is the
 record offered to the port. The next record is read in the cycle the port
@@ -1458,6 +1504,18 @@ Command                      Port-bound   Cycles        Overhead
 ``ADAMW`` 16 x 256, FP32     896          1,023         127
 ``QUANT`` 4 x 512, BF16      144          194           50
 ``QUANT`` 16 x 512, BF16     576          626           50
+============================ ============ ============= ========
+
+At 8 lanes the same commands are bound by the lanes, and the overhead over
+the lane-bound count stays constant with size (``make test-vpu_l8_sim``):
+
+============================ ============ ============= ========
+Command                      Lane-bound   Cycles        Overhead
+============================ ============ ============= ========
+``ADAMW`` 4 x 256, FP32      896          1,023         127
+``ADAMW`` 16 x 256, FP32     3,584        3,711         127
+``QUANT`` 4 x 512, BF16      512          578           66
+``QUANT`` 16 x 512, BF16     2,048        2,114         66
 ============================ ============ ============= ========
 
 Commands in the unit
@@ -1494,23 +1552,34 @@ resource (the FMA, the divider, the min/max comparator, the max tree, the
 store action, each input buffer's read port and each of the nine result
 registers) it keeps a shift register of one bit per future cycle, where bit
 ``k`` means that the resource is booked in the cycle in which a beat entering
-now reaches stage ``k``. Each operation has a constant mask of the same
-shape, built at elaboration from its program: a unit is booked in the stage
-its controls reach it, a read port in the stage of its read, and a result
-register or the group maximum from its write through the stage before the
-last read of its value. A beat enters when it is loaded, its records fit
-into the store buffer, it is at least ``II`` cycles behind the previous beat
-of its own command, and its mask meets no booked bit. Its mask is then ORed
-into the table, and the table shifts by one bit every cycle. Beats of one
-command never meet in the table when they enter ``II`` apart, because the
-modulo schedule already keeps them clear of each other, and a check at
-elaboration confirms it for every operation. The table therefore mostly
-delays the first beats of a newer command while the last beats of an older
-one are in flight. For example, behind ``ADAMW``, whose FMA is busy at every
-residue modulo 7, a ``COPY`` beat enters once its FMA, result register and
-store cycles fall on cycles that the last ``ADAMW`` beats leave free, which
-takes a few cycles rather than the 105 stages of the ``ADAMW`` program.
-Beats still enter in command order.
+now reaches stage ``k``. Each operation has a constant mask of the same shape,
+built at elaboration from its program: a unit is booked in the stage its
+controls reach it, a read port in the stage of its read, and a result register
+or the group maximum from its write through the stage before the last read of
+its value. A beat enters when it is loaded, its records fit into the store
+buffer, it is at least ``P * II`` cycles behind the previous beat of its own
+command, and its mask meets no booked bit. Its mask is then ORed into the
+table, and the table shifts by one bit every cycle. Beats of one command never
+meet in the table when they enter ``P * II`` apart, because the modulo
+schedule already keeps them clear of each other, and a check at elaboration
+confirms it for every operation. The table therefore mostly delays the first
+beats of a newer command while the last beats of an older one are in flight.
+For example, behind ``ADAMW``, whose FMA is busy at every residue modulo 7, a
+``COPY`` beat enters once its FMA, result register and store cycles fall on
+cycles that the last ``ADAMW`` beats leave free, which takes a few cycles
+rather than the 105 stages of the ``ADAMW`` program. Beats still enter in
+command order.
+
+A beat of several passes books all of them at entry, each shifted by its
+start, and also the assembly register of each gathered output from its
+first pass's store to its last. The later passes then follow every ``Lp``
+cycles with no check of their own, and two beats never gather one output
+at the same time. The load side keeps the beat at its head, and its slot
+busy, until the last pass has gone. The table is 106 stages long at 32
+lanes, 113 at 16 and 127 at 8. Because the passes book the units in dense
+clusters, the first beat of a command with another operation can wait up
+to the previous operation's whole program length, which the interface
+specification lists.
 
 The FMA and divider operand controls carry the context of the token that
 fires them, and the scalar multiplexers in front of the lanes pick the
@@ -1542,7 +1611,7 @@ accesses.
 NaN, completion and abort
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A NaN found by the store conversion in a present lane of a BF16 or FP32
+A NaN found by the store conversion in a present column of a BF16 or FP32
 output, or in a scale, sets the NaN flag of the store action's context. Each
 context counts the records of its entered beats that the port has not yet
 taken. When a context's last beat has entered and that count is zero, it
@@ -1558,14 +1627,18 @@ arrive in command order.
 
 Abort empties the unit in the cycle it arrives: the walker, the token
 pipeline, the reservation table, the store buffer and every context are
-dropped, and no new request is presented. A request already presented stays unchanged until the port
-takes it, as the handshake requires, and the bank drops its write because
-abort is high. The unit keeps counting the read data and write
-acknowledgements that the port owes and raises ``o_idle`` when none is
-left, 9 to 16 cycles after the abort in ``make test-vpu_sim`` and 27 to 42
-in ``make test-vpu_slow_sim``, with one to three commands in the unit. No command in the unit reports done or NaN after
-the abort, and a command whose done would have pulsed in the cycle the abort
-arrives does not report either. No command is taken until ``o_idle`` rises.
+dropped, and no new request is presented. A beat caught between its passes is
+dropped whole, because only its last pass writes a record, and the stale
+chunks left in the assembly registers are overwritten by the next beat's
+passes before its last pass reads them. A request already presented stays
+unchanged until the port takes it, as the handshake requires, and the bank
+drops its write because abort is high. The unit keeps counting the read data
+and write acknowledgements that the port owes and raises ``o_idle`` when none
+is left, 9 to 16 cycles after the abort in ``make test-vpu_sim`` and 27 to 42
+in ``make test-vpu_slow_sim``, with one to three commands in the unit. No
+command in the unit reports done or NaN after the abort, and a command whose
+done would have pulsed in the cycle the abort arrives does not report either.
+No command is taken until ``o_idle`` rises.
 
 Errors and abort
 ----------------

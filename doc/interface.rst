@@ -28,7 +28,9 @@ Parameter           Default Meaning
 ``ACC_BANKS``       16      Derived, ``LANES / 8``.
 ``UMEM_BANK_WORDS`` 2048    Words of 128 bits in each unified-memory bank.
 ``ACC_ROWS``        512     Rows of the accumulation memory.
-``VPU_LANES``       32      Lanes of the vector unit.
+``VPU_LANES``       32      Lanes of the vector unit: 8, 16 or 32. The
+                            layout build uses 8. Any other value stops
+                            elaboration.
 =================== ======= ==================================================
 
 The unified memory holds ``UMEM_BANKS * UMEM_BANK_WORDS`` words of 16 bytes
@@ -1061,7 +1063,9 @@ operand of one beat per port access: the words of an input beat are read in
 one access and those of an output beat written in one, up to 8 words. A
 scale row of ``QUANT`` or ``DEQUANT`` is written or read one word, four
 groups, per access. The port-bound count of a command is its number of
-accesses. Compute is pipelined so that every operation, ``ADAMW`` and
+accesses.
+
+With 32 lanes, compute is pipelined so that every operation, ``ADAMW`` and
 ``QUANT`` included, runs at the port's rate, so a command takes its
 port-bound count plus a fixed fill and drain latency when the port meets no
 conflict. A ``VECTOR`` of at least 4,096 accesses that runs alone in the
@@ -1074,6 +1078,38 @@ operations, each 1 to 4 beats tall and 1 to 32 columns wide with a few larger
 ones among them, issued one after the other with nothing else running, must
 finish within 1.05 times the sum of their port-bound counts plus 200 cycles,
 counted from the first one's issue to the last one's retirement.
+
+With 8 or 16 lanes, a beat passes through the lanes in ``32 / VPU_LANES``
+passes, and the lanes start a pass every ``Lp`` cycles, where ``Lp`` is 2
+for ``QUANT``, 3 for ``SGD``, 7 for ``ADAMW`` and 1 for every other
+operation. The lane-bound count of a command is its number of beats,
+``rows * ceil(columns / 32)``, times ``32 / VPU_LANES`` times ``Lp``, and
+its bound count is the larger of its port-bound and lane-bound counts. For
+example, a ``COPY`` of 1 x 32 FP32 columns at 8 lanes has a port-bound
+count of 2 and a lane-bound count of 4. A ``VECTOR`` of at least 4,096
+accesses that runs alone must finish within 1.05 times its bound count plus
+200 cycles.
+
+The passes of a beat occupy the lanes' units in dense clusters, so the first
+beat of a command whose operation differs from the previous command's may
+wait for the previous command's last beat to clear the lanes, at most the
+program length of that earlier operation:
+
+============================================= ======== ========
+Operation                                     16 lanes 8 lanes
+============================================= ======== ========
+MIN, MAX                                      5        7
+COPY, ADD, SUB, MUL, FMA, SCALE, AXPY,        11       13
+DEQUANT
+SGD                                           27       33
+DIV, SQRT                                     34       36
+QUANT                                         45       49
+ADAMW                                         113      127
+============================================= ======== ========
+
+Eight ``VECTOR`` commands as above must finish within 1.05 times the sum of
+their bound counts and of these waits, one for each command whose operation
+differs from the one before it, plus 200 cycles.
 
 Unit interfaces
 ---------------
@@ -1126,7 +1162,7 @@ vpu to umem                   valid/ready  read or write of up to 8 words, addre
                                            done pulse per landed write
 ============================= ============ =============================================
 
-The vector unit ``fnp_vpu`` (parameter ``LANES``, 32) has these ports besides
+The vector unit ``fnp_vpu`` (parameter ``LANES``, ``VPU_LANES`` of the top) has these ports besides
 ``i_clk``, ``i_rst_n`` and ``i_abort``:
 
 =================== ===== ============================ ===========================================
