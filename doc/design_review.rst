@@ -20,7 +20,8 @@ vector port with the write banks stored in its buffers were reviewed
 before their RTL. The wait of abort done for the engines and the
 registered quiet flags (architecture document, section "Errors and abort")
 were reviewed after their RTL was written (rows 60 to 68); the reviewer had
-the requirements, the specification's abort paragraphs and that section. The first version of that permission showed no fault in
+the requirements, the specification's abort paragraphs and that section. The passes that take a beat through 8 or 16 vector lanes were
+reviewed before their RTL (rows 69 to 74). The first version of that permission showed no fault in
 review, but its unit test found one (row 56), and rows 57 and 58 come from
 the review of its revision. Each row below is a fault that was shown with a concrete
 case, the fix now in the specification (for rows 27 to 37, in the plan of
@@ -378,3 +379,33 @@ listed in the known issues of the README.
      - low
      - The specification's abort section defines the registers after an abort; the budget is measured rather than summed. A NaN in an update computed under abort is not directed.
      - ``top_perf_abort`` (abort done within 2,000 cycles of the abort write), ``top_abort_bursts`` (the registers defined after an abort); the NaN case is listed as not directed
+   * - 69
+     - A ``QUANT`` of 8 BF16 columns at 8 lanes: the first plan gathered every pass into the beat's columns, so the scale (lane 0 of the last pass) landed in column 24, was zeroed by the column mask, and column 0 kept a chunk of an earlier ``SGD``. The stored scale was wrong and a NaN group went unreported.
+     - high
+     - The scale is lane 0 of the last pass, read from its own fixed column of the store's first stage (column 0 at 32 lanes). It never passes an assembly register, ignores the column mask and is always checked for NaN.
+     - ``vpu_l8_sim``, ``vpu_l16_sim``, ``vpu_l8_vlt``, ``vpu_l16_vlt`` (an ``SGD`` followed by a ``QUANT`` whose last beat has 8, 16 or 24 columns, with and without a NaN group)
+   * - 70
+     - Eight commands alternating ``QUANT`` 1 x 32 and ``ADAMW`` 1 x 32 at 8 lanes take about 440 cycles against the eight-command rule's 351, because the first beat of another operation waits for every pass that the last beat booked. The same holds at 16 lanes, and the 4 x 32 alternation at 32 lanes also comes out over its figure.
+     - medium
+     - The rule stays as it was at 32 lanes. At 8 and 16 lanes it allows, for each command whose operation differs from the one before, the earlier operation's program length at that lane count (interface specification, "Vector unit"). The 32-lane shortfall is of the unchanged full-size design and is listed as a known failure.
+     - The alternating batches at 8 and 16 lanes against the amended rule (``vpu_l8_sim``, ``vpu_l16_sim``); at 32 lanes ``vpu_alt_sim`` (known failure, 408 cycles against 368)
+   * - 71
+     - The plan's throughput table at 16 lanes called ``FMA`` limited by both the port and the lanes, and ``COPY``, ``SCALE`` and ``SQRT`` by the port alone.
+     - low
+     - Labels corrected (``FMA`` by the port, the other three by both).
+     - Text only; the per-beat intervals are checked by the single-command cases of ``vpu_l8_sim`` and ``vpu_l16_sim``
+   * - 72
+     - The plan's ``QUANT`` example enabled words 0 and 1 for beat 1 of a 48-column INT8 row, which holds 16 codes in one word.
+     - low
+     - Example corrected to word 0 only.
+     - ``QUANT`` cases with 45- and 70-column rows in every vector-unit test, every written word and every word that must stay checked
+   * - 73
+     - A lane count of 4 or 64 passed synthesis, because the parameter check sat under ``ifndef SYNTHESIS``, and would wrap the pass index or give no pass at all.
+     - low
+     - An elaboration-time ``$error`` in a generate block stops every tool, and the ``initial $fatal`` stays for the simulators.
+     - Run by hand on ``fnp_vpu`` with 4, 24 and 64 lanes: lint, slang and the synthesis read stop
+   * - 74
+     - Sentences of the plan that hold only at 32 lanes (the lanes take a beat every ``II`` cycles, the port stays the limit for ``QUANT``, the unit runs at the port's rate).
+     - low
+     - Stated for 32 lanes, with the lane count named as ``LANES``.
+     - Text only
