@@ -58,6 +58,14 @@ reset. Datapath registers that are always written before they are read
 (operand lanes, partial sums, RAM contents) are not, and the testbench starts
 them from random values to show that nothing depends on them.
 
+A reset may last a single cycle, so the assertions never compare what came
+before a reset with what follows it. A check that reads an earlier cycle
+(``$past``, ``$stable`` or a delay in its sequence) holds off until the edges
+it looks back over have all passed out of reset. The count of those edges
+comes from ``fnp_cycles_since_reset``, a flop beside the design's own, so it
+sees the reset at the same edge as they do. Registers and counters kept only
+for checks are reset like control state.
+
 Sequencer
 ---------
 

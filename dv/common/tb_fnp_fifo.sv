@@ -4,6 +4,7 @@ module tb_fnp_fifo #(
     parameter int WIDTH = 16,
     parameter int CYCLES = 20000,
     parameter int RESET_AT = 7000,
+    parameter int MID_RESET_AT = 10000,
     parameter int EDGE_RESET_AT = 13000,
     parameter int BLOCKING_RESET_AT = 16000
 );
@@ -96,6 +97,7 @@ module tb_fnp_fifo #(
   // Stimulus, with the producer holding a pending transfer
   int   push_percent;
   int   pop_percent;
+  logic mid_reset_seen;
   logic edge_reset_seen;
   logic blocking_reset_seen;
 
@@ -104,6 +106,7 @@ module tb_fnp_fifo #(
     pushes = 0;
     pops = 0;
     full_cycles = 0;
+    mid_reset_seen = 1'b0;
     edge_reset_seen = 1'b0;
     blocking_reset_seen = 1'b0;
     rst_n = 1'b0;
@@ -153,6 +156,10 @@ module tb_fnp_fifo #(
         end
         edge_reset_seen = 1'b1;
       end
+      if (step >= MID_RESET_AT - 2 * DEPTH - 2 && step <= MID_RESET_AT + 1) begin
+        in_valid  = 1'b1;
+        out_ready = 1'b0;
+      end
       if (step >= BLOCKING_RESET_AT - 2 * DEPTH - 2 && step <= BLOCKING_RESET_AT + 1) begin
         in_valid  = 1'b1;
         out_ready = 1'b0;
@@ -171,13 +178,25 @@ module tb_fnp_fifo #(
       end else if (step == RESET_AT + 2) begin
         rst_n = 1'b1;
       end
+
+      // A one-cycle reset driven between edges, with entries queued
+      if (step == MID_RESET_AT) begin
+        if (expected.size() == 0) begin
+          $error("no entry queued at the one-cycle reset between edges");
+          errors++;
+        end
+        mid_reset_seen = 1'b1;
+        rst_n = 1'b0;
+      end else if (step == MID_RESET_AT + 1) begin
+        rst_n = 1'b1;
+      end
       if (!rst_n) begin
         in_valid = 1'b0;
       end
     end
 
     @(posedge clk);
-    if (!edge_reset_seen || !blocking_reset_seen) begin
+    if (!mid_reset_seen || !edge_reset_seen || !blocking_reset_seen) begin
       $error("a one-cycle reset did not take place");
       errors++;
     end

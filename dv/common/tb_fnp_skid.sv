@@ -2,7 +2,9 @@
 module tb_fnp_skid #(
     parameter int WIDTH = 24,
     parameter int CYCLES = 20000,
-    parameter int RESET_AT = 9000
+    parameter int RESET_AT = 9000,
+    parameter int EDGE_RESET_AT = 13000,
+    parameter int BLOCKING_RESET_AT = 16000
 );
 
   localparam int WATCHDOG_CYCLES = CYCLES + 1000;
@@ -88,13 +90,17 @@ module tb_fnp_skid #(
   end
 
   // Stimulus
-  int push_percent;
-  int pop_percent;
+  int   push_percent;
+  int   pop_percent;
+  logic edge_reset_seen;
+  logic blocking_reset_seen;
 
   initial begin
     errors = 0;
     transfers = 0;
     streaming_cycles = 0;
+    edge_reset_seen = 1'b0;
+    blocking_reset_seen = 1'b0;
     rst_n = 1'b0;
     in_valid = 1'b0;
     in_data = '0;
@@ -104,6 +110,20 @@ module tb_fnp_skid #(
 
     for (int step = 0; step < CYCLES; step++) begin
       @(posedge clk);
+
+      // One-cycle resets that start and end at a clock edge, by nonblocking
+      // and by blocking assignments, with both entries held when they come
+      if (step == EDGE_RESET_AT) begin
+        rst_n <= 1'b0;
+      end else if (step == EDGE_RESET_AT + 1) begin
+        rst_n <= 1'b1;
+      end
+      if (step == BLOCKING_RESET_AT) begin
+        rst_n = 1'b0;
+      end else if (step == BLOCKING_RESET_AT + 1) begin
+        rst_n = 1'b1;
+      end
+
       #0.5;
       if (step % 500 == 0) begin
         push_percent = $urandom_range(20, 100);
@@ -114,15 +134,42 @@ module tb_fnp_skid #(
         in_data  = WIDTH'($urandom());
       end
       out_ready = ($urandom_range(99) < pop_percent);
+      if ((step >= EDGE_RESET_AT - 4 && step <= EDGE_RESET_AT + 1)
+          || (step >= BLOCKING_RESET_AT - 4 && step <= BLOCKING_RESET_AT + 1)) begin
+        in_valid  = 1'b1;
+        out_ready = 1'b0;
+      end
+      if (step == EDGE_RESET_AT) begin
+        if (expected.size() != 2) begin
+          $error("%0d entries held at the one-cycle reset", expected.size());
+          errors++;
+        end
+        edge_reset_seen = 1'b1;
+      end
+      if (step == BLOCKING_RESET_AT - 1) begin
+        if (expected.size() != 2) begin
+          $error("%0d entries held at the blocking one-cycle reset", expected.size());
+          errors++;
+        end
+        blocking_reset_seen = 1'b1;
+      end
 
       // Reset in mid-traffic
-      rst_n = !(step >= RESET_AT && step < RESET_AT + 2);
+      if (step >= RESET_AT && step < RESET_AT + 2) begin
+        rst_n = 1'b0;
+      end else if (step == RESET_AT + 2) begin
+        rst_n = 1'b1;
+      end
       if (!rst_n) begin
         in_valid = 1'b0;
       end
     end
 
     @(posedge clk);
+    if (!edge_reset_seen || !blocking_reset_seen) begin
+      $error("a one-cycle reset did not take place");
+      errors++;
+    end
     if (transfers < CYCLES / 10 || streaming_cycles < CYCLES / 100) begin
       $error("weak traffic: %0d transfers, %0d streaming cycles", transfers, streaming_cycles);
       errors++;

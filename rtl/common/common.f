@@ -1,4 +1,5 @@
 fnp_pkg.sv
+fnp_cycles_since_reset.sv
 fnp_fifo.sv
 fnp_skid.sv
 fnp_rr_arb.sv

@@ -93,6 +93,14 @@ module fnp_fifo #(
 
 `ifndef SYNTHESIS
   // Checks
+  int cycles_since_reset;
+
+  fnp_cycles_since_reset u_since_reset (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_cycles(cycles_since_reset)
+  );
+
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) <= DEPTH)
   else $error("fnp_fifo: count %0d above depth %0d", count_r, DEPTH);
@@ -118,20 +126,12 @@ module fnp_fifo #(
       count_r == FULL_COUNT ? pointer_distance == 0 : int'(count_r) == pointer_distance)
   else $error("fnp_fifo: count disagrees with pointers");
 
-  // The head may only vanish at an edge that took the reset. That edge is
-  // marked by a flop beside the storage, which sees the reset exactly as the
-  // pointers do, whichever way the simulator samples the reset input.
-  logic reset_taken_r;
-
-  always_ff @(posedge i_clk) begin
-    reset_taken_r <= !i_rst_n;
-  end
-
+  // The head may only vanish at an edge that took the reset
   a_output_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid && !i_ready |=> reset_taken_r || (o_valid && $stable(
+      o_valid && !i_ready ##1 cycles_since_reset >= 1 |-> o_valid && $stable(
       o_data
-  )))
+  ))
   else $error("fnp_fifo: head entry dropped or changed before it was taken");
 `endif
 

@@ -80,16 +80,24 @@ module fnp_skid #(
 
 `ifndef SYNTHESIS
   // Checks
+  int cycles_since_reset;
+
+  fnp_cycles_since_reset u_since_reset (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_cycles(cycles_since_reset)
+  );
+
   a_input_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && i_valid && !o_ready |=> i_valid && $stable(
+      i_valid && !o_ready ##1 cycles_since_reset >= 1 |-> i_valid && $stable(
       i_data
   ))
   else $error("fnp_skid: upstream dropped or changed a pending transfer");
 
   a_output_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && o_valid && !i_ready |=> o_valid && $stable(
+      o_valid && !i_ready ##1 cycles_since_reset >= 1 |-> o_valid && $stable(
       o_data
   ))
   else $error("fnp_skid: output dropped or changed before it was taken");
