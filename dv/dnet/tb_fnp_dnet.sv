@@ -207,6 +207,7 @@ module tb_fnp_dnet #(
   task automatic cycle_drive(bit want_block, bit want_step, operand_step_t s, bit want_invalidate);
     vector_t source;
     @(negedge clk);
+    rst_n       = 1'b1;
     block_valid = 1'b0;
     step_valid  = 1'b0;
     abort       = 1'b0;
@@ -392,6 +393,44 @@ module tb_fnp_dnet #(
     $display("abort sequences: %0d aborts", aborts);
   endtask
 
+  // Resets of 1 to 4 cycles, each after 1 to 2 * DNET_LATENCY + 2 cycles in
+  // which a step enters whenever it has a block, so that a reset finds steps
+  // at every depth of the pipeline. The reset empties the staging FIFO, the
+  // hold entries and the pipeline, so the model forgets them, and steps start
+  // again as soon as a block is staged.
+  task automatic reset_cycles(int length);
+    @(negedge clk);
+    rst_n       = 1'b0;
+    block_valid = 1'b0;
+    step_valid  = 1'b0;
+    invalidate  = 1'b0;
+    abort       = 1'b0;
+    staged.delete();
+    expected.delete();
+    for (int entry = 0; entry < HOLD_ENTRIES; entry++) hold_valid[entry] = 1'b0;
+    repeat (length - 1) @(negedge clk);
+  endtask
+
+  task automatic reset_sequences();
+    operand_step_t s;
+    int resets;
+    resets = 0;
+    for (int length = 1; length <= 4; length++) begin
+      for (int run = 1; run <= 2 * DNET_LATENCY + 2; run++) begin
+        for (int index = 0; index < run; index++) begin
+          s = random_shape(s);
+          s.route = random_route();
+          s.entry = 2'($urandom_range(3));
+          s.install = ($urandom_range(1) == 0);
+          cycle_drive(staged.size() < STAGE_DEPTH - 1, 1'b1, s, 1'b0);
+        end
+        reset_cycles(length);
+        resets++;
+      end
+    end
+    $display("reset sequences: %0d resets", resets);
+  endtask
+
   initial begin
     errors = 0;
     checked = 0;
@@ -418,6 +457,8 @@ module tb_fnp_dnet #(
     $display("hold sequences: %0d steps checked", checked);
     abort_sequences();
     $display("after aborts: %0d steps checked", checked);
+    reset_sequences();
+    $display("after resets: %0d steps checked", checked);
 
     @(negedge clk);
     block_valid = 1'b0;

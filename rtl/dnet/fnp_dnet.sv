@@ -188,6 +188,14 @@ module fnp_dnet #(
     end
   end
 
+  int cycles_since_reset;
+
+  fnp_cycles_since_reset u_since_reset (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_cycles(cycles_since_reset)
+  );
+
   a_staging_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_push |-> stage_ready)
   else $error("fnp_dnet: block arrived with %0d blocks staged", stage_count_r);
@@ -203,11 +211,12 @@ module fnp_dnet #(
 
   a_abort_empties :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_abort |=> stage_count_r == '0 && hold_valid_r == '0)
+      i_abort ##1 cycles_since_reset >= 1 |-> stage_count_r == '0 && hold_valid_r == '0)
   else $error("fnp_dnet: staging or hold entries kept through an abort");
 
   a_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cycles_since_reset >= DNET_LATENCY |-> o_valid == $past(
       i_step_valid, DNET_LATENCY
   ))
   else $error("fnp_dnet: output not DNET_LATENCY cycles after its step");
