@@ -650,9 +650,17 @@ module fnp_cmd
 
 `ifndef SYNTHESIS
   // Checks
+  int cycles_since_reset;
+
+  fnp_cycles_since_reset u_since_reset (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_cycles(cycles_since_reset)
+  );
+
   a_fetch_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || o_abort)
-      o_fetch_valid && !i_fetch_ready |=> o_fetch_valid && $stable(
+      o_fetch_valid && !i_fetch_ready ##1 cycles_since_reset >= 1 |-> o_fetch_valid && $stable(
       o_fetch_addr
   ))
   else $error("fnp_cmd: command fetch request dropped before it was taken");

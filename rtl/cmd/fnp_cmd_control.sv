@@ -207,6 +207,14 @@ module fnp_cmd_control
 
 `ifndef SYNTHESIS
   // Checks
+  int cycles_since_reset;
+
+  fnp_cycles_since_reset u_since_reset (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_cycles(cycles_since_reset)
+  );
+
   a_abort_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(aborting_r && abort_done_r))
   else $error("fnp_cmd_control: aborting and abort done together");
@@ -218,7 +226,7 @@ module fnp_cmd_control
 
   a_record_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      recorded_r && !i_ctrl_clear |=> recorded_r && $stable(
+      recorded_r && !i_ctrl_clear ##1 cycles_since_reset >= 1 |-> recorded_r && $stable(
       record
   ))
   else $error("fnp_cmd_control: error record changed after the first error");
@@ -236,7 +244,8 @@ module fnp_cmd_control
   else $error("fnp_cmd_control: a unit left quiet during an abort");
 
   a_err_event_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_err_event |=> !o_err_event)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_err_event ##1 cycles_since_reset >= 1 |-> !o_err_event)
   else $error("fnp_cmd_control: error event repeated");
 `endif
 

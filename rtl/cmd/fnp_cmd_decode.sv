@@ -741,9 +741,18 @@ module fnp_cmd_decode
 
 `ifndef SYNTHESIS
   // Checks
+  int cycles_since_reset;
+
+  fnp_cycles_since_reset u_since_reset (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_cycles(cycles_since_reset)
+  );
+
   a_item_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      !i_clear && o_item_valid && !i_item_ready |=> o_item_valid && $stable(
+      !i_clear && o_item_valid && !i_item_ready ##1 cycles_since_reset >= 1
+      |-> o_item_valid && $stable(
       o_item
   ))
   else $error("fnp_cmd_decode: item dropped or changed before the scoreboard took it");
@@ -753,11 +762,21 @@ module fnp_cmd_decode
       o_item_valid |-> (o_item.kind == SB_ILLEGAL) == (o_item.err != ERR_NONE))
   else $error("fnp_cmd_decode: illegal kind and error code disagree");
 
+  // A VECTOR spends one cycle in the product stage and one in the extent stage
   a_vector_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      !i_clear && product_pending_r |-> b_valid_r && b_item_r.kind inside {SB_VECTOR, SB_ILLEGAL}
-      ##1 extent_pending_r ##1 o_item_valid)
-  else $error("fnp_cmd_decode: VECTOR handed over before its extents were known");
+      !i_clear && product_pending_r |-> b_valid_r && b_item_r.kind inside {SB_VECTOR, SB_ILLEGAL})
+  else $error("fnp_cmd_decode: product stage without a VECTOR held");
+
+  a_vector_extent_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      !i_clear && product_pending_r ##1 cycles_since_reset >= 1 |-> extent_pending_r)
+  else $error("fnp_cmd_decode: VECTOR skipped its extent stage");
+
+  a_vector_item_after :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      !i_clear && product_pending_r ##2 cycles_since_reset >= 2 |-> o_item_valid)
+  else $error("fnp_cmd_decode: VECTOR not handed over once its extents were known");
 
   a_vector_regions :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -766,7 +785,8 @@ module fnp_cmd_decode
   else $error("fnp_cmd_decode: VECTOR without its X input and Z output");
 
   a_barrier_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_barrier_event |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_barrier_event && cycles_since_reset >= 1 |-> $past(
       i_sb_empty && !b_valid_r
   ))
   else $error("fnp_cmd_decode: barrier left with an unretired command before it");

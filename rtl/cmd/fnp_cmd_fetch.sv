@@ -379,9 +379,26 @@ module fnp_cmd_fetch
 
 `ifndef SYNTHESIS
   // Checks
+  int cycles_since_reset;
+
+  fnp_cycles_since_reset u_since_reset (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_cycles(cycles_since_reset)
+  );
+
+  // The command buffer and its output stage also empty on a clear or a tail write
+  int cycles_since_flush;
+
+  fnp_cycles_since_reset u_since_flush (
+      .i_clk   (i_clk),
+      .i_rst_n (fifo_rst_n),
+      .o_cycles(cycles_since_flush)
+  );
+
   a_request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      o_fetch_valid && !i_fetch_ready |=> o_fetch_valid && $stable(
+      o_fetch_valid && !i_fetch_ready ##1 cycles_since_reset >= 1 |-> o_fetch_valid && $stable(
       o_fetch_addr
   ) && $stable(
       o_fetch_count
@@ -395,7 +412,7 @@ module fnp_cmd_fetch
 
   a_next_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_tail_write || i_clear)
-      load_request |=> fetch_index_r == $past(
+      load_request ##1 cycles_since_reset >= 1 |-> fetch_index_r == $past(
       fetch_index_r
   ) + CMD_INDEX_W'($past(
       count
@@ -440,7 +457,7 @@ module fnp_cmd_fetch
 
   a_output_held :
   assert property (@(posedge i_clk) disable iff (!fifo_rst_n)
-      fifo_rst_n && o_cmd_valid && !i_cmd_ready |=> o_cmd_valid && $stable(
+      o_cmd_valid && !i_cmd_ready ##1 cycles_since_flush >= 1 |-> o_cmd_valid && $stable(
       o_cmd_data
   ) && $stable(
       o_cmd_index

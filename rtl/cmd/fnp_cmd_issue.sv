@@ -456,9 +456,17 @@ module fnp_cmd_issue
 
 `ifndef SYNTHESIS
   // Checks
+  int cycles_since_reset;
+
+  fnp_cycles_since_reset u_since_reset (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_cycles(cycles_since_reset)
+  );
+
   a_ce_follows_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      step_valid_r |-> ##DNET_LATENCY o_ce_valid)
+      step_valid_r ##DNET_LATENCY cycles_since_reset >= DNET_LATENCY |-> o_ce_valid)
   else $error("fnp_cmd_issue: engine control did not follow its step");
 
   a_block_bound :
@@ -517,7 +525,8 @@ module fnp_cmd_issue
 
   a_idle_start_floor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      i_step_valid && o_step_ready && i_step.first && start_idle |-> ##1 !issue [* START_FLOOR - 1])
+      i_step_valid && o_step_ready && i_step.first && start_idle
+      ##1 (cycles_since_reset >= 1) [* 1 : START_FLOOR - 1] |-> !issue)
   else $error("fnp_cmd_issue: first step on idle engines issued before START_FLOOR");
 
   a_pair_halves :

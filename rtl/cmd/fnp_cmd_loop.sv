@@ -272,9 +272,17 @@ module fnp_cmd_loop
     end
   end
 
+  int cycles_since_reset;
+
+  fnp_cycles_since_reset u_since_reset (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_cycles(cycles_since_reset)
+  );
+
   a_step_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      o_step_valid && !i_step_ready |=> o_step_valid && $stable(
+      o_step_valid && !i_step_ready ##1 cycles_since_reset >= 1 |-> o_step_valid && $stable(
       o_step
   ))
   else $error("fnp_cmd_loop: step dropped or changed before it was taken");

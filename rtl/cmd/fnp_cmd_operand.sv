@@ -175,6 +175,14 @@ module fnp_cmd_operand
 
 `ifndef SYNTHESIS
   // Checks
+  int cycles_since_reset;
+
+  fnp_cycles_since_reset u_since_reset (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_cycles(cycles_since_reset)
+  );
+
   a_credit_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(a_outstanding_r) <= STAGE_DEPTH && 32'(b_outstanding_r) <= STAGE_DEPTH)
@@ -200,14 +208,16 @@ module fnp_cmd_operand
 
   a_fetch_a_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      o_fetch_a_valid && !i_fetch_a_ready |=> o_fetch_a_valid && $stable(
+      o_fetch_a_valid && !i_fetch_a_ready ##1 cycles_since_reset >= 1
+      |-> o_fetch_a_valid && $stable(
       o_fetch_a
   ))
   else $error("fnp_cmd_operand: A request dropped before it was taken");
 
   a_fetch_b_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      o_fetch_b_valid && !i_fetch_b_ready |=> o_fetch_b_valid && $stable(
+      o_fetch_b_valid && !i_fetch_b_ready ##1 cycles_since_reset >= 1
+      |-> o_fetch_b_valid && $stable(
       o_fetch_b
   ))
   else $error("fnp_cmd_operand: B request dropped before it was taken");

@@ -238,6 +238,14 @@ module fnp_cmd_preload
 
 `ifndef SYNTHESIS
   // Checks
+  int cycles_since_reset;
+
+  fnp_cycles_since_reset u_since_reset (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_cycles(cycles_since_reset)
+  );
+
   a_preload_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
       fifo_valid |-> head.setup.kind == STEP_PRELOAD
@@ -261,7 +269,8 @@ module fnp_cmd_preload
 
   a_ce_follows_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      o_step_a_valid || o_step_b_valid |-> ##DNET_LATENCY o_ce_valid)
+      (o_step_a_valid || o_step_b_valid) ##DNET_LATENCY cycles_since_reset >= DNET_LATENCY
+      |-> o_ce_valid)
   else $error("fnp_cmd_preload: engine control did not follow its step");
 
   a_block_bound :

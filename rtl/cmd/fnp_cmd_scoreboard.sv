@@ -430,6 +430,14 @@ module fnp_cmd_scoreboard
 
 `ifndef SYNTHESIS
   // Checks
+  int cycles_since_reset;
+
+  fnp_cycles_since_reset u_since_reset (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_cycles(cycles_since_reset)
+  );
+
   logic [PTR_W-1:0] live_count;
   logic [PTR_W-1:0] issued_count;
 
@@ -477,28 +485,32 @@ module fnp_cmd_scoreboard
   // also looks at the clear in its first cycle
   a_contract_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      !i_clear && o_contract_valid && !i_contract_ready |=> o_contract_valid && $stable(
+      !i_clear && o_contract_valid && !i_contract_ready ##1 cycles_since_reset >= 1
+      |-> o_contract_valid && $stable(
       o_contract
   ))
   else $error("fnp_cmd_scoreboard: contraction dropped before the loop expander took it");
 
   a_load_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      !i_clear && o_load_valid && !i_load_ready |=> o_load_valid && $stable(
+      !i_clear && o_load_valid && !i_load_ready ##1 cycles_since_reset >= 1
+      |-> o_load_valid && $stable(
       o_load_cmd
   ))
   else $error("fnp_cmd_scoreboard: load command dropped before it was taken");
 
   a_store_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      !i_clear && o_store_valid && !i_store_ready |=> o_store_valid && $stable(
+      !i_clear && o_store_valid && !i_store_ready ##1 cycles_since_reset >= 1
+      |-> o_store_valid && $stable(
       o_store_cmd
   ))
   else $error("fnp_cmd_scoreboard: store command dropped before it was taken");
 
   a_vector_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      !i_clear && o_vpu_valid && !i_vpu_ready |=> o_vpu_valid && $stable(
+      !i_clear && o_vpu_valid && !i_vpu_ready ##1 cycles_since_reset >= 1
+      |-> o_vpu_valid && $stable(
       o_vpu_cmd
   ))
   else $error("fnp_cmd_scoreboard: vector command dropped before the vector unit took it");

@@ -116,6 +116,14 @@ module fnp_cmd_step_queue #(
 
 `ifndef SYNTHESIS
   // Checks
+  int cycles_since_reset;
+
+  fnp_cycles_since_reset u_since_reset (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_cycles(cycles_since_reset)
+  );
+
   a_count_split :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(count_r) == 32'(ram_count_r) + 32'(read_pending_r) + 32'(head_count))
@@ -137,7 +145,7 @@ module fnp_cmd_step_queue #(
 
   a_output_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && o_valid && !i_ready |=> o_valid && $stable(
+      o_valid && !i_ready ##1 cycles_since_reset >= 1 |-> o_valid && $stable(
       o_data
   ))
   else $error("fnp_cmd_step_queue: head step dropped or changed before it was taken");
