@@ -456,6 +456,23 @@ module tb_fnp_csr;
       $error("no LO read sampled the cycle of a pending carry");
     end
 
+    // A one-cycle reset at a clock edge with the interrupt raised, which the
+    // reset clears
+    err_code  = '0;
+    err_index = '0;
+    err_next  = '0;
+    write_ok(12'h014, 32'h2);
+    pulse(err_event);
+    repeat (2) @(posedge i_clk);
+    check("irq before a one-cycle reset", {31'd0, o_irq}, 32'd1);
+    i_rst_n <= 1'b0;
+    @(posedge i_clk);
+    i_rst_n <= 1'b1;
+    @(posedge i_clk);
+    #0;
+    check("irq after a one-cycle reset", {31'd0, o_irq}, 32'd0);
+    check_reset_values();
+
     // Reset in mid-traffic, then an access in the first cycle after it
     err_code  = '0;
     err_index = '0;

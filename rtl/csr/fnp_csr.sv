@@ -412,8 +412,17 @@ module fnp_csr
 
   // Assertions
 `ifndef SYNTHESIS
+  int cycles_since_reset;
+
+  fnp_cycles_since_reset u_since_reset (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_cycles(cycles_since_reset)
+  );
+
   property p_access_after_setup;
-    @(posedge i_clk) disable iff (!i_rst_n) (i_psel && i_penable) |-> $past(
+    @(posedge i_clk) disable iff (!i_rst_n)
+        i_psel && i_penable && cycles_since_reset >= 1 |-> $past(
         i_psel
     );
   endproperty
@@ -422,7 +431,8 @@ module fnp_csr
   else $error("APB access phase without a setup phase");
 
   property p_stable_address;
-    @(posedge i_clk) disable iff (!i_rst_n) (i_psel && i_penable) |-> $stable(
+    @(posedge i_clk) disable iff (!i_rst_n)
+        i_psel && i_penable && cycles_since_reset >= 1 |-> $stable(
         i_paddr
     ) && $stable(
         i_pwrite
@@ -447,7 +457,7 @@ module fnp_csr
   else $error("PREADY or PSLVERR outside an access phase");
 
   property p_irq_follows_status;
-    @(posedge i_clk) disable iff (!i_rst_n) o_irq == $past(
+    @(posedge i_clk) disable iff (!i_rst_n) cycles_since_reset >= 1 |-> o_irq == $past(
         |(irq_status_r & irq_enable_r)
     );
   endproperty
@@ -457,7 +467,8 @@ module fnp_csr
 
   // The low half wraps at most once in 2^32 cycles, so a carry never waits
   property p_carry_taken;
-    @(posedge i_clk) disable iff (!i_rst_n) carry_r != '0 |=> carry_r == '0;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        carry_r != '0 ##1 cycles_since_reset >= 1 |-> carry_r == '0;
   endproperty
   a_carry_taken :
   assert property (p_carry_taken)
