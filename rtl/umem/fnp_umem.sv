@@ -667,6 +667,14 @@ module fnp_umem #(
     end
   end
 
+  int cycles_since_reset;
+
+  fnp_cycles_since_reset u_since_reset (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_cycles(cycles_since_reset)
+  );
+
   // One implication per property. Verilator drops disable iff on an and of
   // two implications, so a combined property would fire during reset.
   a_fa_dma_loss_is_conflict :
@@ -685,21 +693,21 @@ module fnp_umem #(
   // A requester holds a request until it is taken, except under abort
   a_wb_request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && i_wb_valid && !o_wb_ready |=> i_abort || (i_wb_valid && $stable(
+      i_wb_valid && !o_wb_ready ##1 cycles_since_reset >= 1 |-> i_abort || (i_wb_valid && $stable(
       {i_wb_addr, i_wb_en, i_wb_data}
   )))
   else $error("fnp_umem: writeback request dropped or changed before it was taken");
 
   a_dw_request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && i_dw_valid && !o_dw_ready |=> i_abort || (i_dw_valid && $stable(
+      i_dw_valid && !o_dw_ready ##1 cycles_since_reset >= 1 |-> i_abort || (i_dw_valid && $stable(
       {i_dw_addr, i_dw_en, i_dw_data}
   )))
   else $error("fnp_umem: DMA write request dropped or changed before it was taken");
 
   a_vp_request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && i_vp_valid && !o_vp_ready |=> i_abort || (i_vp_valid && $stable(
+      i_vp_valid && !o_vp_ready ##1 cycles_since_reset >= 1 |-> i_abort || (i_vp_valid && $stable(
       {i_vp_write, i_vp_addr, i_vp_en, i_vp_data}
   )))
   else $error("fnp_umem: vector request dropped or changed before it was taken");

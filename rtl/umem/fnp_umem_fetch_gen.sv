@@ -220,14 +220,24 @@ module fnp_umem_fetch_gen #(
 
 `ifndef SYNTHESIS
   // Checks
+  int cycles_since_reset;
+
+  fnp_cycles_since_reset u_since_reset (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_cycles(cycles_since_reset)
+  );
+
   a_input_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && !o_ready |=> i_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && !o_ready ##1 cycles_since_reset >= 1 |-> i_valid && $stable(
       i_req
   ))
   else $error("fnp_umem_fetch_gen: request dropped or changed before it was accepted");
 
   a_output_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_ready |=> o_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid && !i_ready ##1 cycles_since_reset >= 1 |-> o_valid && $stable(
       o_addr
   ))
   else $error("fnp_umem_fetch_gen: block addresses changed before they were taken");
@@ -238,7 +248,10 @@ module fnp_umem_fetch_gen #(
   else $error("fnp_umem_fetch_gen: decoded row shift differs from the request");
 
   a_no_reuse_in_abort :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort || $past(i_abort) |-> !o_reuse)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_abort || (cycles_since_reset >= 1 && $past(
+      i_abort
+  )) |-> !o_reuse)
   else $error("fnp_umem_fetch_gen: block reuses across an abort");
 `endif
 

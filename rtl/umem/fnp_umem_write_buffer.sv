@@ -113,6 +113,14 @@ module fnp_umem_write_buffer #(
 
 `ifndef SYNTHESIS
   // Checks
+  int cycles_since_reset;
+
+  fnp_cycles_since_reset u_since_reset (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_cycles(cycles_since_reset)
+  );
+
   a_valid_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid))
   else $error("fnp_umem_write_buffer: unknown input valid");
@@ -141,19 +149,12 @@ module fnp_umem_write_buffer #(
       (write_slot_r != read_slot_r) == (head_valid_r != second_valid_r))
   else $error("fnp_umem_write_buffer: payload slots disagree with the entries");
 
-  // The head may only vanish at an edge that took the reset, marked by a flop
-  // that sees the reset as the valid flags do
-  logic reset_taken_r;
-
-  always_ff @(posedge i_clk) begin
-    reset_taken_r <= !i_rst_n;
-  end
-
+  // The head may only vanish at an edge that took the reset
   a_head_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid && !i_ready |=> reset_taken_r || (o_valid && $stable(
+      o_valid && !i_ready ##1 cycles_since_reset >= 1 |-> o_valid && $stable(
       {o_head, o_payload}
-  )))
+  ))
   else $error("fnp_umem_write_buffer: head dropped or changed before it was taken");
 `endif
 

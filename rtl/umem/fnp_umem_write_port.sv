@@ -142,13 +142,22 @@ module fnp_umem_write_port #(
 
 `ifndef SYNTHESIS
   // Checks
+  int cycles_since_reset;
+
+  fnp_cycles_since_reset u_since_reset (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_cycles(cycles_since_reset)
+  );
+
   a_handshake_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_valid, o_ready}))
   else $error("fnp_umem_write_port: unknown handshake");
 
   a_request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && !o_ready && (granted_now | granted_r) != '0 |=> !i_valid || $stable(
+      i_valid && !o_ready && (granted_now | granted_r) != '0 ##1 cycles_since_reset >= 1
+      |-> !i_valid || $stable(
       {i_addr, i_en, i_data}
   ))
   else $error("fnp_umem_write_port: request changed after some of its words were granted");
