@@ -4,6 +4,7 @@ module tb_fnp_mac;
 
   localparam int RESET_AT = 100000;
   localparam int RESET_CYCLES = 2;
+  localparam int EDGE_RESET_EVERY = 20011;
   localparam int GAP_EVERY = 997;
 
   logic clk;
@@ -93,6 +94,28 @@ module tb_fnp_mac;
     checked++;
   endtask
 
+  // A one-cycle reset that begins and ends at a clock edge, as the top-level
+  // testbench drives it. An operation is presented at the reset edge, where
+  // it is dropped with the ones in flight.
+  int edge_resets;
+  int next_edge_reset;
+
+  task automatic edge_reset();
+    in_valid = 1'b0;
+    @(posedge clk);
+    rst_n <= 1'b0;
+    @(negedge clk);
+    check_outputs();
+    in_valid = 1'b1;
+    in_a_present = 1'b1;
+    in_b_present = 1'b1;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    dropped += pending.size();
+    pending.delete();
+    edge_resets++;
+  endtask
+
   int file;
   int fields;
   int index;
@@ -109,6 +132,8 @@ module tb_fnp_mac;
     index = 0;
     gap = 0;
     reset_done = 1'b0;
+    edge_resets = 0;
+    next_edge_reset = EDGE_RESET_EVERY;
     rst_n = 1'b0;
     in_valid = 1'b0;
     in_a = '0;
@@ -159,6 +184,11 @@ module tb_fnp_mac;
       if (index % GAP_EVERY == GAP_EVERY - 1) begin
         gap = 1 + (index / GAP_EVERY) % 3;
       end
+      if (index == next_edge_reset) begin
+        next_edge_reset += EDGE_RESET_EVERY;
+        edge_reset();
+        continue;
+      end
 
       fields = $fscanf(
           file,
@@ -206,11 +236,12 @@ module tb_fnp_mac;
       errors++;
       $error("%0d operations never returned", pending.size());
     end
-    if (checked + dropped != index || index < 1000) begin
+    if (checked + dropped != index || index < 1000 || edge_resets == 0) begin
       errors++;
       $error("read %0d cases, checked %0d, dropped %0d", index, checked, dropped);
     end
-    $display("fnp_mac: %0d cases checked, %0d dropped by reset", checked, dropped);
+    $display("fnp_mac: %0d cases checked, %0d dropped by %0d resets", checked, dropped,
+             edge_resets + int'(reset_done));
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -519,12 +519,22 @@ module fnp_mac
     end
   end
 
+  int cycles_since_reset;
+
+  fnp_cycles_since_reset u_since_reset (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_cycles(cycles_since_reset)
+  );
+
   a_valid_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##MAC_LATENCY o_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid ##MAC_LATENCY cycles_since_reset >= MAC_LATENCY |-> o_valid)
   else $error("fnp_mac: result missing MAC_LATENCY cycles after an operation");
 
   a_no_spurious_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_valid |-> ##MAC_LATENCY !o_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_valid ##MAC_LATENCY cycles_since_reset >= MAC_LATENCY |-> !o_valid)
   else $error("fnp_mac: result without an operation");
 
   a_present_is_valid :
@@ -538,15 +548,15 @@ module fnp_mac
   a_absent_product_passes_addend :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && !(i_a_present && i_b_present) && i_c_present
-      |-> ##MAC_LATENCY o_present && (o_sum == $past(
+      ##MAC_LATENCY cycles_since_reset >= MAC_LATENCY |-> o_present && (o_sum == $past(
       i_c, MAC_LATENCY
   )))
   else $error("fnp_mac: absent product changed the addend");
 
   a_canonical_nan :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && i_a_present && i_b_present
-      |-> ##MAC_LATENCY (o_sum[FP32_W-2-:EXP_W] != EXP_ONES) || (o_sum[FP32_MAN_W-1:0] == '0) ||
+      i_valid && i_a_present && i_b_present ##MAC_LATENCY cycles_since_reset >= MAC_LATENCY
+      |-> (o_sum[FP32_W-2-:EXP_W] != EXP_ONES) || (o_sum[FP32_MAN_W-1:0] == '0) ||
       (o_sum == FP32_CANONICAL_NAN))
   else $error("fnp_mac: NaN result is not canonical");
 `endif
