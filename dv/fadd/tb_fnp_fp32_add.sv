@@ -3,6 +3,7 @@ module tb_fnp_fp32_add;
   import fnp_pkg::*;
 
   localparam int IDLE_EVERY = 1009;
+  localparam int EDGE_RESET_EVERY = 10007;
 
   logic clk;
   logic rst_n;
@@ -49,6 +50,7 @@ module tb_fnp_fp32_add;
   add_t pending [$];
   int   errors;
   int   checked;
+  int   dropped;
 
   task automatic report(input add_t op, input string what);
     errors++;
@@ -82,6 +84,28 @@ module tb_fnp_fp32_add;
     checked++;
   endtask
 
+  // A one-cycle reset that begins and ends at a clock edge, as the top-level
+  // testbench drives it. An add is presented at the reset edge, where it is
+  // dropped with the ones in flight.
+  int edge_resets;
+  int next_edge_reset;
+
+  task automatic edge_reset();
+    in_valid = 1'b0;
+    @(posedge clk);
+    rst_n <= 1'b0;
+    @(negedge clk);
+    check_outputs();
+    in_valid = 1'b1;
+    in_a_present = 1'b1;
+    in_b_present = 1'b1;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    dropped += pending.size();
+    pending.delete();
+    edge_resets++;
+  endtask
+
   int file;
   int fields;
   int index;
@@ -92,7 +116,10 @@ module tb_fnp_fp32_add;
   initial begin
     errors = 0;
     checked = 0;
+    dropped = 0;
     index = 0;
+    edge_resets = 0;
+    next_edge_reset = EDGE_RESET_EVERY;
     rst_n = 1'b0;
     in_valid = 1'b0;
     in_a = '0;
@@ -119,6 +146,11 @@ module tb_fnp_fp32_add;
       if (index % IDLE_EVERY == IDLE_EVERY - 1 && in_valid) begin
         in_valid = 1'b0;
         in_a = ~in_a;
+        continue;
+      end
+      if (index == next_edge_reset) begin
+        next_edge_reset += EDGE_RESET_EVERY;
+        edge_reset();
         continue;
       end
 
@@ -150,11 +182,13 @@ module tb_fnp_fp32_add;
       check_outputs();
     end
     $fclose(file);
-    if (pending.size() != 0 || checked != index || index < 1000) begin
+    if (pending.size() != 0 || checked + dropped != index || index < 1000 || edge_resets == 0) begin
       errors++;
-      $error("read %0d cases, checked %0d, %0d never returned", index, checked, pending.size());
+      $error("read %0d cases, checked %0d, dropped %0d, %0d never returned", index, checked,
+             dropped, pending.size());
     end
-    $display("fnp_fp32_add: %0d cases checked", checked);
+    $display("fnp_fp32_add: %0d cases checked, %0d dropped by %0d resets", checked, dropped,
+             edge_resets);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

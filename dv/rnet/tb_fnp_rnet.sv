@@ -5,6 +5,7 @@ module tb_fnp_rnet;
   parameter int LANES = 16;
 
   localparam int LATENCY = rnet_latency(LANES);
+  localparam int EDGE_RESET_EVERY = 97;
 
   logic clk;
   logic rst_n;
@@ -52,6 +53,7 @@ module tb_fnp_rnet;
   reduction_t pending[$];
   int errors;
   int checked;
+  int dropped;
 
   task automatic check_outputs();
     reduction_t expected;
@@ -116,6 +118,27 @@ module tb_fnp_rnet;
     return acc_update_t'(bits);
   endfunction
 
+  // A one-cycle reset that begins and ends at a clock edge, as the top-level
+  // testbench drives it, never between the halves of a pair. A reduction is
+  // presented at the reset edge, where it is dropped with the ones in flight.
+  int   edge_resets;
+  int   next_edge_reset;
+  logic pair_open;
+
+  task automatic edge_reset();
+    in_valid = 1'b0;
+    @(posedge clk);
+    rst_n <= 1'b0;
+    @(negedge clk);
+    check_outputs();
+    in_valid = 1'b1;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    dropped += pending.size();
+    pending.delete();
+    edge_resets++;
+  endtask
+
   task automatic idle_and_check(input int cycles);
     in_valid = 1'b0;
     repeat (cycles) begin
@@ -127,8 +150,12 @@ module tb_fnp_rnet;
   initial begin
     errors = 0;
     checked = 0;
+    dropped = 0;
     index = 0;
     halves = 0;
+    edge_resets = 0;
+    next_edge_reset = EDGE_RESET_EVERY;
+    pair_open = 1'b0;
     rst_n = 1'b0;
     abort = 1'b0;
     in_valid = 1'b0;
@@ -159,6 +186,11 @@ module tb_fnp_rnet;
         in_lanes = ~in_lanes;
         continue;
       end
+      if (index >= next_edge_reset && !pair_open) begin
+        next_edge_reset += EDGE_RESET_EVERY;
+        edge_reset();
+        continue;
+      end
 
       fields = $fscanf(file, "%s", word);
       if (fields != 1) begin
@@ -169,6 +201,7 @@ module tb_fnp_rnet;
       if (word == "abort") begin
         idle_and_check(LATENCY + 1);
         abort = 1'b1;
+        pair_open = 1'b0;
         continue;
       end
       if (word != "reduce") begin
@@ -212,19 +245,25 @@ module tb_fnp_rnet;
       end else begin
         pending.push_back(next);
       end
+      if (pair != 0) begin
+        pair_open = (second == 0);
+      end
       in_valid = 1'b1;
       index++;
     end
 
     idle_and_check(LATENCY + 2);
     $fclose(file);
-    if (pending.size() != 0 || checked + halves != index || checked < 100 || halves < 10) begin
+    if (pending.size() != 0 || checked + dropped + halves != index || checked < 100 || halves < 10
+        || edge_resets == 0) begin
       errors++;
-      $error("read %0d reductions with %0d first halves, checked %0d, %0d never returned", index,
-             halves, checked, pending.size());
+      $error(
+          "read %0d reductions with %0d first halves, checked %0d, dropped %0d, %0d never returned",
+          index, halves, checked, dropped, pending.size());
     end
     $display("fnp_rnet: %0d reductions of %0d lanes checked, beside %0d first halves of pairs",
              checked, LANES, halves);
+    $display("fnp_rnet: %0d reductions dropped by %0d resets", dropped, edge_resets);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -390,8 +390,17 @@ module fnp_fp32_add
 
 `ifndef SYNTHESIS
   // Checks
+  int cycles_since_reset;
+
+  fnp_cycles_since_reset u_since_reset (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_cycles(cycles_since_reset)
+  );
+
   a_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##FADD_LATENCY o_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid ##FADD_LATENCY cycles_since_reset >= FADD_LATENCY |-> o_valid)
   else $error("fnp_fp32_add: result missing FADD_LATENCY cycles after its operands");
 
   a_valid_known :
@@ -401,7 +410,7 @@ module fnp_fp32_add
   a_nan_canonical :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_valid && o_present && o_sum[MAG_W-1:MAN_W] == EXP_ONES && o_sum[MAN_W-1:0] != '0
-      && $past(
+      && cycles_since_reset >= FADD_LATENCY && $past(
       both_present, FADD_LATENCY
   ) |-> o_sum == FP32_CANONICAL_NAN)
   else $error("fnp_fp32_add: NaN result %h is not canonical", o_sum);

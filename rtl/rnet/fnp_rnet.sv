@@ -194,13 +194,22 @@ module fnp_rnet
     end
   end
 
+  int cycles_since_reset;
+
+  fnp_cycles_since_reset u_since_reset (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_cycles(cycles_since_reset)
+  );
+
   // The first half of a pair gives no result of its own
   logic result_due;
 
   assign result_due = i_valid && !(i_update.pair && !i_update.pair_second);
 
   a_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) result_due |-> ##LATENCY o_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      result_due ##LATENCY cycles_since_reset >= LATENCY |-> o_valid)
   else $error("fnp_rnet: result missing rnet_latency cycles after its partial sums");
 
   // Descriptor of each reduction in flight, for the sideband check
