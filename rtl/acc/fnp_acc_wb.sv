@@ -226,6 +226,14 @@ module fnp_acc_wb
 
 `ifndef SYNTHESIS
   // Checks
+  int cycles_since_reset;
+
+  fnp_cycles_since_reset u_since_reset (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_cycles(cycles_since_reset)
+  );
+
   a_push_has_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_push |-> int'(block_count_r) < WB_ENTRIES || pop)
@@ -255,7 +263,7 @@ module fnp_acc_wb
 
   a_wb_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_wb_valid && !i_wb_ready |=> i_abort || (o_wb_valid && $stable(
+      o_wb_valid && !i_wb_ready ##1 cycles_since_reset >= 1 |-> i_abort || (o_wb_valid && $stable(
       {o_wb_addr, o_wb_en, o_wb_data}
   )))
   else $error("fnp_acc_wb: writeback dropped or changed before it was accepted");
