@@ -106,6 +106,14 @@ module fnp_cover_rnet #(
   assign first_half  = i_valid && i_pair && !i_pair_second;
   assign second_half = i_valid && i_pair && i_pair_second;
 
+  int cycles_since_reset;
+
+  fnp_cycles_since_reset u_since_reset (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_cycles(cycles_since_reset)
+  );
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pair_open_r <= 1'b0;
@@ -117,11 +125,12 @@ module fnp_cover_rnet #(
   end
 
   cover_pair_back_to_back :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) first_half ##1 second_half);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      first_half ##1 second_half && cycles_since_reset >= 1);
 
   cover_pair_unpaired_between :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      pair_open_r && i_valid && !i_pair ##1 pair_open_r && second_half);
+      pair_open_r && i_valid && !i_pair ##1 pair_open_r && second_half && cycles_since_reset >= 1);
 
   cover_pair_full_group :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)

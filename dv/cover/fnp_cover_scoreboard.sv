@@ -47,13 +47,22 @@ module fnp_cover_scoreboard #(
   assign grid = i_a_pattern == PATTERN_GRID || i_b_pattern == PATTERN_GRID;
   assign transpose = i_a_transpose_log2 != '0 || i_b_transpose_log2 != '0;
 
+  int cycles_since_reset;
+
+  fnp_cycles_since_reset u_since_reset (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_cycles(cycles_since_reset)
+  );
+
   // Occupancy
   cover_scoreboard_full :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       i_live == COUNT_W'(ENTRIES) && i_item_valid);
 
   cover_scoreboard_empty :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_live != '0 ##1 i_live == '0);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_live != '0 ##1 i_live == '0 && cycles_since_reset >= 1);
 
   // Output-stationary contractions
   cover_os_identity :

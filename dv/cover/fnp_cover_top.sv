@@ -31,16 +31,26 @@ module fnp_cover_top (
 
   assign bursts = reads_r != '0 || writes_r != '0;
 
+  int cycles_since_reset;
+
+  fnp_cycles_since_reset u_since_reset (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_cycles(cycles_since_reset)
+  );
+
   // Abort in the first cycle of its level
   cover_abort_bursts_in_flight :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) !i_abort ##1 i_abort && bursts);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_abort ##1 i_abort && bursts && cycles_since_reset >= 1);
 
   cover_abort_accumulations_in_flight :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) !i_abort ##1 i_abort && !i_acc_quiet);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_abort ##1 i_abort && !i_acc_quiet && cycles_since_reset >= 1);
 
   cover_abort_bursts_and_accumulations :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_abort ##1 i_abort && bursts && !i_acc_quiet);
+      !i_abort ##1 i_abort && bursts && !i_acc_quiet && cycles_since_reset >= 1);
 
   // Reset while a command runs with bursts outstanding. Not disabled by
   // reset, and the first term keeps the random start state out.

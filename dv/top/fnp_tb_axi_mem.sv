@@ -365,9 +365,17 @@ module fnp_tb_axi_mem
   end
 
   // Requester protocol
+  int cycles_since_reset;
+
+  fnp_cycles_since_reset u_since_reset (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_cycles(cycles_since_reset)
+  );
+
   a_aw_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_awvalid && !o_awready |=> i_awvalid && $stable(
+    i_awvalid && !o_awready ##1 cycles_since_reset >= 1 |-> i_awvalid && $stable(
       {i_awid, i_awaddr, i_awlen, i_awsize, i_awburst, i_awcache, i_awprot}
   ))
   else begin
@@ -377,7 +385,7 @@ module fnp_tb_axi_mem
 
   a_w_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_wvalid && !o_wready |=> i_wvalid && $stable(
+    i_wvalid && !o_wready ##1 cycles_since_reset >= 1 |-> i_wvalid && $stable(
       {i_wdata, i_wstrb, i_wlast}
   ))
   else begin
@@ -387,7 +395,7 @@ module fnp_tb_axi_mem
 
   a_ar_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_arvalid && !o_arready |=> i_arvalid && $stable(
+    i_arvalid && !o_arready ##1 cycles_since_reset >= 1 |-> i_arvalid && $stable(
       {i_arid, i_araddr, i_arlen, i_arsize, i_arburst, i_arcache, i_arprot}
   ))
   else begin
@@ -494,7 +502,8 @@ module fnp_tb_axi_mem
 
   // Abort
   a_abort_no_new_ar :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort_active && i_arvalid |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_abort_active && i_arvalid && cycles_since_reset >= 1 |-> $past(
       i_arvalid && !o_arready
   ))
   else begin
@@ -503,7 +512,8 @@ module fnp_tb_axi_mem
   end
 
   a_abort_no_new_aw :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort_active && i_awvalid |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_abort_active && i_awvalid && cycles_since_reset >= 1 |-> $past(
       i_awvalid && !o_awready
   ))
   else begin
@@ -514,7 +524,7 @@ module fnp_tb_axi_mem
   // A beat already presented before the abort must be held, so only new beats are checked
   a_abort_no_strobes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_abort_active && i_wvalid && i_wstrb != '0 |-> $past(
+    i_abort_active && i_wvalid && i_wstrb != '0 && cycles_since_reset >= 1 |-> $past(
       i_wvalid && !o_wready
   ))
   else begin

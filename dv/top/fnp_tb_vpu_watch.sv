@@ -57,11 +57,13 @@ module fnp_tb_vpu_watch (
     end
   end
 
-  // The state every abort must find. A unit that was seen holding two commands must
-  // hold two, which a unit that runs one command at a time never does.
+  // The state every abort must find. A unit that was seen holding two commands
+  // since the reset must hold two, which a unit that runs one command at a time
+  // never does.
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       held = 0;
+      most_held = 0;
       stores_since_done = 0;
       abort_seen <= 1'b0;
     end else if (active) begin
