@@ -782,6 +782,7 @@ module tb_fnp_dma;
 
   // Abort and reset under load
   int   interrupt_after;
+  int   reset_cycles;
   logic w_mid_burst_r;
 
   always @(posedge clk) begin
@@ -841,7 +842,7 @@ module tb_fnp_dma;
       stop_issue = 1'b1;
       @(negedge clk);
       rst_n = 1'b0;
-      repeat (5) @(negedge clk);
+      repeat (reset_cycles) @(negedge clk);
       forget_in_flight();
       first_fetch_after_reset(phase + 1);
     end
@@ -1018,6 +1019,7 @@ module tb_fnp_dma;
     if (!$value$plusargs("hold_every=%d", hold_every)) hold_every = 0;
     if (!$value$plusargs("hold_cycles=%d", hold_cycles)) hold_cycles = 0;
     if (!$value$plusargs("interrupt_after=%d", interrupt_after)) interrupt_after = 0;
+    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 5;
     if (!$value$plusargs("slots_required=%d", slots_required)) slots_required = 0;
     slots_peak = 0;
     if (!$value$plusargs("min_load_bw=%d", min_load_centi)) min_load_centi = 0;

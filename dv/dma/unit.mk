@@ -8,7 +8,7 @@ DMA_GEN   := dv/dma/gen_dma_cases.py
 # Test name, generator case and plusargs. Bandwidth runs once without
 # backpressure against the targets and once with it against a lower floor.
 DMA_TESTS := strided bandwidth bandwidth_stall abort reset errors fetch hold merge merge_errors \
-             merge_abort merge_reset
+             merge_abort merge_reset reset_one merge_reset_one
 
 dma_case_strided          := strided
 dma_args_strided          := +interleave +check_bursts
@@ -36,6 +36,10 @@ dma_case_merge_abort      := merge_abort
 dma_args_merge_abort      := +mode=abort +interrupt_after=400 +umem_stall=5
 dma_case_merge_reset      := merge_reset
 dma_args_merge_reset      := +mode=reset +interrupt_after=300
+dma_case_reset_one        := reset
+dma_args_reset_one        := +mode=reset +interrupt_after=400 +reset_cycles=1
+dma_case_merge_reset_one  := merge_reset
+dma_args_merge_reset_one  := +mode=reset +interrupt_after=300 +reset_cycles=1
 
 TESTS += $(foreach t,$(DMA_TESTS),dma_$(t)_sim dma_$(t)_vlt)
 

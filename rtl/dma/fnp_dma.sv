@@ -587,7 +587,11 @@ module fnp_dma
   assign o_quiet = quiet_r;
 
 `ifndef SYNTHESIS
-  // Checks
+  // Checks. The realigners and the umem reads name the two words of a pair.
+  if (DMA_PORT_WORDS != 2) begin : g_pair_check
+    $error("fnp_dma: %0d words a umem access, the engine moves word pairs", DMA_PORT_WORDS);
+  end
+
   logic unused_checks;
   assign unused_checks = ^{load_info_count, store_info_count};
 

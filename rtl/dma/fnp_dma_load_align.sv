@@ -303,11 +303,18 @@ module fnp_dma_load_align
   logic [$clog2(DONE_DEPTH+1)-1:0] unused_done_count;
   assign unused_done_count = done_count;
 
+  // Edge that took a reset, which the hold check excuses
+  logic reset_taken_r;
+
+  always_ff @(posedge i_clk) begin
+    reset_taken_r <= !i_rst_n;
+  end
+
   a_uw_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-      o_uw_valid && !i_uw_ready |=> (o_uw_valid || i_abort) && $stable(
+      o_uw_valid && !i_uw_ready |=> reset_taken_r || ((o_uw_valid || i_abort) && $stable(
       {o_uw_addr, o_uw_en, o_uw_data}
-  ))
+  )))
   else $error("fnp_dma_load_align: umem write dropped or changed before it was taken");
 
   a_done_space :

@@ -355,11 +355,18 @@ module fnp_dma_read
   logic unused_grant_index;
   assign unused_grant_index = ar_grant_index;
 
+  // Edge that took a reset, which the checks across two cycles excuse
+  logic reset_taken_r;
+
+  always_ff @(posedge i_clk) begin
+    reset_taken_r <= !i_rst_n;
+  end
+
   a_arvalid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_arvalid && !i_arready |=> o_arvalid && $stable(
+      o_arvalid && !i_arready |=> reset_taken_r || (o_arvalid && $stable(
       {o_arid, o_araddr, o_arlen}
-  ))
+  )))
   else $error("fnp_dma_read: AR dropped or changed before it was taken");
 
   a_ar_len :
@@ -399,7 +406,7 @@ module fnp_dma_read
   else $error("fnp_dma_read: AR issued without a free ID and slot");
 
   a_rready_high :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rready_r |=> o_rready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rready_r |=> reset_taken_r || o_rready)
   else $error("fnp_dma_read: RREADY fell out of reset");
 `endif
 

@@ -79,7 +79,11 @@ module fnp_dma_row_queue #(
   end
 
 `ifndef SYNTHESIS
-  // Checks
+  // Checks. The pointers index the entries by their low bits.
+  if ((DEPTH & (DEPTH - 1)) != 0) begin : g_depth_check
+    $error("fnp_dma_row_queue: DEPTH %0d is not a power of two", DEPTH);
+  end
+
   a_fill_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill <= PTR_W'(DEPTH))
   else $error("fnp_dma_row_queue: fill %0d above depth %0d", fill, DEPTH);

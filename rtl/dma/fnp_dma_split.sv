@@ -181,12 +181,19 @@ module fnp_dma_split
   assign unused_row_fields = ^{i_row.umem_addr, i_row.last};
 
 `ifndef SYNTHESIS
-  // Checks
+  // Checks. A flop beside the state marks the edge that took a reset, so the
+  // hold check forgets a burst that a reset of one cycle emptied.
+  logic reset_taken_r;
+
+  always_ff @(posedge i_clk) begin
+    reset_taken_r <= !i_rst_n;
+  end
+
   a_burst_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_burst_valid && !i_burst_ready |=> o_burst_valid && $stable(
+      o_burst_valid && !i_burst_ready |=> reset_taken_r || (o_burst_valid && $stable(
       {o_burst_addr, o_burst_len}
-  ))
+  )))
   else $error("fnp_dma_split: burst dropped or changed before it was taken");
 
   a_burst_in_page :

@@ -205,11 +205,18 @@ module fnp_dma_store_align
   logic unused_extra;
   assign unused_extra = extra_r;
 
+  // Edge that took a reset, which the hold check excuses
+  logic reset_taken_r;
+
+  always_ff @(posedge i_clk) begin
+    reset_taken_r <= !i_rst_n;
+  end
+
   a_beat_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_beat_valid && !i_beat_ready |=> o_beat_valid && $stable(
+      o_beat_valid && !i_beat_ready |=> reset_taken_r || (o_beat_valid && $stable(
       {o_beat_data, o_beat_strb}
-  ))
+  )))
   else $error("fnp_dma_store_align: beat dropped or changed before it was taken");
 
   a_held_disjoint :

@@ -143,12 +143,19 @@ module fnp_dma_umem_read
   assign o_idle = !row_active_r && !ur_valid_r && (in_flight_r == '0) && !o_pair_valid;
 
 `ifndef SYNTHESIS
-  // Checks
+  // Checks. The request register is cleared by the flush, so the hold check
+  // excuses the edge that took a flush or a reset.
+  logic flush_taken_r;
+
+  always_ff @(posedge i_clk) begin
+    flush_taken_r <= !i_flush_rst_n;
+  end
+
   a_ur_held :
   assert property (@(posedge i_clk) disable iff (!i_flush_rst_n || i_abort)
-      o_ur_valid && !i_ur_ready |=> (o_ur_valid || i_abort) && $stable(
+      o_ur_valid && !i_ur_ready |=> flush_taken_r || ((o_ur_valid || i_abort) && $stable(
       {o_ur_addr, o_ur_en}
-  ))
+  )))
   else $error("fnp_dma_umem_read: read request dropped or changed before it was taken");
 
   a_data_expected :

@@ -169,11 +169,18 @@ module fnp_dma_walk
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_row_valid && o_row.last |-> !joins_next)
   else $error("fnp_dma_walk: last row of a command joined to the next");
 
+  // Edge that took a reset, which the hold check excuses
+  logic reset_taken_r;
+
+  always_ff @(posedge i_clk) begin
+    reset_taken_r <= !i_rst_n;
+  end
+
   a_row_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_row_valid && !i_row_ready |=> o_row_valid && $stable(
+      o_row_valid && !i_row_ready |=> reset_taken_r || (o_row_valid && $stable(
       o_row
-  ))
+  )))
   else $error("fnp_dma_walk: row dropped or changed before it was taken");
 `endif
 

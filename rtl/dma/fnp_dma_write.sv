@@ -300,11 +300,18 @@ module fnp_dma_write
   logic [2*BURST_COUNT_W-1:0] unused_counts;
   assign unused_counts = {w_burst_count, b_count};
 
+  // Edge that took a reset, which the checks across two cycles excuse
+  logic reset_taken_r;
+
+  always_ff @(posedge i_clk) begin
+    reset_taken_r <= !i_rst_n;
+  end
+
   a_awvalid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_awvalid && !i_awready |=> o_awvalid && $stable(
+      o_awvalid && !i_awready |=> reset_taken_r || (o_awvalid && $stable(
       {o_awaddr, o_awlen}
-  ))
+  )))
   else $error("fnp_dma_write: AW dropped or changed before it was taken");
 
   // Shadow of presented AW lengths, kept apart from the W queue, for WLAST
@@ -362,9 +369,9 @@ module fnp_dma_write
 
   a_wvalid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_wvalid && !i_wready |=> o_wvalid && $stable(
+      o_wvalid && !i_wready |=> reset_taken_r || (o_wvalid && $stable(
       {o_wdata, o_wstrb, o_wlast}
-  ))
+  )))
   else $error("fnp_dma_write: W beat dropped or changed before it was taken");
 
   a_aw_len :
