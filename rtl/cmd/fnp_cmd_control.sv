@@ -127,7 +127,9 @@ module fnp_cmd_control
     end
   end
 
-  assign quiet = units_quiet_r && (drain_count_r == '0) && !i_busy;
+  // An error recorded during the abort has set STOPPED before abort done,
+  // which under the abort's clear takes two cycles
+  assign quiet = units_quiet_r && (drain_count_r == '0) && !i_busy && (stopped_r || !stop_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_ctrl_clear) begin

@@ -5,8 +5,9 @@
 // when the second beat of a command arrives. A burst with an error response
 // reports the index of its first command and stops the fetcher until clear.
 // Commands still in flight at a clear or a RING_TAIL write are counted as
-// stale and dropped when they arrive, and only an abort, under which the DMA
-// discards them, forgets them.
+// stale and dropped when they arrive. Under abort the DMA still delivers the
+// bursts it has issued, and we follow them only to report an error response
+// taken before the abort, then forget everything once the abort ends.
 module fnp_cmd_fetch
   import fnp_pkg::*;
 #(
@@ -234,37 +235,64 @@ module fnp_cmd_fetch
   assign o_fetch_count = req_count_r;
 
   // Returning beats
+  //
+  // The abort's own clear must not mark the bursts in flight as stale, and a
+  // RING_TAIL write during the abort must not renumber them, because their
+  // error responses are still reported. The credit is cleared at the
+  // abort's first edge, and the flop of the abort then admits the beats. The
+  // first cycle after the abort starts every tracker afresh, which also
+  // drops the count of a request that the DMA had taken but not yet issued
+  // when the abort came.
   logic beat;
   logic beat_error;
   logic command_done;
   logic [COUNT_W-1:0] outstanding_nxt;
   logic [COUNT_W-1:0] stale_r;
   logic stale;
+  logic abort_r;
+  logic abort_end;
+  logic renumber;
 
   assign o_fetch_data_ready = 1'b1;
-  assign beat = i_fetch_data_valid && outstanding_r != '0;
+  assign beat = i_fetch_data_valid && (outstanding_r != '0 || abort_r);
   assign stale = stale_r != '0;
   assign beat_error = beat && !failed_r && !stale && (i_fetch_data_resp == AXI_RESP_SLVERR
       || i_fetch_data_resp == AXI_RESP_DECERR);
   assign command_done = beat && high_half_r;
-  assign fifo_push = command_done && !failed_r && !stale && !beat_error && !i_clear;
+  assign fifo_push = command_done && !failed_r && !stale && !beat_error && !i_clear && !i_abort;
   assign outstanding_nxt = outstanding_r + (request_taken ? COUNT_W'(req_count_r) : '0)
       - (command_done ? COUNT_W'(1) : '0);
   assign fifo_in = {i_fetch_data, low_half_r};
+  assign abort_end = abort_r && !i_abort;
+  assign renumber = (i_tail_write || i_clear) && !i_abort;
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      abort_r <= 1'b0;
+    end else begin
+      abort_r <= i_abort;
+    end
+  end
+
+  // Request credit, not needed under abort
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
       outstanding_r <= '0;
+    end else begin
+      outstanding_r <= outstanding_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || abort_end) begin
       stale_r       <= '0;
       high_half_r   <= 1'b0;
       burst_start_r <= 1'b1;
     end else begin
-      outstanding_r <= outstanding_nxt;
-
       // Commands still on their way when the tail is moved or the sequencer
       // is cleared belong to the old position, and so do those of a request
       // kept over a tail move
-      if (i_tail_write || i_clear) begin
+      if (renumber) begin
         stale_r <= outstanding_nxt + (request_kept ? COUNT_W'(req_count_r) : '0);
       end else if (command_done && stale) begin
         stale_r <= stale_r - 1'b1;
@@ -278,10 +306,27 @@ module fnp_cmd_fetch
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
+    if (!i_rst_n || abort_end || (i_clear && !i_abort)) begin
       failed_r <= 1'b0;
     end else if (beat_error) begin
       failed_r <= 1'b1;
+    end
+  end
+
+  // Index of the next command to arrive that is not stale. It equals
+  // RING_TAIL until a command is dropped for an error or an abort, and the
+  // clear that follows either sets it back.
+  cmd_index_t arrival_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      arrival_r <= '0;
+    end else if (i_tail_write && !i_abort) begin
+      arrival_r <= i_tail_wdata;
+    end else if ((i_clear && !i_abort) || abort_end) begin
+      arrival_r <= tail_r;
+    end else if (command_done && !stale) begin
+      arrival_r <= arrival_r + 1'b1;
     end
   end
 
@@ -290,7 +335,7 @@ module fnp_cmd_fetch
       low_half_r <= i_fetch_data;
     end
     if (beat && burst_start_r) begin
-      burst_first_r <= tail_r;
+      burst_first_r <= arrival_r;
     end
   end
 
@@ -307,7 +352,7 @@ module fnp_cmd_fetch
   assign o_ring_tail = tail_r;
   assign o_err = beat_error;
   assign o_err_code = (i_fetch_data_resp == AXI_RESP_SLVERR) ? ERR_FETCH_SLVERR : ERR_FETCH_DECERR;
-  assign o_err_index = burst_start_r ? tail_r : burst_first_r;
+  assign o_err_index = burst_start_r ? arrival_r : burst_first_r;
 
   // Command buffer
   assign fifo_rst_n = i_rst_n && !i_clear && !i_tail_write;
@@ -424,8 +469,10 @@ module fnp_cmd_fetch
     end
   end
 
+  // Under abort the credit is cleared and the stale count runs down with the
+  // bursts that still arrive
   a_stale_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort || abort_r)
       (COUNT_W + 1)'(stale_r) <= (COUNT_W + 1)'(outstanding_r)
       + (kept_stale_r ? (COUNT_W + 1)'(req_count_r) : '0))
   else $error("fnp_cmd_fetch: more stale commands than commands in flight");
@@ -446,6 +493,11 @@ module fnp_cmd_fetch
       o_cmd_index
   ))
   else $error("fnp_cmd_fetch: command dropped or changed before decode took it");
+
+  a_arrival_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_abort && !abort_r && !failed_r |-> arrival_r == tail_r)
+  else $error("fnp_cmd_fetch: arrival index %0d apart from the tail %0d", arrival_r, tail_r);
 
   a_credit_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
