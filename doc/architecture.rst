@@ -68,9 +68,13 @@ are counted as stale and dropped when they arrive. A fetch request that the
 DMA engine has not yet taken at a ``RING_TAIL`` write stays presented, as the
 handshake requires, and its commands are counted as stale with the others. The count is in whole
 commands, so a command whose first beat has arrived and whose second is
-still on its way is dropped as a whole. An abort zeroes the count of
-commands in flight, because the DMA engine discards their read data under
-abort. The decoder applies ``LOOP``,
+still on its way is dropped as a whole. Under abort the DMA engine still
+delivers the fetch bursts it has issued, and the fetcher follows them only
+to report an error response taken before the abort (see Error reports
+under DMA engine), dropping their commands. It zeroes its request credit when
+the abort starts, and its stale count and beat position in the first cycle
+after the abort, which also forgets a request that the engine had taken but
+not yet issued. The decoder applies ``LOOP``,
 ``PARAM`` and ``CONFIG`` to its own state and gives every ``CONTRACT`` a full
 copy of its loop nest and resolved formats, so a later ``LOOP`` never reaches
 back into a command already decoded. An illegal command is marked and moves
@@ -1143,12 +1147,11 @@ row touches 17 beats and neighbouring rows share one. The first burst is the
 first 507 bytes of row 1, and the next burst starts with the last 5 bytes of
 row 1 in the beat at 0x1400, which also holds the first 27 bytes of row 2.
 
-A burst names one command, so errors are reported as for per-row bursts. The
-load realigner reports the first SLVERR or DECERR beat of a command with the
-command's index, and the write side the first error response of a store.
-Abort needs nothing new. The open burst and the held store beat are flushed
-with the other command-side state, and a merged burst whose address was
-already issued is completed with blank beats like any other.
+A burst names one command, so its error response is reported with that
+command's index, as for per-row bursts (see Error reports below). Abort
+needs nothing new. The open burst and the held store beat are flushed with
+the other command-side state, and a merged burst whose address was already
+issued is completed with blank beats like any other.
 
 The budget is unchanged for long rows. Eight write bursts of 32 beats keep
 8 KiB in flight, 32 B a cycle at a round trip of 256 cycles, and runs of
@@ -1168,6 +1171,40 @@ byte offset 5 touches 17 beats, which the per-row split sent as two bursts).
 The join compare adds one 40-bit add and compare behind the walker's
 address registers, and the splitter's close decision depends only on flags
 from the queue entry and its own counters.
+
+Error reports
+~~~~~~~~~~~~~
+
+The read side keeps the first error response of each landing slot. A load
+slot with an error is reported when the drain takes its last beat, because
+its response is final then, and the report names the burst's command by a
+3-bit number. The splitter counts the rows that end a command and gives each
+burst the count of its command, the read side keeps it with the slot, and
+the engine top keeps each load's index in a table of eight entries under the
+same count. Eight is the depth of the load info FIFO, and a command stays in
+that FIFO until its last beat has left the drain, so its entry is never
+reused while one of its slots can still report. The slots of a command
+follow each other in AR order, so the drain reports a command once, at its
+first failing slot. The write side reports the first error response of each
+store with the index at the head of the store info FIFO, in the cycle the
+response arrives.
+
+The abort level reaches the engine without a register from the register
+block, so the engine first sees it in the cycle of the ``CTRL`` write's
+access phase. That cycle is the cut. A read or write response taken in it
+or before it keeps its error, and one taken later loses it, in the R
+channel's input register and at the write side's response check. The flush
+that abort starts one cycle later empties the command side only. The
+landing buffer, the drain, the beat FIFO, the error queues and the index
+table run on, so each error taken before the cut is still reported in
+order. Load beats that leave the beat FIFO during the abort are dropped,
+and fetch beats still go to the command fetcher, which follows the bursts
+in flight through the abort only to report an error response of theirs with
+the index of the burst's first command. The engine counts as quiet only
+once the error queues and every register in front of them are empty. The
+sequencer sets abort done only after quiet and, if it has recorded an error,
+after ``STATUS.STOPPED``, so the record is complete when software sees
+``ABORT_DONE``.
 
 Vector unit
 -----------

@@ -246,7 +246,7 @@ listed in the known issues of the README.
    * - 42
      - An abort with command fetches in flight: the DMA engine discards their beats, and a count of commands in flight that only a clear turns stale would drop the first commands after the restart or keep the sequencer from going idle.
      - medium
-     - An abort zeroes the counts of commands in flight and of stale commands. The RTL was built this way, and the text now says so.
+     - An abort zeroes the count of commands in flight, and the first cycle after the abort zeroes the count of stale commands. The RTL was built this way, and the text now says so.
      - ``top_abort_traffic`` (abort and restart with the commands already fetched), ``cmd_abort_fetch_sim`` and ``_vlt`` (abort with command fetches in flight, then a restart)
    * - 43
      - The unified memory misses the clock by 394 ps with an ideal clock, from a fetch queue head through the lane choice and bank arbitration into the access register, while the text called the unit timed.

@@ -840,6 +840,14 @@ from the next cycle on:
 * no unified-memory or accumulation-memory write takes place,
 * fetch, decode and issue stop and every queue empties.
 
+An error response that the block accepts (RVALID and RREADY, or BVALID and
+BREADY, high) in the cycle of the abort write's access phase or in an
+earlier cycle causes an error stop as above, and the abort proceeds. The
+error is recorded, unless an earlier one is, and ``STATUS.STOPPED`` and
+``IRQ_STATUS.ERROR`` are set no later than ``STATUS.ABORT_DONE``. A response
+accepted from the next cycle on is discarded with its data and is not
+recorded.
+
 When every outstanding AXI response has arrived and every unit is idle,
 ``STATUS.ABORT_DONE`` and ``IRQ_STATUS.ABORT_DONE`` are set and ABORTING is
 cleared, within 2,000 cycles of the request. Software then writes ``CTRL``

@@ -105,6 +105,7 @@ class Case:
         self.umem_skip = set()
         self.dram_skip = set()
         self.errors = []
+        self.fetch_errors = []
         self.error_windows = []
         self.burst_lines = []
         self.next_index = 0x7FFFFFF0
@@ -170,6 +171,9 @@ class Case:
     def fetch(self, addr, count):
         self.cover_dram(addr, 64 * count)
         self.lines.append("F %x %d" % (addr, count))
+        resp = self.resp_of(addr, 64 * count)
+        if resp:
+            self.fetch_errors.append((addr, resp))
 
     def measure_phase(self):
         self.lines.append("M")
@@ -264,6 +268,9 @@ class Case:
         with open(os.path.join(out, "errors.txt"), "w") as f:
             for index, resp in self.errors:
                 f.write("%x %d\n" % (index, resp))
+        with open(os.path.join(out, "fetch_errors.txt"), "w") as f:
+            for addr, resp in self.fetch_errors:
+                f.write("%x %d\n" % (addr, resp))
         with open(os.path.join(out, "bursts.txt"), "w") as f:
             for line in self.burst_lines:
                 f.write(line + "\n")
@@ -502,6 +509,48 @@ def test_merge_interrupt(case):
     case.end_phase()
 
 
+ABORT_DELAYS = (-2, -1, 0, 1, 2, 3, 4, 5, 6)
+
+
+def test_abort_errors(case):
+    """One failing load, store or fetch a phase, aborted when its error
+    response is taken (delay 0), up to 6 cycles later, or with the response
+    held back until 1 or 2 cycles after the abort (delay -1, -2). A response
+    taken in or before the cycle of the abort is reported, a later one is not.
+    The load's second burst answers its beat 5 with SLVERR, the fetch of four
+    commands answers the second beat of its third command with SLVERR (the
+    same beat), and the store's second write burst answers DECERR. The read
+    responses are given beat by beat, so the tests run with +beat_resp."""
+    load_dram = 0x45_6700_0000
+    fetch_addr = load_dram + 512
+    store_dram = 0x45_6780_0000
+    case.error_windows = [(load_dram + 512 + 5 * BEAT, load_dram + 512 + 6 * BEAT, RESP_SLVERR),
+                          (store_dram + 1024, store_dram + 2048, RESP_DECERR)]
+    for kind, channel in (("L", "R"), ("S", "B"), ("F", "R")):
+        for delay in ABORT_DELAYS:
+            case.random_command("L")
+            case.random_command("S")
+            if kind == "L":
+                case.add("L", load_dram, case.alloc_umem(64), 1024, [1, 1, 1], [64, 0, 0],
+                         [1024, 0, 0])
+                expected = case.errors
+            elif kind == "S":
+                case.add("S", store_dram, case.alloc_umem(128), 2048, [1, 1, 1], [128, 0, 0],
+                         [2048, 0, 0])
+                expected = case.errors
+            else:
+                case.fetch(fetch_addr, 4)
+                expected = case.fetch_errors
+            if delay < 0:
+                expected.pop()
+            case.lines.append("T %s %d" % (channel, delay))
+            case.end_phase(interrupted=True)
+    for _ in range(3):
+        case.random_command("L")
+        case.random_command("S")
+    case.end_phase()
+
+
 TESTS = {
     "strided": test_strided,
     "bandwidth": test_bandwidth,
@@ -514,6 +563,7 @@ TESTS = {
     "merge_errors": test_merge_errors,
     "merge_abort": test_merge_interrupt,
     "merge_reset": test_merge_interrupt,
+    "abort_errors": test_abort_errors,
 }
 
 

@@ -6,7 +6,9 @@
 // held back hold_cycles cycles more.
 // A burst that touches an error window answers SLVERR or DECERR, and a write
 // burst with an error changes nothing. With beat_resp a read beat answers for
-// its own 32 bytes instead. Reset drops every transaction.
+// its own 32 bytes instead. With hold_errors no read beat or write response
+// that carries an error is presented, and errors_held says that one is due.
+// Reset drops every transaction.
 module tb_dma_axi_mem #(
     parameter int LATENCY = 250
 ) (
@@ -57,7 +59,9 @@ module tb_dma_axi_mem #(
     input logic [39:0] slverr_high,
     input logic [39:0] decerr_low,
     input logic [39:0] decerr_high,
+    input bit          hold_errors,
 
+    output bit errors_held,
     output int reads_outstanding,
     output int writes_outstanding,
     output int errors
@@ -126,6 +130,13 @@ module tb_dma_axi_mem #(
     return int'($urandom_range(99)) < stall_percent;
   endfunction
 
+  function automatic logic [1:0] next_beat_resp(read_burst_t burst);
+    if (beat_resp) begin
+      return window_resp(burst.addr + 40'(BEAT_BYTES * burst.beat), BEAT_BYTES);
+    end
+    return burst.resp;
+  endfunction
+
   // Image loading and readback for the testbench
   task automatic load_image(string path);
     int fd;
@@ -160,6 +171,7 @@ module tb_dma_axi_mem #(
       write_bursts.delete();
       write_beats.delete();
       responses.delete();
+      errors_held <= 1'b0;
       arready <= 1'b0;
       awready <= 1'b0;
       wready <= 1'b0;
@@ -214,20 +226,25 @@ module tb_dma_axi_mem #(
           end
         end
       end
+      errors_held <= 1'b0;
       if (!rvalid || rready) begin
         int due_bursts[$];
         due_bursts.delete();
         rvalid <= 1'b0;
         foreach (reads[i]) begin
           if (reads[i].due <= cycle) begin
-            due_bursts.push_back(i);
+            if (hold_errors && next_beat_resp(reads[i]) != 2'b00) begin
+              errors_held <= 1'b1;
+            end else begin
+              due_bursts.push_back(i);
+            end
           end
         end
         if (due_bursts.size() != 0 && !stall()) begin
           int pick;
-          logic [39:0] beat_addr;
           pick = due_bursts[$urandom_range(due_bursts.size()-1)];
-          // Without interleave, a burst that has started goes on to its end
+          // Without interleave, a burst that has started goes on to its end,
+          // and waits while its next beat is held
           if (!interleave) begin
             foreach (reads[i]) begin
               if (reads[i].beat != 0) begin
@@ -235,14 +252,15 @@ module tb_dma_axi_mem #(
               end
             end
           end
-          presented_serial <= reads[pick].serial;
-          rvalid <= 1'b1;
-          rid <= reads[pick].id;
-          beat_addr = reads[pick].addr + 40'(BEAT_BYTES * reads[pick].beat);
-          rresp <= beat_resp ? window_resp(beat_addr, BEAT_BYTES) : reads[pick].resp;
-          rlast <= (reads[pick].beat == reads[pick].beats - 1);
-          for (int b = 0; b < BEAT_BYTES; b++) begin
-            rdata[8*b+:8] <= read_byte(reads[pick].addr + 40'(BEAT_BYTES * reads[pick].beat + b));
+          if (!hold_errors || next_beat_resp(reads[pick]) == 2'b00) begin
+            presented_serial <= reads[pick].serial;
+            rvalid <= 1'b1;
+            rid <= reads[pick].id;
+            rresp <= next_beat_resp(reads[pick]);
+            rlast <= (reads[pick].beat == reads[pick].beats - 1);
+            for (int b = 0; b < BEAT_BYTES; b++) begin
+              rdata[8*b+:8] <= read_byte(reads[pick].addr + 40'(BEAT_BYTES * reads[pick].beat + b));
+            end
           end
         end
       end
@@ -309,10 +327,14 @@ module tb_dma_axi_mem #(
       end
       if (!bvalid || bready) begin
         bvalid <= 1'b0;
-        if (responses.size() != 0 && responses[0].due <= cycle && !stall()) begin
-          bvalid <= 1'b1;
-          bid <= 4'd0;
-          bresp <= responses[0].resp;
+        if (responses.size() != 0 && responses[0].due <= cycle) begin
+          if (hold_errors && responses[0].resp != 2'b00) begin
+            errors_held <= 1'b1;
+          end else if (!stall()) begin
+            bvalid <= 1'b1;
+            bid <= 4'd0;
+            bresp <= responses[0].resp;
+          end
         end
       end
 

@@ -3,7 +3,8 @@
 // The case folder holds the command list and the memory images written by
 // the reference generator. Phases run one after the other. Inside a phase
 // the load, store and fetch streams run at the same time, and a phase marked
-// X is cut short by an abort or a reset, as +mode= selects.
+// X is cut short by an abort or a reset, as +mode= selects. With
+// +mode=abort_error the abort is timed against the phase's one error response.
 module tb_fnp_dma;
 
   import fnp_pkg::*;
@@ -104,6 +105,8 @@ module tb_fnp_dma;
   logic [39:0] slverr_high;
   logic [39:0] decerr_low;
   logic [39:0] decerr_high;
+  bit hold_errors;
+  bit errors_held;
   int reads_outstanding;
   int writes_outstanding;
   int memory_errors;
@@ -228,6 +231,8 @@ module tb_fnp_dma;
       .slverr_high       (slverr_high),
       .decerr_low        (decerr_low),
       .decerr_high       (decerr_high),
+      .hold_errors       (hold_errors),
+      .errors_held       (errors_held),
       .reads_outstanding (reads_outstanding),
       .writes_outstanding(writes_outstanding),
       .errors            (memory_errors)
@@ -279,6 +284,8 @@ module tb_fnp_dma;
   item_t items[$];
   bit phase_interrupted[$];
   bit phase_measured[int];
+  string trigger_channel[int];
+  int trigger_delay[int];
   int phases;
   string cases;
   string mode;
@@ -373,6 +380,17 @@ module tb_fnp_dma;
           items.push_back(item);
         end
         "M": phase_measured[phases] = 1'b1;
+        "T": begin
+          string channel;
+          int delay;
+          if ($sscanf(
+                  line, "%s %s %d", kind, channel, delay
+              ) != 3 || !(channel inside {"R", "B"})) begin
+            $fatal(1, "TEST FAILED: unparsed line %s", line);
+          end
+          trigger_channel[phases] = channel;
+          trigger_delay[phases]   = delay;
+        end
         "P", "X": begin
           phase_interrupted.push_back(kind == "X");
           phases++;
@@ -398,6 +416,9 @@ module tb_fnp_dma;
   int stores_done;
   int errors_seen[$];
   cmd_index_t error_index_seen[$];
+  int fetch_errors_seen[$];
+  dram_addr_t fetch_error_addr_seen[$];
+  logic [1:0] fetch_first_resp;
 
   task automatic take_tag(output sb_tag_t tag);
     forever begin
@@ -496,6 +517,7 @@ module tb_fnp_dma;
     stores_in_flight.delete();
     fetches_expected.delete();
     fetch_beat = 0;
+    fetch_first_resp = 2'b00;
     for (int t = 0; t < TAGS; t++) begin
       tag_busy[t] = 1'b0;
     end
@@ -557,6 +579,15 @@ module tb_fnp_dma;
           if (expected_resp != 2'b00) begin
             expected = fetch_data;
           end
+          // Read responses given beat by beat, and those taken after an
+          // abort, leave the beats before the error as they are. The first
+          // error of each burst is checked at the end.
+          if (beat_resp || mode == "abort_error") begin
+            expected_resp = fetch_data_resp;
+          end
+          if (fetch_first_resp == 2'b00) begin
+            fetch_first_resp = fetch_data_resp;
+          end
           if (fetch_data !== expected || fetch_data_resp != expected_resp ||
               fetch_data_last != (fetch_beat == 2 * head.count - 1)) begin
             fail($sformatf(
@@ -571,8 +602,13 @@ module tb_fnp_dma;
                  ));
           end
           if (fetch_beat == 2 * head.count - 1) begin
+            if (fetch_first_resp != 2'b00) begin
+              fetch_errors_seen.push_back(int'(fetch_first_resp));
+              fetch_error_addr_seen.push_back(head.addr);
+            end
             void'(fetches_expected.pop_front());
             fetch_beat = 0;
+            fetch_first_resp = 2'b00;
           end else begin
             fetch_beat++;
           end
@@ -793,6 +829,83 @@ module tb_fnp_dma;
     end
   end
 
+  // After an abort: quiet within the limit, no transaction left, and no error
+  // report or fetch beat once quiet, since the sequencer may end the abort then
+  task automatic settle_abort();
+    longint start;
+    int reports;
+    int fetch_reports;
+    start = cycle;
+    @(negedge clk);
+    while (!quiet && cycle - start <= QUIET_LIMIT) begin
+      @(negedge clk);
+    end
+    if (!quiet) begin
+      fail($sformatf("not quiet %0d cycles after abort", QUIET_LIMIT));
+    end else begin
+      $display("ABORT quiet after %0d cycles, %0d write beats sent without strobes", cycle - start,
+               blank_beats_after_abort);
+    end
+    reports = errors_seen.size();
+    fetch_reports = fetch_errors_seen.size();
+    repeat (20) @(negedge clk);
+    if (!quiet || reads_outstanding != 0 || writes_outstanding != 0) begin
+      fail("quiet with AXI transactions outstanding");
+    end
+    if (errors_seen.size() != reports || fetch_errors_seen.size() != fetch_reports) begin
+      fail("error reported after the engine was quiet");
+    end
+    abort = 1'b0;
+    forget_in_flight();
+    @(negedge clk);
+  endtask
+
+  // Abort timed against the phase's error response: raised in the cycle in
+  // which the response is taken or delay cycles later, or, for a negative
+  // delay, with the response held back until -delay cycles after the abort.
+  // The handshake is seen at the negative edge before the edge that takes it.
+  task automatic abort_on_error(int phase);
+    longint start;
+    int delay;
+    bit on_write;
+    bit taken;
+    if (!trigger_delay.exists(phase)) begin
+      $fatal(1, "TEST FAILED: phase %0d has no trigger line", phase);
+    end
+    delay = trigger_delay[phase];
+    on_write = trigger_channel[phase] == "B";
+    start = cycle;
+    taken = 1'b0;
+    if (delay < 0) begin
+      hold_errors = 1'b1;
+    end
+    while (!taken && cycle - start <= 20000) begin
+      if (delay < 0) begin
+        taken = errors_held;
+      end else if (on_write) begin
+        taken = bvalid && bready && bresp[1];
+      end else begin
+        taken = rvalid && rready && rresp[1];
+      end
+      if (!taken) begin
+        @(negedge clk);
+      end
+    end
+    if (!taken) begin
+      fail("the error response of the phase never came");
+    end
+    repeat (delay > 0 ? delay : 0) @(negedge clk);
+    abort = 1'b1;
+    stop_issue = 1'b1;
+    $display("abort at cycle %0d, %0d cycles after the %s error response", cycle, delay,
+             trigger_channel[phase]);
+    if (delay < 0) begin
+      repeat (-delay - 1) @(negedge clk);
+      hold_errors = 1'b0;
+    end
+    settle_abort();
+  endtask
+
   task automatic interrupt(int phase);
     longint start;
     repeat (interrupt_after) @(negedge clk);
@@ -810,24 +923,9 @@ module tb_fnp_dma;
       @(negedge clk);
       abort = 1'b1;
       stop_issue = 1'b1;
-      start = cycle;
-      @(negedge clk);
-      while (!quiet && cycle - start <= QUIET_LIMIT) begin
-        @(negedge clk);
-      end
-      if (!quiet) begin
-        fail($sformatf("not quiet %0d cycles after abort", QUIET_LIMIT));
-      end else begin
-        $display("ABORT quiet after %0d cycles, %0d write beats sent without strobes",
-                 cycle - start, blank_beats_after_abort);
-      end
-      repeat (20) @(negedge clk);
-      if (!quiet || reads_outstanding != 0 || writes_outstanding != 0) begin
-        fail("quiet with AXI transactions outstanding");
-      end
-      abort = 1'b0;
-      forget_in_flight();
-      @(negedge clk);
+      settle_abort();
+    end else if (mode == "abort_error") begin
+      abort_on_error(phase);
     end else begin
       while (!(reads_outstanding >= AXI_MAX_READS / 2 && writes_outstanding >= AXI_MAX_WRITES / 2
                && w_mid_burst_r)) begin
@@ -976,6 +1074,47 @@ module tb_fnp_dma;
     $display("Error reports: %0d expected, %0d unmatched", expected, error_index_seen.size());
   endtask
 
+  // First error response delivered in each fetch burst
+  task automatic check_fetch_errors();
+    int fd;
+    logic [39:0] addr;
+    int resp;
+    int expected;
+    expected = 0;
+    fd = $fopen({cases, "/fetch_errors.txt"}, "r");
+    if (fd == 0) begin
+      $fatal(1, "TEST FAILED: cannot open the expected fetch error list");
+    end
+    while ($fscanf(
+        fd, "%h %d", addr, resp
+    ) == 2) begin
+      int found;
+      found = -1;
+      expected++;
+      foreach (fetch_error_addr_seen[i]) begin
+        if (fetch_error_addr_seen[i] == addr && fetch_errors_seen[i] == resp && found < 0) begin
+          found = i;
+        end
+      end
+      if (found < 0) begin
+        fail($sformatf("no response %0d delivered for the fetch at %h", resp, addr));
+      end else begin
+        fetch_errors_seen.delete(found);
+        fetch_error_addr_seen.delete(found);
+      end
+    end
+    $fclose(fd);
+    foreach (fetch_error_addr_seen[i]) begin
+      fail($sformatf(
+           "unexpected response %0d delivered for the fetch at %h",
+           fetch_errors_seen[i],
+           fetch_error_addr_seen[i]
+           ));
+    end
+    $display("Fetch error responses: %0d expected, %0d unmatched", expected,
+             fetch_error_addr_seen.size());
+  endtask
+
   int min_load_centi;
   int min_store_centi;
 
@@ -1003,6 +1142,8 @@ module tb_fnp_dma;
     slverr_high = '0;
     decerr_low = '0;
     decerr_high = '0;
+    hold_errors = 1'b0;
+    fetch_first_resp = 2'b00;
     trace = $test$plusargs("trace");
     interleave = $test$plusargs("interleave");
     beat_resp = $test$plusargs("beat_resp");
@@ -1085,6 +1226,7 @@ module tb_fnp_dma;
     end
     check_images();
     check_errors();
+    check_fetch_errors();
     if (check_bursts) begin
       check_bursts_done();
     end

@@ -8,7 +8,7 @@ DMA_GEN   := dv/dma/gen_dma_cases.py
 # Test name, generator case and plusargs. Bandwidth runs once without
 # backpressure against the targets and once with it against a lower floor.
 DMA_TESTS := strided bandwidth bandwidth_stall abort reset errors fetch hold merge merge_errors \
-             merge_abort merge_reset reset_one merge_reset_one
+             merge_abort merge_reset reset_one merge_reset_one abort_errors
 
 dma_case_strided          := strided
 dma_args_strided          := +interleave +check_bursts
@@ -40,6 +40,8 @@ dma_case_reset_one        := reset
 dma_args_reset_one        := +mode=reset +interrupt_after=400 +reset_cycles=1
 dma_case_merge_reset_one  := merge_reset
 dma_args_merge_reset_one  := +mode=reset +interrupt_after=300 +reset_cycles=1
+dma_case_abort_errors     := abort_errors
+dma_args_abort_errors     := +mode=abort_error +beat_resp
 
 TESTS += $(foreach t,$(DMA_TESTS),dma_$(t)_sim dma_$(t)_vlt)
 

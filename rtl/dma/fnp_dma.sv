@@ -4,8 +4,10 @@
 // run on across rows that follow each other in DRAM. Loads share the read IDs
 // and the landing buffer with command fetches and are realigned into whole
 // word pairs for the umem write port. Stores read word pairs, realign them
-// into DRAM beats with byte strobes and complete on the last write response. Abort resets the command side at once and keeps only
-// what is needed to retire the AXI transactions already started.
+// into DRAM beats with byte strobes and complete on the last write response.
+// Abort resets the command side at once and keeps only what is needed to
+// retire the AXI transactions already started and to report every error
+// response taken up to the cycle in which abort arrives.
 module fnp_dma
   import fnp_pkg::*;
   import fnp_dma_pkg::*;
@@ -104,7 +106,7 @@ module fnp_dma
     output logic o_quiet
 );
 
-  localparam int unsigned INFO_DEPTH = SB_ENTRIES;
+  localparam int unsigned INFO_DEPTH = DMA_CMDS;
   localparam int unsigned LOAD_ROWS = 32;
   localparam int unsigned STORE_ROWS = 32;
   localparam int unsigned ERR_DEPTH = 4;
@@ -137,35 +139,53 @@ module fnp_dma
 
   assign flush_rst_n = i_rst_n && !abort_r;
 
-  // Load command intake
+  // Load command intake: tags in order for completion, and indices by
+  // command number for error reports
   logic load_info_ready;
   logic load_info_valid;
   logic load_info_next;
-  dma_info_t load_info_in;
-  dma_info_t load_info;
+  sb_tag_t load_info_tag;
   logic load_walk_ready;
   logic load_take;
   logic [$clog2(INFO_DEPTH+1)-1:0] load_info_count;
 
   assign o_load_ready = load_walk_ready && load_info_ready && !i_abort && i_rst_n;
   assign load_take = i_load_valid && o_load_ready;
-  assign load_info_in.index = i_load_cmd.index;
-  assign load_info_in.tag = i_load_cmd.tag;
 
   fnp_fifo #(
       .DEPTH(INFO_DEPTH),
-      .WIDTH($bits(dma_info_t))
+      .WIDTH($bits(sb_tag_t))
   ) u_load_info (
       .i_clk  (i_clk),
       .i_rst_n(flush_rst_n),
       .i_valid(load_take),
       .o_ready(load_info_ready),
-      .i_data (load_info_in),
+      .i_data (i_load_cmd.tag),
       .o_valid(load_info_valid),
       .i_ready(load_info_next),
-      .o_data (load_info),
+      .o_data (load_info_tag),
       .o_count(load_info_count)
   );
+
+  // A command's index stays in its entry while the command is in the info
+  // FIFO, which is as long as any of its read slots is in use. Abort takes no
+  // command, so the entries outlive the flush until the slots have drained.
+  cmd_seq_t   load_seq_r;
+  cmd_index_t load_index_r[DMA_CMDS];
+
+  always_ff @(posedge i_clk) begin
+    if (!flush_rst_n) begin
+      load_seq_r <= '0;
+    end else if (load_take) begin
+      load_seq_r <= load_seq_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load_take) begin
+      load_index_r[load_seq_r] <= i_load_cmd.index;
+    end
+  end
 
   logic load_row_valid;
   logic load_row_ready;
@@ -209,6 +229,7 @@ module fnp_dma
   logic load_burst_ready;
   dram_addr_t load_burst_addr;
   logic [AXI_LEN_W-1:0] load_burst_len;
+  cmd_seq_t load_burst_seq;
   logic load_split_idle;
 
   fnp_dma_split #(
@@ -223,6 +244,7 @@ module fnp_dma
       .i_burst_ready(load_burst_ready),
       .o_burst_addr (load_burst_addr),
       .o_burst_len  (load_burst_len),
+      .o_burst_seq  (load_burst_seq),
       .o_idle       (load_split_idle)
   );
 
@@ -233,6 +255,9 @@ module fnp_dma
   logic [1:0] beat_resp;
   logic beat_fetch;
   logic beat_last;
+  logic read_err_valid;
+  logic [1:0] read_err_resp;
+  cmd_seq_t read_err_seq;
   logic read_idle;
 
   fnp_dma_read u_read (
@@ -248,6 +273,7 @@ module fnp_dma
       .o_burst_ready(load_burst_ready),
       .i_burst_addr (load_burst_addr),
       .i_burst_len  (load_burst_len),
+      .i_burst_seq  (load_burst_seq),
       .o_arid       (o_arid),
       .o_araddr     (o_araddr),
       .o_arlen      (o_arlen),
@@ -269,22 +295,24 @@ module fnp_dma
       .o_beat_resp  (beat_resp),
       .o_beat_fetch (beat_fetch),
       .o_beat_last  (beat_last),
+      .o_err_valid  (read_err_valid),
+      .o_err_resp   (read_err_resp),
+      .o_err_seq    (read_err_seq),
       .o_idle       (read_idle)
   );
 
-  // Fetch beats go straight to the command fetcher
+  // Fetch beats go straight to the command fetcher, also under abort, so that
+  // it sees the error responses taken before the abort. Load beats are
+  // dropped once the flush has emptied the realigner.
   logic load_beat_ready;
 
-  assign o_fetch_data_valid = beat_valid && beat_fetch && !i_abort;
+  assign o_fetch_data_valid = beat_valid && beat_fetch;
   assign o_fetch_data = beat_data;
   assign o_fetch_data_resp = beat_resp;
   assign o_fetch_data_last = beat_last;
-  assign beat_ready = beat_fetch ? (i_fetch_data_ready && !i_abort) : load_beat_ready;
+  assign beat_ready = beat_fetch ? i_fetch_data_ready : (load_beat_ready || abort_r);
 
   // Load realigner
-  logic load_err_valid;
-  logic load_err_space;
-  err_entry_t load_err;
   logic load_align_idle;
 
   fnp_dma_load_align u_load_align (
@@ -296,11 +324,10 @@ module fnp_dma
       .i_row       (load_rows[ALIGN_READER]),
       .i_info_valid(load_info_valid),
       .o_info_next (load_info_next),
-      .i_info      (load_info),
+      .i_info_tag  (load_info_tag),
       .i_beat_valid(beat_valid && !beat_fetch),
       .o_beat_ready(load_beat_ready),
       .i_beat_data (beat_data),
-      .i_beat_resp (beat_resp),
       .o_uw_valid  (o_uw_valid),
       .o_uw_addr   (o_uw_addr),
       .o_uw_en     (o_uw_en),
@@ -309,10 +336,6 @@ module fnp_dma
       .i_uw_done   (i_uw_done),
       .o_done      (o_load_done),
       .o_done_tag  (o_load_done_tag),
-      .o_err_valid (load_err_valid),
-      .i_err_space (load_err_space),
-      .o_err_resp  (load_err.resp),
-      .o_err_index (load_err.index),
       .o_idle      (load_align_idle)
   );
 
@@ -388,6 +411,7 @@ module fnp_dma
   logic store_burst_ready;
   dram_addr_t store_burst_addr;
   logic [AXI_LEN_W-1:0] store_burst_len;
+  cmd_seq_t store_burst_seq;
   logic store_split_idle;
 
   fnp_dma_split #(
@@ -402,8 +426,13 @@ module fnp_dma
       .i_burst_ready(store_burst_ready),
       .o_burst_addr (store_burst_addr),
       .o_burst_len  (store_burst_len),
+      .o_burst_seq  (store_burst_seq),
       .o_idle       (store_split_idle)
   );
+
+  // Store errors come in order with the write responses
+  logic unused_store_seq;
+  assign unused_store_seq = ^store_burst_seq;
 
   // Store data path
   logic pair_valid;
@@ -464,6 +493,7 @@ module fnp_dma
   fnp_dma_write u_write (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
+      .i_flush_rst_n  (flush_rst_n),
       .i_abort        (i_abort),
       .i_burst_valid  (store_burst_valid),
       .o_burst_ready  (store_burst_ready),
@@ -504,8 +534,12 @@ module fnp_dma
       .o_idle         (write_idle)
   );
 
-  // Error reports, loads first. Each side stalls while its queue is half full,
-  // which leaves room for the report already on its way.
+  // Error reports, loads first. The store side stalls while its queue is half
+  // full, which leaves room for the report already on its way, and the load
+  // side never waits, because at most one report a cycle arrives and the
+  // head leaves in the cycle after. Abort does not flush the reports.
+  logic load_err_valid;
+  err_entry_t load_err;
   logic load_err_head_valid;
   logic store_err_head_valid;
   logic load_err_pop;
@@ -517,7 +551,9 @@ module fnp_dma
   logic [ERR_COUNT_W-1:0] load_err_count;
   logic [ERR_COUNT_W-1:0] store_err_count;
 
-  assign load_err_space = load_err_count < ERR_COUNT_W'(ERR_DEPTH / 2);
+  assign load_err_valid = read_err_valid;
+  assign load_err.resp = read_err_resp;
+  assign load_err.index = load_index_r[read_err_seq];
   assign store_err_space = store_err_count < ERR_COUNT_W'(ERR_DEPTH / 2);
   assign load_err_pop = load_err_head_valid;
   assign store_err_pop = store_err_head_valid && !load_err_head_valid;
@@ -527,7 +563,7 @@ module fnp_dma
       .WIDTH($bits(err_entry_t))
   ) u_load_err (
       .i_clk  (i_clk),
-      .i_rst_n(flush_rst_n),
+      .i_rst_n(i_rst_n),
       .i_valid(load_err_valid),
       .o_ready(load_err_push_ready),
       .i_data (load_err),
@@ -542,7 +578,7 @@ module fnp_dma
       .WIDTH($bits(err_entry_t))
   ) u_store_err (
       .i_clk  (i_clk),
-      .i_rst_n(flush_rst_n),
+      .i_rst_n(i_rst_n),
       .i_valid(store_err_valid),
       .o_ready(store_err_push_ready),
       .i_data (store_err),
@@ -553,7 +589,7 @@ module fnp_dma
   );
 
   always_ff @(posedge i_clk) begin
-    if (!flush_rst_n) begin
+    if (!i_rst_n) begin
       o_err <= 1'b0;
     end else begin
       o_err <= load_err_pop || store_err_pop;
@@ -593,18 +629,16 @@ module fnp_dma
   end
 
   logic unused_checks;
-  assign unused_checks = ^{load_info_count, store_info_count};
+  assign unused_checks = ^{load_info_count, store_info_count, load_err_count};
 
   // One implication per property, because Verilator drops disable iff on an
   // and of two implications
   a_load_err_space :
-  assert property (@(posedge i_clk) disable iff (!flush_rst_n)
-      load_err_valid |-> load_err_push_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_err_valid |-> load_err_push_ready)
   else $error("fnp_dma: load error report queue overflow");
 
   a_store_err_space :
-  assert property (@(posedge i_clk) disable iff (!flush_rst_n)
-      store_err_valid |-> store_err_push_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) store_err_valid |-> store_err_push_ready)
   else $error("fnp_dma: store error report queue overflow");
 
   a_no_done_on_abort :

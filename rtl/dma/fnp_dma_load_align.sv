@@ -15,18 +15,17 @@ module fnp_dma_load_align
     input logic i_abort,
 
     // Rows of the load queue and their commands
-    input  logic      i_row_valid,
-    output logic      o_row_next,
-    input  dma_row_t  i_row,
-    input  logic      i_info_valid,
-    output logic      o_info_next,
-    input  dma_info_t i_info,
+    input  logic     i_row_valid,
+    output logic     o_row_next,
+    input  dma_row_t i_row,
+    input  logic     i_info_valid,
+    output logic     o_info_next,
+    input  sb_tag_t  i_info_tag,
 
     // Load beats in AR order
     input  logic                  i_beat_valid,
     output logic                  o_beat_ready,
     input  logic [AXI_DATA_W-1:0] i_beat_data,
-    input  logic [           1:0] i_beat_resp,
 
     // Unified-memory write port
     output logic                                             o_uw_valid,
@@ -36,13 +35,9 @@ module fnp_dma_load_align
     input  logic                                             i_uw_ready,
     input  logic                                             i_uw_done,
 
-    // Completion and errors
-    output logic             o_done,
-    output sb_tag_t          o_done_tag,
-    output logic             o_err_valid,
-    input  logic             i_err_space,
-    output logic       [1:0] o_err_resp,
-    output cmd_index_t       o_err_index,
+    // Completion
+    output logic    o_done,
+    output sb_tag_t o_done_tag,
 
     output logic o_idle
 );
@@ -72,7 +67,6 @@ module fnp_dma_load_align
   row_beats_t pairs_left_r;
   umem_addr_t umem_r;
   logic [AXI_DATA_W-1:0] prev_r;
-  logic err_reported_r;
 
   // Output register
   logic uw_valid_r;
@@ -89,18 +83,16 @@ module fnp_dma_load_align
   logic emit;
   logic last_pair;
   logic row_end;
-  logic beat_error;
   logic shared;
   row_beats_t take_beats;
 
   assign uw_take = o_uw_valid && i_uw_ready;
   assign out_free = !uw_valid_r || uw_take;
   assign take_row = i_row_valid && (!row_active_r || row_end);
-  assign beat_pop = row_active_r && !flush_r && i_beat_valid && out_free && i_err_space;
+  assign beat_pop = row_active_r && !flush_r && i_beat_valid && out_free;
   assign emit = (flush_r && out_free) || (beat_pop && !first_r);
   assign last_pair = (pairs_left_r == row_beats_t'(1));
   assign row_end = (flush_r && out_free) || (beat_pop && beats_left_r == row_beats_t'(1) && extra_r);
-  assign beat_error = beat_pop && i_beat_resp[1] && !err_reported_r;
 
   assign shared = i_row.joins_prev && (i_row.dram_addr[BEAT_OFFSET_W-1:0] != '0);
   assign take_beats = row_beats(i_row.dram_addr[BEAT_OFFSET_W-1:0], i_row.row_bytes);
@@ -134,7 +126,6 @@ module fnp_dma_load_align
     if (!i_rst_n) begin
       row_active_r <= 1'b0;
       flush_r <= 1'b0;
-      err_reported_r <= 1'b0;
     end else begin
       if (take_row) begin
         row_active_r <= 1'b1;
@@ -149,12 +140,6 @@ module fnp_dma_load_align
         flush_r <= 1'b0;
       end else if (beat_pop && beats_left_r == row_beats_t'(1)) begin
         flush_r <= 1'b1;
-      end
-
-      if (row_end && row_last_r) begin
-        err_reported_r <= 1'b0;
-      end else if (beat_error) begin
-        err_reported_r <= 1'b1;
       end
     end
   end
@@ -219,7 +204,7 @@ module fnp_dma_load_align
       uw_en_r[1] <= !(last_pair && tail_r != '0 && tail_r <= offset_t'(HALF_PAIR_BYTES));
       uw_data_r <= pair_data;
       uw_cmd_last_r <= last_pair && row_last_r;
-      uw_tag_r <= i_info.tag;
+      uw_tag_r <= i_info_tag;
     end
   end
 
@@ -228,22 +213,6 @@ module fnp_dma_load_align
   assign o_uw_addr = uw_addr_r;
   assign o_uw_en = uw_en_r;
   assign o_uw_data = uw_data_r;
-
-  // Errors, first one of each command
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_err_valid <= 1'b0;
-    end else begin
-      o_err_valid <= beat_error && !i_abort;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (beat_error) begin
-      o_err_resp  <= i_beat_resp;
-      o_err_index <= i_info.index;
-    end
-  end
 
   // Completion: the write count at each command's last pair, matched
   // against landed writes

@@ -48,6 +48,13 @@ package fnp_dma_pkg;
     sb_tag_t tag;
   } dma_info_t;
 
+  // Commands of one queue in flight, and the number that names one of them
+  // from the splitter to the error report of a read burst
+  localparam int unsigned DMA_CMDS = SB_ENTRIES;
+  localparam int unsigned CMD_SEQ_W = $clog2(DMA_CMDS);
+
+  typedef logic [CMD_SEQ_W-1:0] cmd_seq_t;
+
   // DRAM beats touched by a row that starts at byte offset `offset` of its beat
   function automatic row_beats_t row_beats(logic [BEAT_OFFSET_W-1:0] offset,
                                            logic [DMA_ROW_BYTES_W-1:0] row_bytes);

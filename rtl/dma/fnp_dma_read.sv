@@ -4,7 +4,10 @@
 // out we take a free ID and reserve a whole landing slot for the burst, so
 // returning data always has a place to go and RREADY never falls. Beats land
 // by ID, and the drain reads them back in AR order, beat by beat, into a
-// small beat FIFO for the realigner or the command fetcher.
+// small beat FIFO for the realigner or the command fetcher. A load burst's
+// error response is reported when the drain finishes its slot, with the
+// number of its command. Abort stops new ARs and nothing else here, so every
+// response taken before it still reaches the drain.
 module fnp_dma_read
   import fnp_pkg::*;
   import fnp_dma_pkg::*;
@@ -25,6 +28,7 @@ module fnp_dma_read
     output logic                       o_burst_ready,
     input  dram_addr_t                 i_burst_addr,
     input  logic       [AXI_LEN_W-1:0] i_burst_len,
+    input  cmd_seq_t                   i_burst_seq,
 
     // AXI read address
     output logic       [ AXI_ID_W-1:0] o_arid,
@@ -52,6 +56,11 @@ module fnp_dma_read
     output logic [           1:0] o_beat_resp,
     output logic                  o_beat_fetch,
     output logic                  o_beat_last,
+
+    // Load errors, one report per command
+    output logic           o_err_valid,
+    output logic     [1:0] o_err_resp,
+    output cmd_seq_t       o_err_seq,
 
     output logic o_idle
 );
@@ -124,6 +133,7 @@ module fnp_dma_read
   logic [1:0] slot_resp_r[LANDING_SLOTS];
   slot_beat_t slot_len_r[LANDING_SLOTS];
   logic [LANDING_SLOTS-1:0] slot_fetch_r;
+  cmd_seq_t slot_seq_r[LANDING_SLOTS];
   slot_t slot_tail_r;
   slot_t slot_head_r;
   slot_count_t slots_used_r;
@@ -184,7 +194,8 @@ module fnp_dma_read
   assign o_arcache = AXI_CACHE_NORMAL;
   assign o_arprot  = '0;
 
-  // Registered R channel. RREADY stays high out of reset.
+  // Registered R channel. RREADY stays high out of reset. A response taken
+  // after the cycle in which abort arrived carries no error.
   logic rready_r;
   logic r_valid_r;
   id_t r_id_r;
@@ -210,7 +221,7 @@ module fnp_dma_read
     if (i_rvalid && o_rready) begin
       r_id_r   <= i_rid;
       r_data_r <= i_rdata;
-      r_resp_r <= i_rresp;
+      r_resp_r <= i_flush_rst_n ? i_rresp : AXI_RESP_OKAY;
       r_last_r <= i_rlast;
     end
   end
@@ -223,17 +234,14 @@ module fnp_dma_read
   logic read_pending_r;
   logic drain_ready;
   logic drain_read;
-  logic drain_keep;
   logic drain_slot_done;
   beat_meta_t beat_meta_r;
   beat_t beat_in;
   logic [AXI_DATA_W-1:0] landing_rdata;
 
-  assign drain_ready = i_abort ||
-      (BEAT_FIFO_COUNT_W + 1)'(beat_count) + (BEAT_FIFO_COUNT_W + 1)'(read_pending_r) <
-      (BEAT_FIFO_COUNT_W + 1)'(BEAT_FIFO_DEPTH);
+  assign drain_ready = (BEAT_FIFO_COUNT_W + 1)'(beat_count) +
+      (BEAT_FIFO_COUNT_W + 1)'(read_pending_r) < (BEAT_FIFO_COUNT_W + 1)'(BEAT_FIFO_DEPTH);
   assign drain_read = (landed_r[slot_head_r] > landed_t'(drain_beat_r)) && drain_ready;
-  assign drain_keep = drain_read && !i_abort;
   assign drain_slot_done = drain_read && (drain_beat_r == slot_len_r[slot_head_r]);
 
   // Landing state updates
@@ -283,6 +291,7 @@ module fnp_dma_read
       id_beat_r[id_pick] <= '0;
       slot_len_r[slot_tail_r] <= SLOT_BEAT_W'(ar_len_pick);
       slot_fetch_r[slot_tail_r] <= ar_pick_fetch;
+      slot_seq_r[slot_tail_r] <= i_burst_seq;
     end
     if (r_valid_r) begin
       id_beat_r[r_id_r] <= r_beat + 1'b1;
@@ -304,17 +313,18 @@ module fnp_dma_read
       .i_wdata(r_data_r)
   );
 
-  // Beat FIFO, space kept for the read in flight
+  // Beat FIFO, space kept for the read in flight. It runs on through an
+  // abort, where the engine top drops the load beats.
   always_ff @(posedge i_clk) begin
-    if (!i_flush_rst_n) begin
+    if (!i_rst_n) begin
       read_pending_r <= 1'b0;
     end else begin
-      read_pending_r <= drain_keep;
+      read_pending_r <= drain_read;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (drain_keep) begin
+    if (drain_read) begin
       beat_meta_r.resp  <= slot_resp_r[slot_head_r];
       beat_meta_r.fetch <= slot_fetch_r[slot_head_r];
       beat_meta_r.last  <= (drain_beat_r == slot_len_r[slot_head_r]);
@@ -332,7 +342,7 @@ module fnp_dma_read
       .WIDTH($bits(beat_t))
   ) u_beat_fifo (
       .i_clk  (i_clk),
-      .i_rst_n(i_flush_rst_n),
+      .i_rst_n(i_rst_n),
       .i_valid(read_pending_r),
       .o_ready(beat_push_ready),
       .i_data (beat_in),
@@ -342,13 +352,55 @@ module fnp_dma_read
       .o_count(beat_count)
   );
 
-  assign o_beat_data = beat_out.data;
-  assign o_beat_resp = beat_out.meta.resp;
+  assign o_beat_data  = beat_out.data;
+  assign o_beat_resp  = beat_out.meta.resp;
   assign o_beat_fetch = beat_out.meta.fetch;
-  assign o_beat_last = beat_out.meta.last;
+  assign o_beat_last  = beat_out.meta.last;
+
+  // Load errors. A slot's response is final when the drain takes its last
+  // beat, and the slots of one command follow each other, so a command is
+  // reported at its first failing slot. Abort restarts the command numbers,
+  // so the last number is forgotten once the slots are empty under abort.
+  logic load_slot_done;
+  logic same_cmd;
+  logic err_report;
+  logic last_seq_valid_r;
+  logic last_reported_r;
+  cmd_seq_t last_seq_r;
+
+  assign load_slot_done = drain_slot_done && !slot_fetch_r[slot_head_r];
+  assign same_cmd = last_seq_valid_r && (slot_seq_r[slot_head_r] == last_seq_r);
+  assign err_report = load_slot_done && slot_resp_r[slot_head_r][1] &&
+      !(same_cmd && last_reported_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_seq_valid_r <= 1'b0;
+      last_reported_r <= 1'b0;
+      o_err_valid <= 1'b0;
+    end else begin
+      o_err_valid <= err_report;
+      if (load_slot_done) begin
+        last_seq_valid_r <= 1'b1;
+        last_reported_r  <= err_report || (same_cmd && last_reported_r);
+      end else if (!i_flush_rst_n && slots_used_r == '0) begin
+        last_seq_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load_slot_done) begin
+      last_seq_r <= slot_seq_r[slot_head_r];
+    end
+    if (err_report) begin
+      o_err_resp <= slot_resp_r[slot_head_r];
+      o_err_seq  <= slot_seq_r[slot_head_r];
+    end
+  end
 
   assign o_idle = (id_busy_r == '0) && (slots_used_r == '0) && !ar_valid_r && !fetch_valid_r &&
-      !read_pending_r && !o_beat_valid && !r_valid_r;
+      !read_pending_r && !o_beat_valid && !r_valid_r && !o_err_valid;
 
 `ifndef SYNTHESIS
   // Checks
@@ -397,7 +449,7 @@ module fnp_dma_read
   else $error("fnp_dma_read: %0d landing slots in use", slots_used_r);
 
   a_beat_fifo_space :
-  assert property (@(posedge i_clk) disable iff (!i_flush_rst_n) read_pending_r |-> beat_push_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_pending_r |-> beat_push_ready)
   else $error("fnp_dma_read: beat FIFO full when landing data arrived");
 
   a_id_slot_reserved :
@@ -408,6 +460,10 @@ module fnp_dma_read
   a_rready_high :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rready_r |=> reset_taken_r || o_rready)
   else $error("fnp_dma_read: RREADY fell out of reset");
+
+  a_err_is_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_err_valid |-> o_err_resp[1])
+  else $error("fnp_dma_read: load error report without an error response");
 `endif
 
 endmodule

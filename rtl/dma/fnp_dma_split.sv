@@ -5,6 +5,7 @@
 // whole beats. A beat shared by two rows counts once, in the earlier row. A
 // burst stays open across rows and closes at the run's end, on a MAX_BEATS
 // boundary (which keeps it inside a 4 KiB page) or after MERGE_ROWS rows.
+// Each burst also carries the number of its command, counted in last rows.
 module fnp_dma_split
   import fnp_pkg::*;
   import fnp_dma_pkg::*;
@@ -24,6 +25,7 @@ module fnp_dma_split
     input  logic                       i_burst_ready,
     output dram_addr_t                 o_burst_addr,
     output logic       [AXI_LEN_W-1:0] o_burst_len,
+    output cmd_seq_t                   o_burst_seq,
 
     output logic o_idle
 );
@@ -49,6 +51,11 @@ module fnp_dma_split
   logic burst_valid_r;
   beat_addr_t burst_beat_r;
   logic [AXI_LEN_W-1:0] burst_len_r;
+  cmd_seq_t burst_seq_r;
+
+  // Command of the current row and of the next row taken
+  cmd_seq_t row_seq_r;
+  cmd_seq_t next_seq_r;
 
   burst_beats_t to_boundary;
   burst_beats_t chunk;
@@ -118,7 +125,12 @@ module fnp_dma_split
       open_r <= 1'b0;
       rows_r <= '0;
       burst_valid_r <= 1'b0;
+      next_seq_r <= '0;
     end else begin
+      if (take_row && i_row.last) begin
+        next_seq_r <= next_seq_r + 1'b1;
+      end
+
       if (close && step) begin
         burst_valid_r <= 1'b1;
       end else if (i_burst_ready) begin
@@ -154,6 +166,7 @@ module fnp_dma_split
       beat_r <= i_row.dram_addr[AXI_ADDR_W-1:BEAT_OFFSET_W] + BEAT_ADDR_W'(shared);
       left_r <= row_beats_total - row_beats_t'(shared);
       joins_next_r <= i_row.joins_next;
+      row_seq_r <= next_seq_r;
     end else if (step) begin
       beat_r <= beat_advanced;
       left_r <= left_advanced;
@@ -169,16 +182,18 @@ module fnp_dma_split
     if (step && close) begin
       burst_beat_r <= open_r ? open_beat_r : beat_r;
       burst_len_r  <= AXI_LEN_W'(burst_beats - 1'b1);
+      burst_seq_r  <= row_seq_r;
     end
   end
 
   assign o_burst_valid = burst_valid_r;
   assign o_burst_addr = {burst_beat_r, BEAT_OFFSET_W'(0)};
   assign o_burst_len = burst_len_r;
+  assign o_burst_seq = burst_seq_r;
   assign o_idle = !busy_r && !open_r && !burst_valid_r;
 
   logic unused_row_fields;
-  assign unused_row_fields = ^{i_row.umem_addr, i_row.last};
+  assign unused_row_fields = ^i_row.umem_addr;
 
 `ifndef SYNTHESIS
   // Checks. A flop beside the state marks the edge that took a reset, so the
@@ -192,7 +207,7 @@ module fnp_dma_split
   a_burst_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_burst_valid && !i_burst_ready |=> reset_taken_r || (o_burst_valid && $stable(
-      {o_burst_addr, o_burst_len}
+      {o_burst_addr, o_burst_len, o_burst_seq}
   )))
   else $error("fnp_dma_split: burst dropped or changed before it was taken");
 

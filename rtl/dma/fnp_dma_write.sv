@@ -4,13 +4,16 @@
 // queue when its AW is presented, and W beats only follow lengths from that
 // queue, so no data is ever sent for an address that abort could hold back.
 // The store's last beat marks its last burst on the way through W, because a
-// burst can end before the splitter knows whether later rows add beats.
+// burst can end before the splitter knows whether later rows add beats. An
+// error response taken in the cycle that abort arrives, or before it, is
+// still reported, and one taken later is not.
 module fnp_dma_write
   import fnp_pkg::*;
   import fnp_dma_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_flush_rst_n,
     input logic i_abort,
 
     // Store bursts
@@ -260,7 +263,7 @@ module fnp_dma_write
   logic b_cmd_end;
 
   assign o_bready = bready_r && i_rst_n && i_err_space;
-  assign b_error = b_take && !i_abort && i_bresp[1] && !err_reported_r;
+  assign b_error = b_take && i_flush_rst_n && i_bresp[1] && !err_reported_r;
   assign b_cmd_end = b_take && !i_abort && b_cmd_last;
   assign o_info_next = b_cmd_end;
 
@@ -272,7 +275,7 @@ module fnp_dma_write
       o_err_valid <= 1'b0;
     end else begin
       bready_r <= 1'b1;
-      if (b_cmd_end || i_abort) begin
+      if (b_cmd_end || !i_flush_rst_n) begin
         err_reported_r <= 1'b0;
       end else if (b_error) begin
         err_reported_r <= 1'b1;
@@ -293,7 +296,7 @@ module fnp_dma_write
   end
 
   assign o_idle = (outstanding_r == '0) && !aw_valid_r && !w_burst_valid && !w_valid_r &&
-      !w_skid_valid_r;
+      !w_skid_valid_r && !o_err_valid;
 
 `ifndef SYNTHESIS
   // Checks
@@ -408,7 +411,7 @@ module fnp_dma_write
   else $error("fnp_dma_write: a store's last beat is not the last beat of its burst");
 
   a_info_present :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_take && !i_abort |-> i_info_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_take && i_flush_rst_n |-> i_info_valid)
   else $error("fnp_dma_write: write response with no store command in flight");
 
   a_no_aw_on_abort :

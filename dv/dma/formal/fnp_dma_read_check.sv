@@ -2,25 +2,24 @@
 //
 // A scoreboard keeps every accepted AR in AXI order with the data its beats
 // brought back, and the beat stream must replay exactly that: each burst
-// once, whole, in AR order and with its requester's destination flag. An
-// abort suspends the scoreboard until the read side is idle again, because
-// the engine discards read data while it aborts.
+// once, whole, in AR order and with its requester's destination flag. The
+// scoreboard runs through aborts, because the read side still delivers every
+// burst whose AR was taken, and the engine top drops the load beats.
 module fnp_dma_read_check
   import fnp_pkg::*;
   import fnp_dma_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
-    input logic i_flush_rst_n,
     input logic i_abort,
 
-    input logic                 i_fetch_valid,
-    input dram_addr_t           i_fetch_addr,
-    input logic       [    2:0] i_fetch_count,
-    input logic                 o_fetch_ready,
-    input logic                 o_burst_ready,
-    input dram_addr_t           i_burst_addr,
-    input logic [AXI_LEN_W-1:0] i_burst_len,
+    input logic                       i_fetch_valid,
+    input dram_addr_t                 i_fetch_addr,
+    input logic       [          2:0] i_fetch_count,
+    input logic                       o_fetch_ready,
+    input logic                       o_burst_ready,
+    input dram_addr_t                 i_burst_addr,
+    input logic       [AXI_LEN_W-1:0] i_burst_len,
 
     input logic       [ AXI_ID_W-1:0] o_arid,
     input dram_addr_t                 o_araddr,
@@ -104,24 +103,13 @@ module fnp_dma_read_check
     end
   end
 
-  assign ar_new = o_arvalid && !ar_stall_r;
+  assign ar_new   = o_arvalid && !ar_stall_r;
   assign ar_fetch = ar_new ? !burst_taken_r : ar_fetch_r;
 
-  // Scoreboard, off from an abort until the read side is idle
-  logic settling_r;
+  // Scoreboard
   logic scoring;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      settling_r <= 1'b0;
-    end else if (i_abort || !i_flush_rst_n) begin
-      settling_r <= 1'b1;
-    end else if (o_idle) begin
-      settling_r <= 1'b0;
-    end
-  end
-
-  assign scoring = i_rst_n && !settling_r && !i_abort;
+  assign scoring = i_rst_n;
 
   entry_t head_r;
   entry_t tail_r;
@@ -175,11 +163,11 @@ module fnp_dma_read_check
   logic head_fetch;
   logic head_last;
 
-  assign head_open = open_count != '0;
+  assign head_open   = open_count != '0;
   assign head_landed = entry_returned_r[head_r] > beat_count_t'(delivered_r);
-  assign head_data = entry_data_r[head_r][delivered_r];
-  assign head_fetch = entry_fetch_r[head_r];
-  assign head_last = delivered_r == entry_length_r[head_r];
+  assign head_data   = entry_data_r[head_r][delivered_r];
+  assign head_fetch  = entry_fetch_r[head_r];
+  assign head_last   = delivered_r == entry_length_r[head_r];
 
   // Read IDs
   a_id_not_reissued :
@@ -198,7 +186,8 @@ module fnp_dma_read_check
   a_ar_from_fetch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ar_new && !burst_taken_r |-> o_araddr == fetch_addr_r && o_arlen == fetch_len_r)
-  else $error("fnp_dma_read_check: fetch AR %h len %0d does not match its request", o_araddr, o_arlen);
+  else
+    $error("fnp_dma_read_check: fetch AR %h len %0d does not match its request", o_araddr, o_arlen);
 
   a_ar_from_burst :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -217,8 +206,10 @@ module fnp_dma_read_check
 
   a_beat_data :
   assert property (@(posedge i_clk) disable iff (!scoring) beat_take |-> o_beat_data == head_data)
-  else $error("fnp_dma_read_check: beat %0d of entry %0d delivered with other data", delivered_r,
-              head_r);
+  else
+    $error(
+        "fnp_dma_read_check: beat %0d of entry %0d delivered with other data", delivered_r, head_r
+    );
 
   a_beat_destination :
   assert property (@(posedge i_clk) disable iff (!scoring) beat_take |-> o_beat_fetch == head_fetch)
@@ -226,8 +217,12 @@ module fnp_dma_read_check
 
   a_beat_last :
   assert property (@(posedge i_clk) disable iff (!scoring) beat_take |-> o_beat_last == head_last)
-  else $error("fnp_dma_read_check: last flag on beat %0d of a burst of %0d", delivered_r,
-              entry_length_r[head_r] + 1);
+  else
+    $error(
+        "fnp_dma_read_check: last flag on beat %0d of a burst of %0d",
+        delivered_r,
+        entry_length_r[head_r] + 1
+    );
 
   a_beat_held :
   assert property (@(posedge i_clk) disable iff (!scoring)

@@ -35,6 +35,7 @@ module fnp_dma_read_formal
     input logic                       i_burst_valid,
     input dram_addr_t                 i_burst_addr,
     input logic       [AXI_LEN_W-1:0] i_burst_len,
+    input cmd_seq_t                   i_burst_seq,
 
     // Subordinate choices
     input logic                i_arready,
@@ -91,6 +92,9 @@ module fnp_dma_read_formal
   logic [1:0] beat_resp;
   logic beat_fetch;
   logic beat_last;
+  logic err_valid;
+  logic [1:0] err_resp;
+  cmd_seq_t err_seq;
   logic idle;
 
   fnp_dma_read u_read (
@@ -106,6 +110,7 @@ module fnp_dma_read_formal
       .o_burst_ready(burst_ready),
       .i_burst_addr (i_burst_addr),
       .i_burst_len  (i_burst_len),
+      .i_burst_seq  (i_burst_seq),
       .o_arid       (arid),
       .o_araddr     (araddr),
       .o_arlen      (arlen),
@@ -127,6 +132,9 @@ module fnp_dma_read_formal
       .o_beat_resp  (beat_resp),
       .o_beat_fetch (beat_fetch),
       .o_beat_last  (beat_last),
+      .o_err_valid  (err_valid),
+      .o_err_resp   (err_resp),
+      .o_err_seq    (err_seq),
       .o_idle       (idle)
   );
 
@@ -653,6 +661,6 @@ module fnp_dma_read_formal
   end
 
   logic unused_ok;
-  assign unused_ok = ^{beat_resp, beat_data[AXI_DATA_W-1:1]};
+  assign unused_ok = ^{beat_resp, beat_data[AXI_DATA_W-1:1], err_valid, err_resp, err_seq};
 
 endmodule
