@@ -174,7 +174,7 @@ figures.
 | DMA read and write bandwidth at 250-cycle latency, concurrent | long rows 29.6 and 31.9 B a cycle; contiguous 512-byte rows 28.8 and 31.9; contiguous 512-byte rows from byte 5 29.5 and 30.0; 512-byte rows at a 1 KiB pitch 28.8 and 16.2; contiguous 32-byte rows 3.5 and 27.0 | 30.8 and 32 B a cycle (plan budget) | `make test-dma_bandwidth_sim` |
 | DMA-caused compute stalls, 1.125 MiB streamed through ping-pong halves, 250-cycle latency with random backpressure | 4.23% | at most 5% | `make test-top_perf_stream` |
 | Abort with 16 reads and 8 writes outstanding until quiet | 375 cycles, 435 with joined bursts in flight | within 2,000 | `make test-dma_abort_sim`, `test-dma_merge_abort_sim` |
-| Abort at the top level, written once at least 8 read and 2 write bursts are outstanding (16 and 5 at the write), with a 128 KiB load, a contraction and a store queued | 541 cycles to a quiet AXI port, 778 from the CYCLES read before the abort write to the ABORT_DONE read | within 2,000 | `make test-top_perf_abort` |
+| Abort at the top level, written once at least 8 read and 2 write bursts are outstanding (16 and 5 at the write), with a 128 KiB load, a contraction and a store queued | 541 cycles to a quiet AXI port, 780 from the CYCLES read before the abort write to the ABORT_DONE read | within 2,000 | `make test-top_perf_abort` |
 | Full-size synthesis in one run at 2.78 ns, slow corner, units kept apart (this tree) | 4,639,392 cells, 944 s, 16.2 GB; on the path report worst setup -36.6 ps in the unified memory (the vector buffer's head fields through the write ports' bank requests and the bank arbitration into the writeback port's granted flags; 9 of the 1,000 listed endpoints miss, all there); every other unit meets: vector unit +15.3 ps, engine +24.2 (the MAC's normalizing shift into its sum), accumulation memory +65.3, sequencer +179.7, DMA +194.6, reduction network +258.2, networks +721.9, register block +1,033.0. On the layout estimate 21 paths miss, worst -28.9 ps, all from a unit register to a unit port or across the top between two units' ports: the unified memory's DMA-write ready (-28.9) and done (-9.4), the sequencer's failing-command index (-11.8), the reduction network's lanes (-8.5), a network's block input into its staging RAM (-7.7), the vector port's read data across the top (-4.9), and the accumulation memory's NaN tag (-2.8). The quiet path no longer misses. Before this tree the same target gave -72.9 ps and 23 misses on the estimate, worst -69.6 ps | no negative slack | `make synth` |
 | Unified memory alone, after the fetch reuse distance, the read ports' heads and the vector row check were reworked | 656,594 cells (57,494 registers); -29.4 ps on the path report, from the writeback buffer's pointer copy through the writeback port's bank request, the bank arbitration and the vector write port's ready into the vector read port's allocation pointer; 16 of the 1,000 listed endpoints miss; +15.6 ps on the layout estimate. Before the rework (629,591 cells) -117.9 ps from the fetch stage's request register through its reuse distance, which synthesis built as a ripple chain, into a fetch port's pending flags, and -85.9 ps inside the vector read port | well under 500,000 cells (plan aim), no negative slack | `make synth SYNTH_TOPS=fnp_umem` |
 | Vector unit alone, with one compound-adder function for the FMA's two halves | 602,700 cells (144,475 registers); +170.1 ps on the path report (from the store side's pack register into the store RAM), +154 ps on the layout estimate; the same target gave +65.6 ps on the same path before the fold, which left that path's logic alone | no negative slack | `make synth SYNTH_TOPS=fnp_vpu` |
