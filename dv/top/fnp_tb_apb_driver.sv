@@ -33,7 +33,13 @@ module fnp_tb_apb_driver
     output dram_addr_t       o_inject_last,
     output logic       [1:0] o_inject_resp,
     output logic             o_inject_write,
+    output logic             o_inject_hold,
     output logic             o_abort_active,
+
+    // The memory's held response, its release and its handshake
+    input  logic i_held,
+    output logic o_release,
+    input  logic i_held_handshake,
 
     // State that an ABORTWHEN promised for its abort write, held until that write ends
     output logic                         o_abort_armed,
@@ -41,6 +47,10 @@ module fnp_tb_apb_driver
     output int unsigned                  o_abort_writes,
     output logic        [APB_ADDR_W-1:0] o_abort_counter,
     output logic        [APB_DATA_W-1:0] o_abort_minimum,
+
+    // An ABORTAT in progress and the distance it asked for, for the check at the write
+    output logic o_abort_timed,
+    output int   o_abort_offset,
 
     output logic o_done
 );
@@ -62,6 +72,8 @@ module fnp_tb_apb_driver
     input i_irq;
     input i_reads_outstanding;
     input i_writes_outstanding;
+    input i_held;
+    input i_held_handshake;
   endclocking
 
   function automatic string where();
@@ -212,6 +224,126 @@ module fnp_tb_apb_driver
     o_abort_armed <= 1'b0;
   endtask
 
+  // Abort against the memory's held response. The access phase of the CTRL write comes
+  // offset cycles after the cycle in which the response is accepted, or -offset cycles
+  // before it. From offset 2 on the driver waits for the handshake itself. Offsets 0 and
+  // 1 start the write before the handshake can be seen, so the response is released at
+  // the distance that puts it there when the block takes it at once. The testbench
+  // checks the distance that came out.
+  localparam int unsigned RELEASE_LEAD = 2;
+
+  logic held_handshake_seen;
+
+  always @(posedge i_clk) begin
+    if (!o_abort_timed) held_handshake_seen <= 1'b0;
+    else if (i_held_handshake) held_handshake_seen <= 1'b1;
+  end
+
+  task automatic abort_write();
+    logic [APB_DATA_W-1:0] rdata;
+    logic error;
+    apb_access(1'b1, CTRL_OFFSET, APB_DATA_W'((1 << CTRL_ENABLE) | (1 << CTRL_ABORT)), rdata,
+               error);
+    if (error) fnp_tb_pkg::tb_error($sformatf("%s: abort write answered PSLVERR", where()));
+  endtask
+
+  task automatic abort_at(input int offset, input longint unsigned timeout);
+    longint unsigned cycles;
+    o_abort_timed  <= 1'b1;
+    o_abort_offset <= offset;
+    cycles = 0;
+    while (sample.i_held !== 1'b1 && cycles < timeout) begin
+      @(sample);
+      cycles++;
+    end
+    if (sample.i_held !== 1'b1) begin
+      fnp_tb_pkg::tb_error($sformatf("%s: no held response within %0d cycles", where(), timeout));
+      o_abort_timed <= 1'b0;
+      return;
+    end
+
+    if (offset < 0) begin
+      abort_write();
+      apb_release();
+      repeat (-offset - int'(RELEASE_LEAD)) @(sample);
+      o_release <= 1'b1;
+      @(sample);
+      o_release <= 1'b0;
+    end else if (offset < int'(RELEASE_LEAD)) begin
+      o_release <= 1'b1;
+      if (offset == 1) begin
+        @(sample);
+        o_release <= 1'b0;
+      end
+      abort_write();
+      o_release <= 1'b0;
+    end else begin
+      o_release <= 1'b1;
+      @(sample);
+      o_release <= 1'b0;
+      cycles = 0;
+      while (sample.i_held_handshake !== 1'b1 && cycles < timeout) begin
+        @(sample);
+        cycles++;
+      end
+      repeat (offset - int'(RELEASE_LEAD)) @(sample);
+      abort_write();
+    end
+
+    // The response may still be on its way when the write was placed ahead of it
+    cycles = 0;
+    while (!held_handshake_seen && cycles < timeout) begin
+      apb_release();
+      @(sample);
+      cycles++;
+    end
+    if (!held_handshake_seen) begin
+      fnp_tb_pkg::tb_error($sformatf(
+                           "%s: held response not accepted within %0d cycles", where(), timeout));
+    end
+    o_abort_timed <= 1'b0;
+  endtask
+
+  // Reset from an observed state: once two reads in a row of a counter's LO register
+  // show growth and a value of at least minimum, i_rst_n goes low offset + 1 cycles after
+  // the access phase of the second read, for the given number of cycles
+  task automatic reset_when(input logic [APB_ADDR_W-1:0] counter,
+                            input logic [APB_DATA_W-1:0] minimum, input int unsigned offset,
+                            input int unsigned cycles, input longint unsigned timeout);
+    longint unsigned waited;
+    logic [APB_DATA_W-1:0] value;
+    logic [APB_DATA_W-1:0] previous;
+    logic have_previous;
+    logic error;
+    bit seen;
+    waited = 0;
+    have_previous = 1'b0;
+    previous = '0;
+    seen = 0;
+    while (!seen && waited < timeout) begin
+      apb_access(1'b0, counter, '0, value, error);
+      waited += 2;
+      seen = !error && !$isunknown(value) && have_previous && value != previous && value >= minimum;
+      previous = value;
+      have_previous = !error && !$isunknown(value);
+    end
+    apb_release();
+    if (!seen) begin
+      fnp_tb_pkg::tb_error($sformatf(
+                           "%s: RESETWHEN counter %03h not seen growing to %0d in %0d cycles",
+                           where(),
+                           counter,
+                           minimum,
+                           timeout
+                           ));
+      return;
+    end
+    repeat (offset) @(sample);
+    $display("Reset of %0d cycles at %0t, %0d cycles after counter %03h read %0d", cycles, $time,
+             offset + 1, counter, value);
+    run_reset(cycles);
+  endtask
+
   task automatic run_script();
     int file;
     string line;
@@ -223,6 +355,7 @@ module fnp_tb_apb_driver
     logic [63:0] arg3;
     logic [63:0] arg4;
     logic [63:0] arg5;
+    int offset;
     string direction;
     int fields;
     logic [APB_DATA_W-1:0] rdata;
@@ -409,6 +542,44 @@ module fnp_tb_apb_driver
           o_inject_valid <= 1'b0;
         end
 
+        // Like ERRINJ, but beat by beat on reads, and the first response it answers waits
+        // at the port until an ABORTAT releases it
+        "ERRHOLD": begin
+          fields = $sscanf(line, "%s %h %h %h %s", keyword, arg0, arg1, arg2, direction);
+          if (fields != 5 || !(arg2 inside {2, 3}) || !(direction inside {"R", "W"})) begin
+            fnp_tb_pkg::tb_error($sformatf("%s: bad line '%s'", where(), line));
+            continue;
+          end
+          o_inject_valid <= 1'b1;
+          o_inject_hold  <= 1'b1;
+          o_inject_first <= arg0[AXI_ADDR_W-1:0];
+          o_inject_last  <= arg1[AXI_ADDR_W-1:0];
+          o_inject_resp  <= arg2[1:0];
+          o_inject_write <= (direction == "W");
+          @(sample);
+          o_inject_valid <= 1'b0;
+          o_inject_hold  <= 1'b0;
+        end
+
+        // The offset is signed decimal, the timeout hex
+        "ABORTAT": begin
+          fields = $sscanf(line, "%s %d %h", keyword, offset, arg0);
+          if (fields != 3 || arg0 == 0 || (offset < 0 && -offset < int'(RELEASE_LEAD))) begin
+            fnp_tb_pkg::tb_error($sformatf("%s: bad line '%s'", where(), line));
+            continue;
+          end
+          abort_at(offset, arg0);
+        end
+
+        "RESETWHEN": begin
+          fields = $sscanf(line, "%s %h %h %h %h %h", keyword, arg0, arg1, arg2, arg3, arg4);
+          if (fields != 6 || arg0 == 0 || arg3 == 0 || arg4 == 0) begin
+            fnp_tb_pkg::tb_error($sformatf("%s: bad line '%s'", where(), line));
+            continue;
+          end
+          reset_when(arg0[APB_ADDR_W-1:0], arg1[APB_DATA_W-1:0], int'(arg2), int'(arg3), arg4);
+        end
+
         "ERRCLR": begin
           o_inject_clear <= 1'b1;
           @(sample);
@@ -468,7 +639,11 @@ module fnp_tb_apb_driver
     o_inject_last = '0;
     o_inject_resp = '0;
     o_inject_write = 1'b0;
+    o_inject_hold = 1'b0;
+    o_release = 1'b0;
     o_abort_active = 1'b0;
+    o_abort_timed = 1'b0;
+    o_abort_offset = 0;
     o_abort_armed = 1'b0;
     o_abort_reads = 0;
     o_abort_writes = 0;

@@ -9,6 +9,7 @@ module fnp_tb_axi_mem
 
     // Run settings, stable before the first reset ends
     input int unsigned i_latency,
+    input int unsigned i_write_latency,
     input int unsigned i_backpressure,
     input int unsigned i_ooo_mode,
     input int unsigned i_seed,
@@ -20,7 +21,13 @@ module fnp_tb_axi_mem
     input dram_addr_t       i_inject_last,
     input logic       [1:0] i_inject_resp,
     input logic             i_inject_write,
+    input logic             i_inject_hold,
     input logic             i_abort_active,
+
+    // A held response: waiting at the port, released by the script, and its handshake
+    output logic o_held,
+    input  logic i_release,
+    output logic o_held_handshake,
 
     // Write address
     input  logic       [ AXI_ID_W-1:0] i_awid,
@@ -96,6 +103,7 @@ module fnp_tb_axi_mem
     int unsigned beats;
     int unsigned landed;
     logic [1:0]  resp;
+    logic        held;
   } write_burst_t;
 
   typedef struct {
@@ -107,6 +115,7 @@ module fnp_tb_axi_mem
   typedef struct {
     longint unsigned ready_cycle;
     logic [1:0] resp;
+    logic held;
   } write_response_t;
 
   // Storage, one entry a 32-byte beat
@@ -128,6 +137,17 @@ module fnp_tb_axi_mem
   dram_addr_t injection_last[MAX_INJECTIONS];
   logic [1:0] injection_resp[MAX_INJECTIONS];
   logic injection_write[MAX_INJECTIONS];
+
+  // The held injection answers only the read beats or the write bursts in its range, and
+  // the first of them waits at the port until the script releases it. It is used once.
+  bit hold_armed;
+  dram_addr_t hold_first;
+  dram_addr_t hold_last;
+  logic [1:0] hold_resp;
+  logic hold_write;
+  bit hold_released;
+  bit held_read;
+  bit held_write;
 
   // Checks that are decided in the process and asserted below
   logic wlast_error;
@@ -215,8 +235,17 @@ module fnp_tb_axi_mem
     wlast_error <= 1'b0;
 
     // Injections belong to the script and survive a reset
-    if (i_inject_clear) injection_count = 0;
-    if (i_inject_valid) begin
+    if (i_inject_clear) begin
+      injection_count = 0;
+      hold_armed = 1'b0;
+    end
+    if (i_inject_valid && i_inject_hold) begin
+      hold_armed = 1'b1;
+      hold_first = i_inject_first;
+      hold_last  = i_inject_last;
+      hold_resp  = i_inject_resp;
+      hold_write = i_inject_write;
+    end else if (i_inject_valid) begin
       if (injection_count < MAX_INJECTIONS) begin
         injection_first[injection_count] = i_inject_first;
         injection_last[injection_count]  = i_inject_last;
@@ -237,6 +266,10 @@ module fnp_tb_axi_mem
       read_id_busy = '0;
       cycle = 0;
       random_state = (i_seed == 0) ? 32'h1234_5678 : i_seed;
+      hold_released = 1'b0;
+      held_read <= 1'b0;
+      held_write <= 1'b0;
+      o_held <= 1'b0;
       o_awready <= 1'b0;
       o_wready <= 1'b0;
       o_bvalid <= 1'b0;
@@ -252,6 +285,9 @@ module fnp_tb_axi_mem
       o_writes_outstanding <= 0;
     end else begin
       cycle++;
+      o_held <= 1'b0;
+      // A release counts only while a response is held, so a long pulse does no harm
+      if (i_release && o_held) hold_released = 1'b1;
 
       // Read address accepted
       if (i_arvalid && o_arready) begin
@@ -288,6 +324,11 @@ module fnp_tb_axi_mem
         burst.landed = 0;
         last_byte = i_awaddr + dram_addr_t'(burst.beats * BEAT_BYTES - 1);
         burst.resp = injected_resp(i_awaddr, last_byte, 1'b1);
+        burst.held = hold_armed && hold_write && i_awaddr <= hold_last && last_byte >= hold_first;
+        if (burst.held) begin
+          burst.resp = hold_resp;
+          hold_armed = 1'b0;
+        end
         write_addresses.push_back(burst);
       end
       if (i_wvalid && o_wready) begin
@@ -312,8 +353,9 @@ module fnp_tb_axi_mem
         write_addresses[0].landed++;
         if (write_addresses[0].landed == write_addresses[0].beats) begin
           write_response_t response;
-          response.ready_cycle = cycle + longint'(i_latency);
+          response.ready_cycle = cycle + longint'(i_write_latency);
           response.resp = write_addresses[0].resp;
+          response.held = write_addresses[0].held;
           write_responses.push_back(response);
           void'(write_addresses.pop_front());
         end
@@ -322,35 +364,59 @@ module fnp_tb_axi_mem
       // Write response accepted
       if (o_bvalid && i_bready) begin
         void'(write_responses.pop_front());
-        o_bvalid <= 1'b0;
+        o_bvalid   <= 1'b0;
+        held_write <= 1'b0;
       end
 
-      // Next read beat
+      // Next read beat. The held beat waits, with the rest of its burst, until released.
       if (!o_rvalid || i_rready) begin
-        o_rvalid <= 1'b0;
+        o_rvalid  <= 1'b0;
+        held_read <= 1'b0;
         if (active_read < 0) active_read = pick_read();
-        if (active_read >= 0 && !stall()) begin
-          read_burst_t burst;
-          dram_addr_t  address;
-          burst   = reads[active_read];
+        if (active_read >= 0) begin
+          read_burst_t       burst;
+          dram_addr_t        address;
+          logic        [1:0] resp;
+          logic              hold;
+          burst = reads[active_read];
           address = burst.addr + dram_addr_t'(burst.sent * BEAT_BYTES);
-          o_rvalid <= 1'b1;
-          o_rid <= burst.id;
-          o_rresp <= burst.resp;
-          o_rlast <= (burst.sent + 1 == burst.beats);
-          if (burst.resp != AXI_RESP_OKAY) o_rdata <= ERROR_DATA;
-          else if (memory.exists(longint'(address) >> BEAT_SHIFT))
-            o_rdata <= memory[longint'(address)>>BEAT_SHIFT];
-          else o_rdata <= '0;
+          resp = burst.resp;
+          hold = hold_armed && !hold_write && address <= hold_last
+              && address + dram_addr_t'(BEAT_BYTES) > hold_first;
+          if (hold) resp = hold_resp;
+          if (hold && !hold_released) o_held <= 1'b1;
+          if ((!hold || hold_released) && !stall()) begin
+            if (hold) begin
+              hold_armed = 1'b0;
+              hold_released = 1'b0;
+              held_read <= 1'b1;
+            end
+            o_rvalid <= 1'b1;
+            o_rid <= burst.id;
+            o_rresp <= resp;
+            o_rlast <= (burst.sent + 1 == burst.beats);
+            if (resp != AXI_RESP_OKAY) o_rdata <= ERROR_DATA;
+            else if (memory.exists(longint'(address) >> BEAT_SHIFT))
+              o_rdata <= memory[longint'(address)>>BEAT_SHIFT];
+            else o_rdata <= '0;
+          end
         end
       end
 
-      // Next write response, in order on the single write ID
+      // Next write response, in order on the single write ID. A held one waits until released.
       if (!o_bvalid || i_bready) begin
-        if (write_responses.size() > 0 && write_responses[0].ready_cycle <= cycle && !stall()) begin
-          o_bvalid <= 1'b1;
-          o_bid <= '0;
-          o_bresp <= write_responses[0].resp;
+        if (write_responses.size() > 0 && write_responses[0].ready_cycle <= cycle) begin
+          if (write_responses[0].held && !hold_released) begin
+            o_held <= 1'b1;
+          end else if (!stall()) begin
+            if (write_responses[0].held) begin
+              hold_released = 1'b0;
+              held_write <= 1'b1;
+            end
+            o_bvalid <= 1'b1;
+            o_bid <= '0;
+            o_bresp <= write_responses[0].resp;
+          end
         end
       end
 
@@ -363,6 +429,8 @@ module fnp_tb_axi_mem
       o_writes_outstanding <= write_addresses.size() + write_responses.size();
     end
   end
+
+  assign o_held_handshake = (o_rvalid && i_rready && held_read) || (o_bvalid && i_bready && held_write);
 
   // Requester protocol
   a_aw_hold :

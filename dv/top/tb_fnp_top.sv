@@ -74,6 +74,12 @@ module tb_fnp_top;
   dram_addr_t inject_last;
   logic [1:0] inject_resp;
   logic inject_write;
+  logic inject_hold;
+  logic held;
+  logic release_held;
+  logic held_handshake;
+  logic abort_timed;
+  int abort_offset;
   logic abort_active;
   int unsigned reads_outstanding;
   int unsigned writes_outstanding;
@@ -85,6 +91,8 @@ module tb_fnp_top;
 
   // Run settings from meta.txt
   int unsigned latency = DEFAULT_LATENCY;
+  int write_latency = -1;
+  int unsigned response_latency;
   int unsigned backpressure = 0;
   int unsigned ooo_mode = 0;
   int unsigned seed = 1;
@@ -171,12 +179,18 @@ module tb_fnp_top;
       .o_inject_last(inject_last),
       .o_inject_resp(inject_resp),
       .o_inject_write(inject_write),
+      .o_inject_hold(inject_hold),
       .o_abort_active(abort_active),
+      .i_held(held),
+      .o_release(release_held),
+      .i_held_handshake(held_handshake),
       .o_abort_armed(abort_armed),
       .o_abort_reads(abort_need_reads),
       .o_abort_writes(abort_need_writes),
       .o_abort_counter(abort_counter),
       .o_abort_minimum(abort_minimum),
+      .o_abort_timed(abort_timed),
+      .o_abort_offset(abort_offset),
       .o_done(done)
   );
 
@@ -184,6 +198,7 @@ module tb_fnp_top;
       .i_clk(clk),
       .i_rst_n(rst_n),
       .i_latency(latency),
+      .i_write_latency(response_latency),
       .i_backpressure(backpressure),
       .i_ooo_mode(ooo_mode),
       .i_seed(seed),
@@ -193,7 +208,11 @@ module tb_fnp_top;
       .i_inject_last(inject_last),
       .i_inject_resp(inject_resp),
       .i_inject_write(inject_write),
+      .i_inject_hold(inject_hold),
       .i_abort_active(abort_active),
+      .o_held(held),
+      .i_release(release_held),
+      .o_held_handshake(held_handshake),
       .i_awid(awid),
       .i_awaddr(awaddr),
       .i_awlen(awlen),
@@ -269,6 +288,7 @@ module tb_fnp_top;
       end
       case (key)
         "latency": latency = int'(value);
+        "write_latency": write_latency = int'(value);
         "backpressure": begin
           backpressure = int'(value);
           if (value > 100)
@@ -440,9 +460,11 @@ module tb_fnp_top;
     read_dram_init();
     read_dram_expect();
     read_dram_either();
+    response_latency = (write_latency < 0) ? latency : write_latency;
     if (expect_fail != "") $display("Known failure of this case: %s", expect_fail);
-    $display("Memory latency %0d, backpressure %0d%%, reordering %0d, seed %0d, watchdog %0d",
-             latency, backpressure, ooo_mode, seed, watchdog);
+    $display(
+        "Memory latency %0d (write responses %0d), backpressure %0d%%, reordering %0d, seed %0d, watchdog %0d",
+        latency, response_latency, backpressure, ooo_mode, seed, watchdog);
 
     // The driver clears done at time 0, so look at it only after the first edge
     start = 1'b1;
@@ -613,6 +635,62 @@ module tb_fnp_top;
   final begin
     if (aborts_checked != 0) begin
       $display("Checked the observed state of %0d aborts", aborts_checked);
+    end
+  end
+
+  // An abort placed against a held response (ABORTAT) must meet it at the distance asked
+  // for: its access phase exactly offset cycles after the handshake, or, for a negative
+  // offset, at least -offset cycles before it. Checked when the command ends.
+  logic abort_timed_r = 1'b0;
+  logic held_seen;
+  logic timed_write_seen;
+  longint unsigned held_cycle;
+  longint unsigned timed_write_cycle;
+  int unsigned timed_aborts_checked = 0;
+
+  always @(posedge clk) begin
+    longint distance;
+    longint asked;
+    abort_timed_r <= abort_timed;
+    if (!abort_timed) begin
+      held_seen <= 1'b0;
+      timed_write_seen <= 1'b0;
+    end else begin
+      if (held_handshake && !held_seen) begin
+        held_seen  <= 1'b1;
+        held_cycle <= cycle_count;
+      end
+      if (abort_write && !timed_write_seen) begin
+        timed_write_seen  <= 1'b1;
+        timed_write_cycle <= cycle_count;
+      end
+    end
+    if (abort_timed_r && !abort_timed) begin
+      distance = longint'(timed_write_cycle) - longint'(held_cycle);
+      asked = longint'(abort_offset);
+      if (!held_seen || !timed_write_seen) begin
+        fnp_tb_pkg::tb_error($sformatf(
+                             "ABORTAT %0d: %s",
+                             abort_offset,
+                             held_seen ? "no abort write" : "held response never accepted"
+                             ));
+      end else if (asked >= 0 ? distance != asked : distance > asked) begin
+        fnp_tb_pkg::tb_error($sformatf(
+                             "ABORTAT %0d: abort access phase %0d cycles after the held response",
+                             abort_offset,
+                             distance
+                             ));
+      end else begin
+        $display("Abort written %0d cycles from the held response at cycle %0d, %0d asked",
+                 distance, held_cycle, asked);
+      end
+      timed_aborts_checked <= timed_aborts_checked + 1;
+    end
+  end
+
+  final begin
+    if (timed_aborts_checked != 0) begin
+      $display("Checked the distance of %0d aborts from a held response", timed_aborts_checked);
     end
   end
 
