@@ -118,6 +118,30 @@ class Session:
         self.line("ERRINJ %X %X %X %s" % (first, last, resp, direction))
         self.model.injections.append((first, last, resp, direction))
 
+    def errhold(self, first, last, resp, direction):
+        """An error response that waits at the port until abort_at releases it. On reads it
+        answers only the beats that hold bytes of the range, on writes every burst that
+        does. The first response it gives is the one held, and it is used once."""
+        self.line("ERRHOLD %X %X %X %s" % (first, last, resp, direction))
+        self.model.injections.append((first, last, resp, direction))
+
+    def abort_at(self, offset, timeout=20000):
+        """Write CTRL with ENABLE and ABORT with its access phase offset cycles after the
+        cycle in which the held response is accepted, or -offset cycles (at least 2)
+        ahead of it. The testbench fails the case if the distance comes out otherwise."""
+        assert offset >= 0 or offset <= -2
+        self.line("ABORTAT %d %X" % (offset, timeout))
+        self.cycles += timeout
+
+    def reset_when(self, counter, minimum, offset, cycles, timeout=20000):
+        """Once two reads in a row of a counter's LO register show growth and a value of at
+        least minimum, hold reset for cycles cycles, starting offset + 1 cycles after the
+        access phase of the second read."""
+        self.line("RESETWHEN %03X %X %X %X %X" % (REG[counter + "_LO"], minimum, offset, cycles,
+                                                  timeout))
+        self.cycles += timeout
+        self.model.reset()
+
     def errclr(self):
         self.line("ERRCLR")
         self.model.injections = []

@@ -9,8 +9,9 @@ TOP_SEED  ?= 1
 # Verilator runs use the four-engine build because the full build does not
 # finish compiling within the test time limit, so they take only cases that
 # do not depend on the engine count.
-TOP_PARAMS     ?=
-TOP_VLT_PARAMS ?= -GNUM_ENGINES=4
+TOP_PARAMS      ?=
+TOP_VLT_PARAMS  ?= -GNUM_ENGINES=4
+TOP_FOUR_PARAMS ?= -GNUM_ENGINES=4
 
 # Hand-written smoke cases come from dv/top/smoke_cases.py, every other case
 # from the reference model. Add a case by adding its name to TOP_CASES.
@@ -28,6 +29,8 @@ TOP_VLT_CASES   := smoke_dma_bp reset_load dma_errors
 # Sign-off cases (aborts in flight in the four-engine build, counter checks),
 # listed in their own file, which adds to both lists
 -include dv/top/signoff_cases.mk
+# Cases placed on a chosen cycle, which the simulator runs in the four-engine build
+-include dv/top/timing_cases.mk
 TOP_CASES       := $(TOP_SMOKE_CASES) $(TOP_MODEL_CASES)
 
 top_generator = $(if $(filter $(1),$(TOP_SMOKE_CASES)),dv/top/smoke_cases.py,dv/model/gen_case.py)
@@ -53,7 +56,7 @@ test-top_$(1): filelists
 	@mkdir -p $$(TOP_BUILD) $$(BUILD)/results
 	@$$(call TOP_RANDOM_STATE_CHECK,top_$(1))
 	$$(PYTHON) $$(call top_generator,$(1)) $(1) $$(TOP_BUILD)/$(1)
-	$$(call sim_test,top_$(1),$$(TOP_FILES),$$(TOP_TB),$$(TOP_SEED),+case=$$(TOP_BUILD)/$(1) $$(TOP_PARAMS) $$(top_random_state))
+	$$(call sim_test,top_$(1),$$(TOP_FILES),$$(TOP_TB),$$(TOP_SEED),+case=$$(TOP_BUILD)/$(1) $(if $(2),$(2),$$(TOP_PARAMS)) $$(top_random_state))
 endef
 
 define top_vlt_case_rules
@@ -66,6 +69,7 @@ test-top_vlt_$(1): filelists
 endef
 
 $(foreach case,$(TOP_CASES),$(eval $(call top_case_rules,$(case))))
+$(foreach case,$(TOP_FOUR_CASES),$(eval $(call top_case_rules,$(case),$(TOP_FOUR_PARAMS))))
 $(foreach case,$(TOP_VLT_CASES),$(eval $(call top_vlt_case_rules,$(case))))
 
 # Performance cases. Each runs like a model case, and then dv/top/perf_check.py
