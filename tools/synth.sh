@@ -136,14 +136,22 @@ while pgrep -x gatesyn > /dev/null; do
   waited=$((waited + 60))
 done
 
+# The constraints take the port budgets of the design that FNP_UNIT names, so
+# a unit synthesized alone is timed against the budgets of its own layout.
+# gatesyn only warns of a constraint that fails (SDC-002), which would leave
+# ports untimed, so such a warning fails the run.
 status=0
 start=$(date +%s)
 (
   ulimit -v $((memory_cap_gb * 1024 * 1024))
-  FNP_UNPLACED=1 exec gatesyn "$script"
+  FNP_UNPLACED=1 FNP_UNIT=$top exec gatesyn "$script"
 ) > "$out/synth.log" 2>&1 || status=$?
 seconds=$(($(date +%s) - start))
 grep -E '^(ERROR|Warning)|FLOW-04[0-2]|PROOF-001|worst slack' "$out/synth.log" || true
+if grep -q 'SDC-002' "$out/synth.log"; then
+  echo "synth: a constraint of $top did not run" >&2
+  status=1
+fi
 if [ "$status" -ne 0 ] || [ ! -s "$out/$top.v" ]; then
   echo "synth: $top FAILED with exit code $status after $seconds s (log $out/synth.log)" >&2
   exit 1
