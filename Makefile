@@ -6,6 +6,14 @@ PYTHON ?= python3
 
 include tools/tools.mk
 
+# Size of the build that make pnr lays out. Lint and the synthesis read
+# build it too, and it is set ahead of the unit files so that their tests can
+# take it. The vector unit has eight lanes, as in its port proof, because with
+# 32 lanes the four-engine build is 1,050,144 cells and its placement ran out
+# of memory on an eight-core machine with 23 GB.
+PNR_ENGINES   := 4
+PNR_VPU_LANES := 8
+
 # Unit and top-level tests and proofs register themselves here
 TESTS :=
 FORMAL :=
@@ -67,6 +75,10 @@ check-tools:
 #
 # Each build is NAME:FILELIST:TOP:PARAMS with commas between parameters.
 # Until the top level exists, each unit is read alone with its own top.
+#
+# Lint reads the full-size top, the four-engine top of the Verilator tests
+# (top4, 32 vector lanes) and the build that make pnr lays out (layout).
+# Synthesis reads the full-size top and the laid-out build.
 COMMON_BUILDS := fifo:rtl/common/common.f:fnp_fifo: \
                  skid:rtl/common/common.f:fnp_skid: \
                  rr_arb:rtl/common/common.f:fnp_rr_arb: \
@@ -76,8 +88,9 @@ COMMON_BUILDS := fifo:rtl/common/common.f:fnp_fifo: \
                  ram_1r1w_acc:rtl/common/common.f:fnp_ram_1r1w:-GWORDS=512,-GWIDTH=256
 
 ifneq ($(TOP_SOURCE)$(TOP_LIST),)
-DESIGN_BUILDS := top:$(TOP_F):fnp_top: top4:$(TOP_F):fnp_top:-GNUM_ENGINES=4
-ELAB_BUILDS   := top:$(TOP_F):fnp_top:
+LAYOUT_BUILD  := layout:$(TOP_F):fnp_top:-GNUM_ENGINES=$(PNR_ENGINES),-GVPU_LANES=$(PNR_VPU_LANES)
+DESIGN_BUILDS := top:$(TOP_F):fnp_top: top4:$(TOP_F):fnp_top:-GNUM_ENGINES=4 $(LAYOUT_BUILD)
+ELAB_BUILDS   := top:$(TOP_F):fnp_top: $(LAYOUT_BUILD)
 else
 DESIGN_BUILDS := $(foreach list,$(UNIT_LISTS),$(notdir $(basename $(list))):$(BUILD)/lists/$(notdir $(list)):fnp_$(notdir $(basename $(list))):)
 ELAB_BUILDS   := $(DESIGN_BUILDS)
@@ -179,10 +192,14 @@ coverage: pool
 POOL_GOALS := $(filter lint test formal coverage,$(patsubst all,lint test,$(or $(MAKECMDGOALS),all)))
 POOL_FIRST := test-top_vlt_% lint-build-top test-rnet128_vlt test-umem_vlt formal-umem_requests \
   test-vpu_vlt formal-vpu_port test-csr_vlt test-acc128_vlt test-cmd_%_vlt formal-acc_requests \
-  formal-rnet_lanes test-rnet16_vlt lint-build-top4 formal-dnet_route test-top_ttlayer_%
+  formal-rnet_lanes test-rnet16_vlt lint-build-top4 lint-build-layout formal-dnet_route test-top_ttlayer_%
 
+# Tests of a unit share one build, the unit being the first word of a test's
+# name. A unit that builds its testbench in a second size names that build
+# for each test of it in VLT_BUILD_<test>, so that its first test starts
+# early too.
 VLT_TESTS   := $(filter top_vlt_% %_vlt,$(TESTS))
-vlt_unit     = $(firstword $(subst _, ,$(1)))
+vlt_unit     = $(or $(VLT_BUILD_$(1)),$(firstword $(subst _, ,$(1))))
 VLT_LATE    :=
 VLT_UNITS   :=
 $(foreach test,$(VLT_TESTS),$(if $(filter $(call vlt_unit,$(test)),$(VLT_UNITS)),\
@@ -259,7 +276,8 @@ mutants-check:
 # SYNTH_TOP_KEEP stay modules and each is built once with its own ports, so
 # that the engine is built once for its 32 instances and the large unique
 # units are built apart. SYNTH_TOPS can name
-# units instead, each then run alone. A run waits while another synthesis
+# units instead, each then run alone and timed against the port budgets of
+# its own layout. A run waits while another synthesis
 # runs, uses at most FLOW_JOBS threads and stops past SYNTH_MEMORY_CAP_GB of
 # virtual memory. Flop arrays above SYNTH_MEMORY_MAX_BITS stop synthesis,
 # because they belong in macros. SYNTH_UNITS names the instances whose worst
@@ -304,13 +322,7 @@ synth: check-filelists
 # (scripts/check_layout_reports). make pnr checks every unit's reports again
 # at the end and joins the routed units into one netlist for the equivalence
 # check. PNR_LIST can name a copy of the file list, to lay out a tree that
-# stood still.
-#
-# The vector unit is built with eight lanes, as in its port proof, because
-# with 32 lanes the four-engine build is 1,050,144 cells and its placement ran
-# out of memory on an eight-core machine with 23 GB.
-PNR_ENGINES   := 4
-PNR_VPU_LANES := 8
+# stood still. PNR_ENGINES and PNR_VPU_LANES are set at the top of this file.
 PNR_PARAMS    := -G NUM_ENGINES=$(PNR_ENGINES) -G VPU_LANES=$(PNR_VPU_LANES)
 PNR_LIST      ?= $(ROOT)/$(TOP_F)
 PNR_CORNERS   := WC BC
