@@ -57,8 +57,32 @@ def read_figures(path):
     return figures
 
 
+def simulation_verdict(result, log, fail_pattern):
+    """PASS, or what made the simulation fail: its own result and its log."""
+    if not result.exists():
+        return "no result file %s" % result
+    verdict = result.read_text().strip()
+    if verdict != "PASS":
+        return "result %s" % (verdict or "empty")
+    if not log.exists():
+        return "no log %s" % log
+    text = log.read_text(errors="replace").splitlines()
+    if not any("TEST PASSED" in line for line in text):
+        return "no TEST PASSED in the log"
+    for line in text:
+        if "TEST FAILED" in line:
+            return "the log reports: %s" % line.strip()
+    if fail_pattern:
+        failing = re.compile(fail_pattern)
+        for line in text:
+            if failing.search(line):
+                return "the log reports: %s" % line.strip()
+    return "PASS"
+
+
 class Judge:
-    """Rows of the report. Only rows with a target decide the result."""
+    """Rows of the report. Only rows with a target decide the result, and each of those
+    names the figure that a known failure can excuse."""
 
     def __init__(self, metrics, figures):
         self.metrics = metrics
@@ -79,16 +103,19 @@ class Judge:
         return self.value(numerator) / bottom
 
     def info(self, name, text):
-        self.rows.append((name, text, "", None))
+        self.rows.append((name, text, "", None, None))
 
-    def at_least(self, name, measured, target, text):
-        self.rows.append((name, text, ">= %s" % target, measured >= target))
+    def at_least(self, figure, name, measured, target, text):
+        self.rows.append((name, text, ">= %s" % target, measured >= target, figure))
 
-    def below(self, name, measured, target, text):
-        self.rows.append((name, text, "< %s" % target, measured < target))
+    def below(self, figure, name, measured, target, text):
+        self.rows.append((name, text, "< %s" % target, measured < target, figure))
 
-    def at_most(self, name, measured, target, text):
-        self.rows.append((name, text, "<= %s" % target, measured <= target))
+    def at_most(self, figure, name, measured, target, text):
+        self.rows.append((name, text, "<= %s" % target, measured <= target, figure))
+
+    def missed(self):
+        return [row[4] for row in self.rows if row[3] is False]
 
     # Shared groups of rows
 
@@ -99,7 +126,8 @@ class Judge:
         utilization = macs / (MACS_PER_CYCLE * cycles)
         text = "%.4f (%d MACs, %d cycles)" % (utilization, macs, cycles)
         if judge_utilization:
-            self.at_least(label + " utilization", utilization, UTILIZATION_MIN, text)
+            self.at_least(label + "_utilization", label + " utilization", utilization,
+                          UTILIZATION_MIN, text)
         else:
             self.info(label + " utilization", text)
         busy = self.value(label + "_mac_busy")
@@ -126,7 +154,7 @@ def check_transpose(judge):
     transposed = judge.value("mk_kn_cycles")
     plain = judge.value("km_kn_cycles")
     # Same cycles: the transposed fetch may take no more cycles than the plain one
-    judge.at_most("K-last/M-last cycles", transposed / plain, 1.0,
+    judge.at_most("k_last_cycles", "K-last/M-last cycles", transposed / plain, 1.0,
                   "%.4f (%d against %d)" % (transposed / plain, transposed, plain))
 
 
@@ -139,7 +167,8 @@ def check_stride(judge):
         conflict = judge.value(label + "_conflict")
         cycles = judge.value(label + "_cycles")
         busy = judge.value(label + "_mac_busy")
-        judge.below(label + " CONFLICT/cycles", conflict / cycles, CONFLICT_MAX,
+        judge.below(label + "_conflict", label + " CONFLICT/cycles", conflict / cycles,
+                    CONFLICT_MAX,
                     "%.4f (%d of %d, MAC_BUSY %d)" % (conflict / cycles, conflict, cycles, busy))
     for label in labels:
         if label.endswith("_transposed"):
@@ -172,7 +201,8 @@ def check_stride_plan(judge):
             judge.value("%s_%s" % (label, name)) for name in (
                 "copies", "M", "K", "N", "er", "ec", "ek", "slots", "a_block_rows",
                 "b_block_rows"))
-        judge.below(label + " CONFLICT/cycles", conflict / cycles, CONFLICT_MAX,
+        judge.below(label + "_conflict", label + " CONFLICT/cycles", conflict / cycles,
+                    CONFLICT_MAX,
                     "%.4f (%d of %d, MAC_BUSY %d, %.3f a step; %s)" % (
                         conflict / cycles, conflict, cycles, busy, conflict / busy, plan))
 
@@ -207,9 +237,11 @@ def check_transpose_contract(judge):
             judge.info(label, "decode to retirement %d, compute steps %d in %d cycles, "
                        "CONFLICT %d" % (decode, judge.value(label + "_steps"), compute,
                                         judge.value(label + "_conflict")))
-        for index, name in enumerate(("decode to retirement", "second to last step")):
+        for index, (figure, name) in enumerate((("decode", "decode to retirement"),
+                                                 ("compute", "second to last step"))):
             difference = spans[transposed][index] - spans[plain][index]
-            judge.at_most("%s %s, K-last less M-last" % (key, name), difference, 0,
+            judge.at_most("%s_%s" % (key, figure), "%s %s, K-last less M-last" % (key, name),
+                          difference, 0,
                           "%d (%d against %d)" % (difference, spans[transposed][index],
                                                   spans[plain][index]))
 
@@ -218,15 +250,17 @@ def check_stream(judge):
     judge.window("stream", judge_utilization=False, judged=("dma_stall",))
     stall = judge.value("stream_dma_stall")
     cycles = judge.value("stream_cycles")
-    judge.at_most("stream DMA_STALL/cycles", stall / cycles, DMA_STALL_MAX,
+    judge.at_most("stream_dma_stall", "stream DMA_STALL/cycles", stall / cycles, DMA_STALL_MAX,
                   "%.4f (%d of %d)" % (stall / cycles, stall, cycles))
 
 
 def check_abort(judge):
     quiet = judge.value("abort_axi_quiet_cycles")
-    judge.at_most("abort to AXI quiet, cycles", quiet, ABORT_CYCLES_MAX, str(quiet))
+    judge.at_most("abort_axi_quiet", "abort to AXI quiet, cycles", quiet, ABORT_CYCLES_MAX,
+                  str(quiet))
     done = judge.value("abort_done_cycles") - judge.value("abort_request_cycles")
-    judge.at_most("abort to ABORT_DONE read, cycles", done, ABORT_CYCLES_MAX, str(done))
+    judge.at_most("abort_done", "abort to ABORT_DONE read, cycles", done, ABORT_CYCLES_MAX,
+                  str(done))
 
 
 def check_ttlayer(judge):
@@ -248,7 +282,8 @@ def check_ttlayer(judge):
         judge.info(label + " layer utilization",
                    "%.4f (%d layer MACs, %d cycles)" % (utilization, macs, cycles))
     utilization = total_macs / (MACS_PER_CYCLE * total_cycles)
-    judge.at_least("forward and backward layer utilization", utilization, UTILIZATION_MIN,
+    judge.at_least("layer_utilization", "forward and backward layer utilization", utilization,
+                   UTILIZATION_MIN,
                    "%.4f (%d layer MACs, %d cycles)" % (utilization, total_macs, total_cycles))
 
     # Steps measured one a window. Only the layer figure above has a target.
@@ -284,9 +319,9 @@ def check_b2b(judge):
     steps = judge.value("three_steps") - judge.value("one_steps")
     if steps <= 0:
         raise CheckError("the second window adds no compute step")
-    judge.at_most("added MAC_BUSY less added compute steps", abs(busy - steps), 0,
+    judge.at_most("added_busy", "added MAC_BUSY less added compute steps", abs(busy - steps), 0,
                   "%d (%d against %d)" % (busy - steps, busy, steps))
-    judge.at_most("added cycles less added MAC_BUSY", cycles - busy, 0,
+    judge.at_most("added_idle", "added cycles less added MAC_BUSY", cycles - busy, 0,
                   "%d (%d cycles, %.4f busy)" % (cycles - busy, cycles, busy / cycles))
 
 
@@ -309,7 +344,7 @@ def check_vector(judge):
     judge.info("VECTOR window, cycles", str(window))
     judge.info("NOP window, cycles", str(baseline))
     judge.info("port-bound count", str(accesses))
-    judge.at_most("VECTOR issue to retirement, cycles", cycles, bound,
+    judge.at_most("vector_cycles", "VECTOR issue to retirement, cycles", cycles, bound,
                   "%d (%.4f of the port-bound count)" % (cycles, cycles / accesses))
 
 
@@ -359,11 +394,11 @@ def check_modes(judge):
         raise CheckError("the second window adds no compute step")
     if preload != 0:
         raise CheckError("the two windows differ in preload steps")
-    judge.at_most("added MAC_BUSY less added compute steps", abs(busy - steps), 0,
+    judge.at_most("added_busy", "added MAC_BUSY less added compute steps", abs(busy - steps), 0,
                   "%d (%d against %d)" % (busy - steps, busy, steps))
     target = IDLE_AFTER_OS + 2 * IDLE_AFTER_STATIONARY
     cost = cycles - busy
-    judge.at_most("mode changes OS to WS to IS to OS, idle cycles", cost, target,
+    judge.at_most("chain_idle", "mode changes OS to WS to IS to OS, idle cycles", cost, target,
                   "%d (%d added cycles, %d compute steps)" % (cost, cycles, busy))
 
     # The same windows with one stationary mode, whose changes the same rules give
@@ -375,8 +410,8 @@ def check_modes(judge):
         if busy != steps or judge.value(mode + "_preload_steps") != judge.value(
                 "one_preload_steps"):
             raise CheckError("the %s window differs from the first in steps" % mode)
-        judge.at_most("mode changes OS to %s to OS, idle cycles" % mode.upper(), cycles - busy,
-                      IDLE_AFTER_OS + IDLE_AFTER_STATIONARY,
+        judge.at_most(mode + "_idle", "mode changes OS to %s to OS, idle cycles" % mode.upper(),
+                      cycles - busy, IDLE_AFTER_OS + IDLE_AFTER_STATIONARY,
                       "%d (%d added cycles, %d compute steps)" % (cycles - busy, cycles, busy))
 
 
@@ -390,29 +425,48 @@ def main():
     parser.add_argument("--log", type=pathlib.Path, required=True, help="simulation log")
     parser.add_argument("--result", type=pathlib.Path, required=True,
                         help="result file, holding the simulation's own result")
+    parser.add_argument("--fail-pattern", default="",
+                        help="regular expression of the log lines that fail a simulation")
     parser.add_argument("--report", type=pathlib.Path, help="copy of the report")
     args = parser.parse_args()
 
-    simulation = args.result.read_text().strip() if args.result.exists() else "MISSING"
+    # A crash below must not leave the simulation's PASS in place
+    simulation = simulation_verdict(args.result, args.log, args.fail_pattern)
+    args.result.parent.mkdir(parents=True, exist_ok=True)
+    args.result.write_text("FAIL\n")
+
+    # FAIL where the simulation failed or its figures could not be read, else MISS with
+    # the figures that missed their targets
     lines = []
-    passed = simulation == "PASS"
+    missed = []
+    failed = simulation != "PASS"
     try:
         judge = Judge(read_metrics(args.log), read_figures(args.case / "perf.txt"))
         CHECKS[args.name](judge)
     except (CheckError, OSError, ValueError) as error:
         lines.append("%s: %s" % (args.name, error))
-        passed = False
+        failed = True
         judge = None
     if judge:
-        width = max(len(row[0]) for row in judge.rows)
-        for name, text, target, ok in judge.rows:
-            verdict = "" if ok is None else ("met" if ok else "MISSED")
-            lines.append(("%-*s  %-40s %-10s %s" % (width, name, text, target, verdict)).rstrip())
-            if ok is False:
-                passed = False
-    lines.append("simulation %s" % simulation)
-    result = "PASS" if passed else "FAIL"
-    lines.append("%s top_%s" % (result, args.name))
+        if not judge.rows:
+            lines.append("%s: no figure was judged" % args.name)
+            failed = True
+        else:
+            width = max(len(row[0]) for row in judge.rows)
+            for name, text, target, ok, figure in judge.rows:
+                verdict = "" if ok is None else ("met" if ok else "MISSED")
+                lines.append(("%-*s  %-40s %-10s %-6s %s" % (width, name, text, target, verdict,
+                                                             figure or "")).rstrip())
+            missed = judge.missed()
+    lines.append("simulation: %s" % simulation)
+    if failed:
+        result = "FAIL"
+    elif missed:
+        result = "MISS " + " ".join(missed)
+    else:
+        result = "PASS"
+    lines.append("%s top_%s%s" % (result.split()[0], args.name,
+                                  " (missed %s)" % ", ".join(missed) if missed else ""))
     report = "\n".join(lines) + "\n"
     sys.stdout.write(report)
     if args.report:
@@ -420,7 +474,7 @@ def main():
         args.report.write_text(report)
     args.result.parent.mkdir(parents=True, exist_ok=True)
     args.result.write_text(result + "\n")
-    return 0 if passed else 1
+    return 0 if result == "PASS" else 1
 
 
 if __name__ == "__main__":

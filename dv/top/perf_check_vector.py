@@ -29,7 +29,7 @@ def check_vector_b2b(judge):
     judge.info("NOP window, cycles", str(baseline))
     judge.info("largest command, accesses", str(judge.value("b2b_largest")))
     judge.info("sum of port-bound counts", str(accesses))
-    judge.at_most("eight VECTOR commands, cycles", cycles, bound,
+    judge.at_most("b2b_cycles", "eight VECTOR commands, cycles", cycles, bound,
                   "%d (%.4f of the count, bound %s)" % (cycles, cycles / accesses, bound))
 
 

@@ -70,7 +70,8 @@ $(foreach case,$(TOP_VLT_CASES),$(eval $(call top_vlt_case_rules,$(case))))
 
 # Performance cases. Each runs like a model case, and then dv/top/perf_check.py
 # compares its METRIC lines with the targets of the requirements and writes
-# the result, so a missed target fails the test. The figures also go to
+# the result: FAIL where the simulation failed, MISS with the names of the
+# missed figures where only targets were missed, so either fails the test. The figures also go to
 # build/perf/<case>.txt. perf-sweep and perf-sweep-stress run the stride
 # sweeps over all 64 strides, which take too long for make test.
 TOP_PERF_CASES := perf_dense perf_transpose perf_stride perf_stream perf_abort perf_ttlayer \
@@ -89,7 +90,8 @@ test-top_$(1): filelists
 	$$(PYTHON) dv/model/gen_case.py $(1) $$(TOP_BUILD)/$(1)
 	-$$(call sim_test,top_$(1),$$(TOP_FILES),$$(TOP_TB),$$(TOP_SEED),+case=$$(TOP_BUILD)/$(1) $$(TOP_PARAMS) $$(top_random_state))
 	@$$(PYTHON) $$(TOP_PERF_CHECK) $(1) --case $$(TOP_BUILD)/$(1) --log $$(BUILD)/test/top_$(1)/sim.log \
-	  --result $$(BUILD)/results/top_$(1).result --report $$(BUILD)/perf/$(1).txt
+	  --result $$(BUILD)/results/top_$(1).result --fail-pattern '$$(SIM_FAIL_PATTERN)' \
+	  --report $$(BUILD)/perf/$(1).txt
 endef
 
 TESTS += $(addprefix top_,$(TOP_PERF_CASES))
@@ -159,7 +161,8 @@ test-top_$(1): filelists
 	$$(PYTHON) dv/model/gen_case.py $(1) $$(TOP_BUILD)/$(1)
 	-$$(call sim_test,top_$(1),$$(TOP_FILES),$$(TOP_TB),$$(TOP_SEED),+case=$$(TOP_BUILD)/$(1) $$(TOP_PARAMS) $$(top_random_state))
 	@$$(PYTHON) dv/top/perf_check_vector.py $(1) --case $$(TOP_BUILD)/$(1) --log $$(BUILD)/test/top_$(1)/sim.log \
-	  --result $$(BUILD)/results/top_$(1).result --report $$(BUILD)/perf/$(1).txt
+	  --result $$(BUILD)/results/top_$(1).result --fail-pattern '$$(SIM_FAIL_PATTERN)' \
+	  --report $$(BUILD)/perf/$(1).txt
 endef
 
 $(foreach case,$(TOP_VECTOR_PERF_CASES),$(eval $(call top_vector_perf_rules,$(case))))

@@ -1047,7 +1047,11 @@ module tb_fnp_umem #(
   int sweep_first_stride;
   int sweep_last_stride;
   int sweep_b_offset;
+  bit sweep_unjudged;
 
+  // Each case is also printed as a METRIC line. With +sweep_unjudged the 3%
+  // figure is left to the checker of the test, so that a missed figure and a
+  // failed data check give different results.
   task automatic stride_sweep();
     int failures;
     set_modes(MODE_IDLE);
@@ -1079,6 +1083,7 @@ module tb_fnp_umem #(
         if (stall > sweep_worst) sweep_worst = stall;
         if (stall * 100 > 3 * sweep_blocks) failures++;
         line = {line, $sformatf(" %4d", stall)};
+        $display("METRIC sweep_s%02d_r%0d_stall %0d", stride, 1 << rows_log2, stall);
         drain(5000);
         sweep_on = 1'b0;
       end
@@ -1086,7 +1091,9 @@ module tb_fnp_umem #(
     end
     $display("stride sweep: worst %0d stall cycles in %0d blocks, %0d cases above 3%%",
              sweep_worst, sweep_blocks, failures);
-    if (failures != 0) begin
+    $display("METRIC sweep_blocks %0d", sweep_blocks);
+    $display("METRIC sweep_cases %0d", (sweep_last_stride - sweep_first_stride + 1) * 5);
+    if (failures != 0 && !sweep_unjudged) begin
       fail($sformatf("%0d stride and shape cases stall more than 3%% of fetch cycles", failures));
     end
   endtask
@@ -1120,6 +1127,7 @@ module tb_fnp_umem #(
     if (!$value$plusargs("sweep_first=%d", sweep_first_stride)) sweep_first_stride = 1;
     if (!$value$plusargs("sweep_last=%d", sweep_last_stride)) sweep_last_stride = 64;
     if (!$value$plusargs("sweep_b_offset=%d", sweep_b_offset)) sweep_b_offset = 0;
+    sweep_unjudged = $test$plusargs("sweep_unjudged");
     for (int index = 0; index < MEM_WORDS; index++) begin
       inflight[index]   = 0;
       generation[index] = 0;

@@ -23,9 +23,13 @@ test-umem4_sim:
 test-umem4_vlt:
 	$(call vlt_test,umem4_vlt,dv/umem/tb_fnp_umem.f,tb_fnp_umem,$(UMEM_SEED),-GNUM_BANKS=4)
 
-# Stride sweep with operand B three words past a row boundary
+# Stride sweep with operand B three words past a row boundary. The testbench
+# leaves the sweep's stall figure to dv/umem/sweep_check.py, which writes MISS
+# with the cases above the target where every data check passed.
 test-umem_offset_sim:
-	$(call sim_test,umem_offset_sim,dv/umem/tb_fnp_umem.f,tb_fnp_umem,$(UMEM_SEED),$(UMEM_SHORT) +sweep_b_offset=3)
+	-$(call sim_test,umem_offset_sim,dv/umem/tb_fnp_umem.f,tb_fnp_umem,$(UMEM_SEED),$(UMEM_SHORT) +sweep_b_offset=3 +sweep_unjudged)
+	@$(PYTHON) dv/umem/sweep_check.py umem_offset_sim --log $(BUILD)/test/umem_offset_sim/sim.log \
+	  --result $(BUILD)/results/umem_offset_sim.result --fail-pattern '$(SIM_FAIL_PATTERN)'
 
 # Request-to-data latency of an idle memory against the package constant
 test-umem_latency_sim:
