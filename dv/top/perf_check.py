@@ -6,6 +6,9 @@ import pathlib
 import re
 import sys
 
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent))
+from verdict import simulation_verdict  # noqa: E402
+
 MACS_PER_CYCLE = 512
 
 # Targets of the requirements, use cases 2, 3 and 5. They are never fitted to results.
@@ -55,29 +58,6 @@ def read_figures(path):
         # A plan's slot tiling is a name, every other figure a count
         figures[label] = int(value) if value.lstrip("-").isdigit() else value
     return figures
-
-
-def simulation_verdict(result, log, fail_pattern):
-    """PASS, or what made the simulation fail: its own result and its log."""
-    if not result.exists():
-        return "no result file %s" % result
-    verdict = result.read_text().strip()
-    if verdict != "PASS":
-        return "result %s" % (verdict or "empty")
-    if not log.exists():
-        return "no log %s" % log
-    text = log.read_text(errors="replace").splitlines()
-    if not any("TEST PASSED" in line for line in text):
-        return "no TEST PASSED in the log"
-    for line in text:
-        if "TEST FAILED" in line:
-            return "the log reports: %s" % line.strip()
-    if fail_pattern:
-        failing = re.compile(fail_pattern)
-        for line in text:
-            if failing.search(line):
-                return "the log reports: %s" % line.strip()
-    return "PASS"
 
 
 class Judge:

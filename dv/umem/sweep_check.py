@@ -6,34 +6,14 @@ import pathlib
 import re
 import sys
 
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent))
+from verdict import simulation_verdict  # noqa: E402
+
 # Stall target of the requirements, as a share of the fetch cycles of a case
 STALL_MAX_PERCENT = 3
 
 METRIC_LINE = re.compile(r"^METRIC (\S+) (\d+)\s*$")
 CASE_LABEL = re.compile(r"^sweep_s\d+_r\d+_stall$")
-
-
-def simulation_verdict(result, log, fail_pattern):
-    """PASS, or what made the simulation fail: its own result and its log."""
-    if not result.exists():
-        return "no result file %s" % result
-    verdict = result.read_text().strip()
-    if verdict != "PASS":
-        return "result %s" % (verdict or "empty")
-    if not log.exists():
-        return "no log %s" % log
-    text = log.read_text(errors="replace").splitlines()
-    if not any("TEST PASSED" in line for line in text):
-        return "no TEST PASSED in the log"
-    for line in text:
-        if "TEST FAILED" in line:
-            return "the log reports: %s" % line.strip()
-    if fail_pattern:
-        failing = re.compile(fail_pattern)
-        for line in text:
-            if failing.search(line):
-                return "the log reports: %s" % line.strip()
-    return "PASS"
 
 
 def judge_sweep(log):

@@ -73,6 +73,12 @@ module tb_fnp_vpu
   bit trace;
   initial trace = $test$plusargs("trace");
 
+  // Batch bounds judged after the run, so that a missed bound is told apart
+  // from a failed check
+  bit batch_unjudged;
+  int batches_timed = 0;
+  initial batch_unjudged = $test$plusargs("batch_unjudged");
+
   // Memory image and expectations
   logic [UMEM_WORD_W-1:0] mem[MEM_WORDS];
   logic [UMEM_WORD_W-1:0] init_image[int];
@@ -469,7 +475,10 @@ module tb_fnp_vpu
       bound = (longint'(sum) * 105 + 99) / 100 + 200;
       $display("perf: batch of %0d commands, %0d cycles for a bound count of %0d, bound %0d",
                members.size(), taken, sum, bound);
-      if (taken > bound) begin
+      batches_timed++;
+      $display("METRIC batch%0d_cycles %0d", batches_timed, taken);
+      $display("METRIC batch%0d_bound %0d", batches_timed, bound);
+      if (taken > bound && !batch_unjudged) begin
         $error("batch took %0d cycles, bound %0d", taken, bound);
         errors++;
       end

@@ -70,5 +70,7 @@ test-vpu_l16_vlt: vpu-lane-cases
 	  +cases=$(VPU_BUILD)/cases_lanes.txt $(VPU_ARGS) $(VPU_VLT_BUILD_ARGS))
 
 test-vpu_alt_sim: vpu-alt-cases
-	$(call sim_test,vpu_alt_sim,$(VPU_TB_F),tb_fnp_vpu,$(VPU_SEED),+cases=$(VPU_BUILD)/cases_alt.txt \
-	  $(VPU_ARGS) $(call sim_random_state,$(VPU_SEED),fnp_vpu))
+	-$(call sim_test,vpu_alt_sim,$(VPU_TB_F),tb_fnp_vpu,$(VPU_SEED),+cases=$(VPU_BUILD)/cases_alt.txt \
+	  +batch_unjudged $(VPU_ARGS) $(call sim_random_state,$(VPU_SEED),fnp_vpu))
+	@$(PYTHON) dv/vpu/batch_check.py vpu_alt_sim --log $(BUILD)/test/vpu_alt_sim/sim.log \
+	  --result $(BUILD)/results/vpu_alt_sim.result --fail-pattern '$(SIM_FAIL_PATTERN)'
