@@ -142,12 +142,18 @@ lint_verilator = $(VERILATOR) --lint-only -Wall --timescale $(TIMESCALE) $(LINT_
 lint_slang = $(SLANG) -q --timescale $(TIMESCALE) -Wextra -Werror -f $(LINT_SLANG) -F $(MODELS_F) -F $(1) \
   --top $(2) $(3)
 
-# $(call elab_check,FILELIST,TOP,PARAMS)
+# $(call elab_check,FILELIST,TOP,PARAMS,CASES)
 # Synthesis reads the design and refuses latches, combinational loops and
 # undriven or multiply driven nets. The macro models stand in for the
 # macros and are not judged.
-elab_check = $(SYNTH) lint --top $(2) $(3) --rules chip --no-latches \
+# The assertion sections are read too (-U SYNTHESIS). CASES lists what a
+# simulator would run otherwise than synthesis builds it, such as an index
+# that passes the end of its array, which Verilator cuts to its width without
+# a warning while the other tools drop the access. The read fails when CASES
+# is not empty or the log has ELAB_FAIL_PATTERN.
+elab_check = $(SYNTH) lint --top $(2) $(3) --rules chip --no-latches -U SYNTHESIS --cases $(4) \
   $(addprefix --ours ,$(MODEL_FILES)) -F $(1)
+ELAB_FAIL_PATTERN := \[SV-(250|255|276)\]
 
 # Full-size synthesis
 SYNTH_SCRIPT := $(ROOT)/tools/synth.sh
