@@ -136,9 +136,13 @@ elab: check-filelists unit-lists
 	@mkdir -p $(BUILD)/elab; status=0; \
 	$(foreach build,$(COMMON_BUILDS) $(ELAB_BUILDS), \
 	  name=$(call build_field,$(build),1); \
-	  if $(call elab_check,$(call build_field,$(build),2),$(call build_field,$(build),3),$(call build_params,$(build))) \
-	       > $(BUILD)/elab/$$name.log 2>&1; then echo "elab $$name: clean"; \
-	  else echo "elab $$name: FAILED"; grep -E 'ERROR|Warning' $(BUILD)/elab/$$name.log | head -40; status=1; fi;) \
+	  rm -f $(BUILD)/elab/$$name.cases; \
+	  if $(call elab_check,$(call build_field,$(build),2),$(call build_field,$(build),3),$(call build_params,$(build)),$(BUILD)/elab/$$name.cases) \
+	       > $(BUILD)/elab/$$name.log 2>&1 && [ -f $(BUILD)/elab/$$name.cases ] && [ ! -s $(BUILD)/elab/$$name.cases ] \
+	       && ! grep -Eq '$(ELAB_FAIL_PATTERN)' $(BUILD)/elab/$$name.log; \
+	  then echo "elab $$name: clean"; \
+	  else echo "elab $$name: FAILED"; grep -E 'ERROR|Warning' $(BUILD)/elab/$$name.log | head -40; \
+	    cat $(BUILD)/elab/$$name.cases 2> /dev/null | head -20; status=1; fi;) \
 	[ -n "$(ELAB_BUILDS)" ] || { echo "elab: no unit file list exists yet"; status=1; }; \
 	exit $$status
 
