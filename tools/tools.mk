@@ -17,6 +17,8 @@ VERIBLE_FORMAT     ?= verible-verilog-format
 CI_TOOLS := $(SIM) $(SYNTH) $(VERILATOR) $(VERILATOR_COVERAGE) $(SLANG) $(EQY) $(SBY)
 
 JOBS         ?= $(shell nproc 2>/dev/null || echo 2)
+# Wall-clock limit of a simulator run in seconds; TEST_TIMEOUT_NAME, where
+# set, takes its place for test NAME
 TEST_TIMEOUT ?= 1800
 
 # A run ends at this many errors, so that a fault repeated every cycle does
@@ -60,7 +62,7 @@ sim_args = --timescale $(TIMESCALE) --stop-after-errors $(SIM_ERROR_LIMIT) -F $(
 define sim_test
 @start=$$(date +%s); rm -rf $(BUILD)/test/$(1); mkdir -p $(BUILD)/test/$(1) $(BUILD)/results; \
 rm -f $(BUILD)/results/$(1).result; cd $(BUILD)/test/$(1); \
-timeout $(TEST_TIMEOUT) $(SIM) sim --status run_status.txt --status-ended \
+timeout $(or $(TEST_TIMEOUT_$(1)),$(TEST_TIMEOUT)) $(SIM) sim --status run_status.txt --status-ended \
   $(call sim_args,$(1),$(2),$(3),$(4),$(5)) > sim.log 2>&1; status=$$?; \
 if [ $$status -eq 124 ]; then echo timeout > outcome; \
 elif grep -Eq '^(ran|stopped)' run_status.txt 2>/dev/null; then echo ran > outcome; \
