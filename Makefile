@@ -23,6 +23,11 @@ FORMAL_TIMEOUT ?= 1800
 FORMAL_TIMEOUT_umem_requests ?= 3000
 # The vector-unit proof has taken from 159 s to 1,641 s, depending on the machine's load
 FORMAL_TIMEOUT_vpu_port ?= 3000
+# The planned-stride case took 1,515 s and the transposed-contraction case
+# 1,219 s on a loaded machine, and the latter ran past 1,800 s twice under a
+# heavier load. The testbench's cycle watchdog still ends a hang.
+TEST_TIMEOUT_top_perf_stride_plan ?= 3600
+TEST_TIMEOUT_top_perf_transpose_contract ?= 3600
 -include $(sort $(wildcard dv/*/unit.mk))
 
 .PHONY: all lint test elab formal coverage mutants mutants-check synth pnr clean filelists check-filelists \
