@@ -139,7 +139,8 @@ done
 # The constraints take the port budgets of the design that FNP_UNIT names, so
 # a unit synthesized alone is timed against the budgets of its own layout.
 # gatesyn only warns of a constraint that fails (SDC-002), which would leave
-# ports untimed, so such a warning fails the run.
+# ports untimed, so such a warning from the constraints file fails the run.
+# The same warning from the unit reports of the script itself is harmless.
 status=0
 start=$(date +%s)
 (
@@ -148,7 +149,7 @@ start=$(date +%s)
 ) > "$out/synth.log" 2>&1 || status=$?
 seconds=$(($(date +%s) - start))
 grep -E '^(ERROR|Warning)|FLOW-04[0-2]|PROOF-001|worst slack' "$out/synth.log" || true
-if grep -q 'SDC-002' "$out/synth.log"; then
+if grep -Eq 'SDC-002\] [^ ]*\.sdc:' "$out/synth.log"; then
   echo "synth: a constraint of $top did not run" >&2
   status=1
 fi
