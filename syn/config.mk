@@ -52,10 +52,11 @@ export POST_MACRO_PLACE_TCL = $(FNP_ROOT)/syn/macro_pin_access.tcl
 # the repair reaches its buffer limit.
 export HOLD_SLACK_MARGIN = 15
 
-# The vector unit's scale-word register at 8 lanes ended 2 ps short of hold at
-# WC after routing with 15 ps, so its repair keeps 25 ps in hand.
+# The vector unit's scale-word register at 8 lanes, fed from the port's read
+# data, ended 2.2 ps short of hold at WC after routing with 15 ps and 0.8 ps
+# short with 25 ps, so its repair keeps 40 ps in hand.
 ifeq ($(FNP_UNIT),fnp_vpu)
-export HOLD_SLACK_MARGIN = 25
+export HOLD_SLACK_MARGIN = 40
 endif
 
 # Slack and DRC of the routed design at both corners
