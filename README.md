@@ -37,7 +37,8 @@ Everything runs on one clock, 360 MHz in the ASAP7 reference flow.
 - Bit-exact numerics: exact BF16 products, one round-to-nearest-even per FP32
   add, subnormals, infinities, canonical NaN, and present bits so that padded
   lanes never change a result.
-- A 32-lane FP32 vector unit: add, subtract, multiply, FMA, min, max, scale,
+- An FP32 vector unit of 32 lanes (8 or 16 in a smaller build, which takes
+  each beat of 32 columns through its lanes in passes): add, subtract, multiply, FMA, min, max, scale,
   AXPY, divide, square root, conversions between BF16, FP32 and INT8, INT8
   gradient quantization with one scale per 32 elements and dequantization,
   SGD with momentum and AdamW in one command, each step rounded once. Every
@@ -75,12 +76,18 @@ which `.ci/run` calls after installing what it needs (Debian packages and the
 Python packages numpy, ml-dtypes and softfloatpy). Lint, tests, proofs and
 coverage run as one pool of `JOBS` jobs (every core by default), the longest
 first, and each goal then prints its own results. `make lint` runs Verilator
-and slang on every build, `make elab` reads the whole design in synthesis and
-refuses latches, loops and undriven or multiply driven nets, and `make test`
+and slang on every build (the full size, four engines, and the build that
+`make pnr` lays out, with four engines and eight vector lanes), `make elab`
+reads the full-size and the laid-out design in synthesis, assertion sections
+included, and refuses latches, loops, undriven or multiply driven nets and
+anything a simulator would run otherwise than synthesis builds it (such as an
+index past the end of its array), and `make test`
 runs every unit and top-level test in the simulator, most of them also in
 Verilator, and prints one line per test and a closing `N passed, N failed`
 line. Tests that fail for a known reason are listed in
-`dv/known_failures.txt` and reported without failing the run. Verilator
+`dv/known_failures.txt`, each with the figures it may miss, and reported
+without failing the run. A listed test that misses another figure, or whose
+simulation or data checks fail, fails the run. Verilator
 tests with the same build share it, and with coverage among the goals they
 are built with coverage counters, so `make coverage` reads their data
 instead of building them again. `make coverage` fails below 90% of the RTL's
@@ -152,6 +159,11 @@ figures.
 | Stationary preloads beside compute on alternating slot pairs, the slot order behind a late compute, preloads into slots still being read in both orientations, and a layout switch on results still being written back across OS, WS, IS and OS | bit-exact | bit-exact | `make test-top_preload_mix`, `_order`, `_inflight`, `_layout_switch` |
 | Every vector operation and format, quantization groups (zero, tiny, NaN, infinity, partial), SGD and AdamW steps, ordering, illegal codes, NaN index, abort and reset in a vector command | bit-exact, every check passes | bit-exact | `make test-top_vector_ops`, `_quant`, `_optim`, `_order`, `_illegal`, `_nan`, `_abort`, `_reset` |
 | Vector commands back to back: random dependent and independent sequences, dependent chains, the NaN index with two commands in the unit, an abort with two commands in the unit | bit-exact, every check passes | bit-exact | `make test-top_vector_b2b_mix`, `_chain`, `_nan_pair`, `_abort_pair` |
+| The laid-out build (four engines, eight vector lanes): every vector case of the full build, one beat of 32 FP32 columns copied, all 15 operations on rows of two and three beats with a short last beat, a NaN at column 8 or above and quantization groups whose largest magnitude lies in columns 24 to 31, a DMA round trip and OS, WS and IS contractions within 16 lanes | bit-exact, every NaN and register check passes | bit-exact | `make test-top_pnr_vector_ops` and the other `top_pnr_` and `top_vlt_pnr_` tests |
+| The vector unit alone at 8, 16 and 32 lanes: all 15 operations in every input format on rows of 70 columns, a NaN at columns 8 to 37, quantization groups with their maximum in the last pass, a short quantization beat behind an SGD, one-cycle resets | bit-exact, every check passes | bit-exact | `make test-vpu_l8_sim`, `vpu_l16_sim`, `vpu_l8_vlt`, `vpu_l16_vlt`, `vpu_sim`, `vpu_vlt` |
+| An abort written 0 to 10 cycles after a SLVERR read beat, a DECERR write response or a SLVERR command-fetch beat is accepted (four engines; 0 to 2 in Verilator), and an abort 300 cycles ahead of an error response | every error recorded with its code and index, STOPPED and IRQ_STATUS.ERROR set; no write lands after the early abort | recorded for every response accepted up to the abort's cycle | `make test-top_abort_error_load`, `_store`, `_fetch`, `_late`, `test-top_vlt_abort_error_short` |
+| Updates of one accumulation row by tiles one or two steps apart, rows 2 or 3 apart, in one slot or the next, in both simulators | bit-exact, no update within the row gap | bit-exact | `make test-top_acc_row_order`, `_variants`, `test-cmd_row_overlap_vlt`, `cmd_row_overlap_small_vlt` |
+| Resets of one cycle at 40 offsets after MAC_BUSY is seen growing in a 1,600-step contraction, and of 2, 3 and 4 cycles, then an APB access and a command in the first cycles after reset and random OS contractions | registers at their reset values, bit-exact, no assertion fired | no assertion, bit-exact | `make test-top_reset_short`, `_lengths`, `test-top_vlt_reset_short_pair` |
 | DMA bursts across rows at every alignment of start and end, the exact burst cut and write strobes, strided rows one burst a row, SLVERR and DECERR inside joined bursts, abort with joined bursts in flight | byte-exact, every burst as the specification cuts it | byte-exact | `make test-top_dma_merge`, `_merge_bursts`, `_strided_bursts`, `_merge_slverr`, `_merge_two_errors`, `_merge_abort`, and `make test-dma_merge_sim` |
 | BF16 multiply-accumulate against SoftFloat | 201,018 of 201,018 cases | every case | `make test-mac_sim` |
 | FP32 add against SoftFloat | about 205,000 of 205,000 cases | every case | `make test-fadd_sim` |
@@ -175,13 +187,8 @@ figures.
 | DMA-caused compute stalls, 1.125 MiB streamed through ping-pong halves, 250-cycle latency with random backpressure | 4.23% | at most 5% | `make test-top_perf_stream` |
 | Abort with 16 reads and 8 writes outstanding until quiet | 375 cycles, 435 with joined bursts in flight | within 2,000 | `make test-dma_abort_sim`, `test-dma_merge_abort_sim` |
 | Abort at the top level, written once at least 8 read and 2 write bursts are outstanding (16 and 5 at the write), with a 128 KiB load, a contraction and a store queued | 541 cycles to a quiet AXI port, 780 from the CYCLES read before the abort write to the ABORT_DONE read | within 2,000 | `make test-top_perf_abort` |
-| Full-size synthesis in one run at 2.78 ns, slow corner, units kept apart (this tree) | 4,639,392 cells, 944 s, 16.2 GB; on the path report worst setup -36.6 ps in the unified memory (the vector buffer's head fields through the write ports' bank requests and the bank arbitration into the writeback port's granted flags; 9 of the 1,000 listed endpoints miss, all there); every other unit meets: vector unit +15.3 ps, engine +24.2 (the MAC's normalizing shift into its sum), accumulation memory +65.3, sequencer +179.7, DMA +194.6, reduction network +258.2, networks +721.9, register block +1,033.0. On the layout estimate 21 paths miss, worst -28.9 ps, all from a unit register to a unit port or across the top between two units' ports: the unified memory's DMA-write ready (-28.9) and done (-9.4), the sequencer's failing-command index (-11.8), the reduction network's lanes (-8.5), a network's block input into its staging RAM (-7.7), the vector port's read data across the top (-4.9), and the accumulation memory's NaN tag (-2.8). The quiet path no longer misses. Before this tree the same target gave -72.9 ps and 23 misses on the estimate, worst -69.6 ps | no negative slack | `make synth` |
-| Unified memory alone, after the fetch reuse distance, the read ports' heads and the vector row check were reworked | 656,594 cells (57,494 registers); -29.4 ps on the path report, from the writeback buffer's pointer copy through the writeback port's bank request, the bank arbitration and the vector write port's ready into the vector read port's allocation pointer; 16 of the 1,000 listed endpoints miss; +15.6 ps on the layout estimate. Before the rework (629,591 cells) -117.9 ps from the fetch stage's request register through its reuse distance, which synthesis built as a ripple chain, into a fetch port's pending flags, and -85.9 ps inside the vector read port | well under 500,000 cells (plan aim), no negative slack | `make synth SYNTH_TOPS=fnp_umem` |
-| Vector unit alone, with one compound-adder function for the FMA's two halves | 602,700 cells (144,475 registers); +170.1 ps on the path report (from the store side's pack register into the store RAM), +154 ps on the layout estimate; the same target gave +65.6 ps on the same path before the fold, which left that path's logic alone | no negative slack | `make synth SYNTH_TOPS=fnp_vpu` |
-| Sequencer alone, with the preload path (before the quiet flags were registered) | 118,201 cells, +119 ps | no negative slack | `make synth SYNTH_TOPS=fnp_cmd` |
-| DMA alone, with bursts across rows | 63,524 cells, +334 ps on the path report, +362 ps on the layout estimate | no negative slack | `make synth SYNTH_TOPS=fnp_dma` |
-| Engine alone, step history as a shift line | 68,331 cells, +259 ps (the MAC's last stage); no path into the update output among the 1,000 worst endpoints (all above +597 ps) | no negative slack | `make synth SYNTH_TOPS=fnp_ce` |
-| Other units alone, unchanged since their last run but for the accumulation memory's quiet register | accumulation memory (before that register) 366,360 cells, +110 ps (layout estimate +7 ps); reduction network 536,039 cells, +239 ps (+124 ps); one distribution network 63,514 cells, +949 ps (+816 ps) | no negative slack | `make synth SYNTH_TOPS=fnp_acc`, `fnp_rnet`, `fnp_dnet` |
+| Full-size synthesis in one run at 2.78 ns, slow corner, units kept apart (the tree before the vector-lane, error-record and reset-check mends) | 4,639,392 cells, 944 s, 16.2 GB; on the path report worst setup -36.6 ps in the unified memory (the vector buffer's head fields through the write ports' bank requests and the bank arbitration into the writeback port's granted flags; 9 of the 1,000 listed endpoints miss, all there); every other unit meets: vector unit +15.3 ps, engine +24.2 (the MAC's normalizing shift into its sum), accumulation memory +65.3, sequencer +179.7, DMA +194.6, reduction network +258.2, networks +721.9, register block +1,033.0. On the layout estimate 21 paths miss, worst -28.9 ps, all from a unit register to a unit port or across the top between two units' ports: the unified memory's DMA-write ready (-28.9) and done (-9.4), the sequencer's failing-command index (-11.8), the reduction network's lanes (-8.5), a network's block input into its staging RAM (-7.7), the vector port's read data across the top (-4.9), and the accumulation memory's NaN tag (-2.8). The quiet path no longer misses. Before this tree the same target gave -72.9 ps and 23 misses on the estimate, worst -69.6 ps | no negative slack | `make synth` |
+| Units synthesized alone, each against its own port budgets (the tree before the vector-lane, error-record and reset-check mends, whose synthesized logic in these units is the same) | unified memory 663,158 cells, -294.8 ps on the path report (the writeback buffer's read slot into the vector read port's arrival flags; 268 of the 1,000 listed endpoints miss), -191 ps on the layout estimate (the fetch stage's reuse shift into the fetch-block output); accumulation memory 366,269 cells, +42.4 ps, -8 ps on the estimate (abort in to writeback credit out); reduction network 535,362 cells, +82.5 ps (+76 ps); engine 68,606 cells, +140.8 ps (+316 ps); one distribution network 63,501 cells, +555.1 ps (+537 ps). The vector unit, the sequencer and the DMA were not synthesized alone with their own budgets | no negative slack | `make synth SYNTH_TOPS=fnp_umem`, `fnp_acc`, `fnp_rnet`, `fnp_ce`, `fnp_dnet` |
 | Layout of the four-engine, four-bank build with eight vector lanes, unit by unit, with matched minimum port delays (this tree; 806,455 cells, synthesis 228 s and 3.9 GB) | every net routed, 0 router DRC violations and WC and BC setup and hold met in all ten parts (setup/hold at WC, then at BC): register block +35.0/+36.2 and +117.9/+15.2 ps, sequencer +14.0/+37.3 and +84.7/+12.5, DMA +82.9/+30.4 and +166.7/+9.8, unified memory +419.2/+12.1 and +548.7/+6.6, networks +757.5/+39.2 and +845.4/+13.1, engine +742.2/+25.7 and +839.9/+13.5, reduction network +741.1/+43.2 and +836.0/+13.9, accumulation memory +46.2/+17.0 and +152.7/+9.7, vector unit +57.6/+26.2 and +155.7/+8.7, top cells +94.0/+57.8 and +135.8/+24.5; make pnr took about 44 minutes from start to end with the CI run beside it (synthesis 228 s, layout 2,374 s with two parts side by side, the unified memory the longest at 853 s and 2.8 GB) | every net routed, no DRC, no negative slack, within three hours | `make pnr` |
 | Four-engine synthesis of this tree, path report before layout | worst setup -204.4 ps in the vector unit (its input buffer's RAM into the maximum tree), -30.3 ps in the engine (the MAC's normalizing shift into its sum); unified memory +2.6 ps, accumulation memory +149.9 ps, sequencer +154.6 ps, reduction network +252.8 ps, DMA +169.0 ps, register block +1,033.0 ps, networks +1,466.7 ps; the layout estimate meets the clock with 11 ps to spare | no negative slack | `make synth-engines` (the first step of `make pnr`) |
 | Equivalence of each routed part of the layout above with its RTL | top level with the units as black boxes (1 s), register block (2 s), DMA (38 s), unified memory (76 s), networks (3 s), engine (56 s), reduction network (27 s) and accumulation memory (22 s) equivalent from any power-up state; no answer for the sequencer (from any power-up state none after 951 s; from a reset of two cycles, stopped unfinished) and the vector unit (from a reset of two cycles, its 6 GB memory budget ran out after 1,813 s; with 12 GB, stopped unfinished) | every job equivalent | `make eqcheck`, `make eqcheck-unit-UNIT` |
@@ -189,7 +196,7 @@ figures.
 | Line and branch coverage over the Verilator tests (unit builds and the four-engine top), and the test plan's cover points | 99.0% of lines (4,400 of 4,445), 99.5% of branches (3,105 of 3,120), 101 of 101 cover points, no exclusions, over 68 Verilator tests | 90% each, every cover point | `make coverage` (with `make test` in one run) |
 | Aborts with bursts and accumulations in flight, each started from a state seen at the ports (AXI bursts outstanding, MAC_BUSY growing) and checked at the abort write, every word a cut command may write checked as old or new, the registers defined after an abort, and a run afterwards, also the same contraction again without a reset; abort with a compute and a preload in flight; ABORT cleared at once while a fetch loses banks | pass | pass | `make test-top_abort_bursts`, `_accumulate`, `_rerun`, `_traffic`, `test-top_preload_abort`, `test-top_abort_conflict`, and the `top_vlt_` variants |
 | Counters of known command streams | MAC_BUSY equal to the compute steps in OS, WS and IS windows, CONFLICT 0 on held blocks, DMA_STALL 0 with operands resident, CYCLES grows by exactly the cycles between two reads | exact | `make test-top_counters_exact` |
-| Random soak: legal streams of contractions (OS, WS, IS, K-last and M-last A and B), strided and unaligned DMA, vector operations with quantization and optimizer steps, barriers, LOOP, PARAM and CONFIG, with dependencies through shared regions and the memory's latency, backpressure and reordering drawn from the seed | 39 seeds (1, 106 to 142 and 144), 887,249 cycles in all, on the tree before the unified memory's last timing changes and the registered quiet flags (on this tree, seed 1 in the CI run): every stored DRAM byte as the reference model gives, BARRIER_INDEX, BARRIER_COUNT, ERR_CODE, RING_TAIL, PREC and MAC_BUSY after each batch and NAN_INDEX, IRQ_STATUS and STATUS at the end as the model gives, no hang | no data corruption or hang | `make test-top_soak`, `make soak` |
+| Random soak: legal streams of contractions (OS, WS, IS, K-last and M-last A and B), strided and unaligned DMA, vector operations with quantization and optimizer steps, barriers, LOOP, PARAM and CONFIG, with dependencies through shared regions and the memory's latency, backpressure and reordering drawn from the seed | 39 seeds (1, 106 to 142 and 144), 887,249 cycles in all, on the tree before the unified memory's last timing changes and the registered quiet flags; seed 143 was not among them and, run alone later on the tree before the vector-lane, error-record and reset-check mends, passed in 49,241 cycles (on this tree, seed 1 in the CI run): every stored DRAM byte as the reference model gives, BARRIER_INDEX, BARRIER_COUNT, ERR_CODE, RING_TAIL, PREC and MAC_BUSY after each batch and NAN_INDEX, IRQ_STATUS and STATUS at the end as the model gives, no hang | no data corruption or hang | `make test-top_soak`, `make soak` |
 | Proofs | every proof passes, see below | every proof decided | `make formal` |
 
 The proofs, from the CI run on this tree, in which the proofs ran beside the
@@ -210,7 +217,15 @@ tests and the longest took 909 s:
 ## Known issues
 
 Tests that fail for a known reason are listed with their cause in
-`dv/known_failures.txt`. They are:
+`dv/known_failures.txt`, each with the figures that it may miss. They are:
+
+- `vpu_alt_sim`: at 32 lanes, eight commands that alternate `QUANT` 4 x 32
+  and `ADAMW` 4 x 32 take 408 cycles against the specification's 368 (1.05
+  times 160 port accesses plus 200). The first beat of each command waits
+  until the beats before it have left the reservation table on the units it
+  needs, and the last `ADAMW` drains for 127 cycles. The design review of the
+  8- and 16-lane passes found it (design review, row 70). Every result is
+  bit-exact.
 
 - `top_perf_b2b_ws`, `top_perf_b2b_is`: back-to-back WS and IS preload and
   compute pairs leave 67 and 18 idle cycles for 512 compute steps, against
