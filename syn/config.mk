@@ -59,5 +59,11 @@ ifeq ($(FNP_UNIT),fnp_vpu)
 export HOLD_SLACK_MARGIN = 40
 endif
 
+# The unified memory ended 1.6 ps short of hold at WC after routing with
+# 15 ps on one synthesis run, so its repair keeps 25 ps in hand.
+ifeq ($(FNP_UNIT),fnp_umem)
+export HOLD_SLACK_MARGIN = 25
+endif
+
 # Slack and DRC of the routed design at both corners
 export POST_FINAL_REPORT_TCL = $(FNP_ROOT)/syn/corner_report.tcl
