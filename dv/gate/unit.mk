@@ -35,7 +35,8 @@ gate-list:
 	@sed -e '0,/^module fnp_top(/s//module fnp_top_netlist(/' $(GATE_NETLIST) > $(GATE_BUILD)/fnp_top_netlist.v
 	@grep -q '^module fnp_top_netlist(' $(GATE_BUILD)/fnp_top_netlist.v || \
 	  { echo "gate: the netlist has no module fnp_top"; exit 1; }
-	@{ echo "$(dir $(GATE_RTL_LIST))common/fnp_pkg.sv"; echo "-F $(GATE_SOURCES)"; \
+	@{ echo "$(dir $(GATE_RTL_LIST))common/fnp_pkg.sv"; echo "$(dir $(GATE_RTL_LIST))common/fnp_cycles_since_reset.sv"; \
+	  echo "-F $(GATE_SOURCES)"; \
 	  echo "$(GATE_BUILD)/fnp_top_netlist.v"; for model in $(GATE_CELL_MODELS); do echo $$model; done; \
 	} > $(GATE_BUILD)/gate.f
 
