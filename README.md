@@ -189,10 +189,10 @@ figures.
 | Abort at the top level, written once at least 8 read and 2 write bursts are outstanding (16 and 5 at the write), with a 128 KiB load, a contraction and a store queued | 541 cycles to a quiet AXI port, 780 from the CYCLES read before the abort write to the ABORT_DONE read | within 2,000 | `make test-top_perf_abort` |
 | Full-size synthesis in one run at 2.78 ns, slow corner, units kept apart (the tree before the vector-lane, error-record and reset-check mends) | 4,639,392 cells, 944 s, 16.2 GB; on the path report worst setup -36.6 ps in the unified memory (the vector buffer's head fields through the write ports' bank requests and the bank arbitration into the writeback port's granted flags; 9 of the 1,000 listed endpoints miss, all there); every other unit meets: vector unit +15.3 ps, engine +24.2 (the MAC's normalizing shift into its sum), accumulation memory +65.3, sequencer +179.7, DMA +194.6, reduction network +258.2, networks +721.9, register block +1,033.0. On the layout estimate 21 paths miss, worst -28.9 ps, all from a unit register to a unit port or across the top between two units' ports: the unified memory's DMA-write ready (-28.9) and done (-9.4), the sequencer's failing-command index (-11.8), the reduction network's lanes (-8.5), a network's block input into its staging RAM (-7.7), the vector port's read data across the top (-4.9), and the accumulation memory's NaN tag (-2.8). The quiet path no longer misses. Before this tree the same target gave -72.9 ps and 23 misses on the estimate, worst -69.6 ps | no negative slack | `make synth` |
 | Units synthesized alone, each against its own port budgets (the tree before the vector-lane, error-record and reset-check mends, whose synthesized logic in these units is the same) | unified memory 663,158 cells, -294.8 ps on the path report (the writeback buffer's read slot into the vector read port's arrival flags; 268 of the 1,000 listed endpoints miss), -191 ps on the layout estimate (the fetch stage's reuse shift into the fetch-block output); accumulation memory 366,269 cells, +42.4 ps, -8 ps on the estimate (abort in to writeback credit out); reduction network 535,362 cells, +82.5 ps (+76 ps); engine 68,606 cells, +140.8 ps (+316 ps); one distribution network 63,501 cells, +555.1 ps (+537 ps). The vector unit, the sequencer and the DMA were not synthesized alone with their own budgets | no negative slack | `make synth SYNTH_TOPS=fnp_umem`, `fnp_acc`, `fnp_rnet`, `fnp_ce`, `fnp_dnet` |
-| Layout of the four-engine, four-bank build with eight vector lanes, unit by unit, with matched minimum port delays (this tree; 806,455 cells, synthesis 228 s and 3.9 GB) | every net routed, 0 router DRC violations and WC and BC setup and hold met in all ten parts (setup/hold at WC, then at BC): register block +35.0/+36.2 and +117.9/+15.2 ps, sequencer +14.0/+37.3 and +84.7/+12.5, DMA +82.9/+30.4 and +166.7/+9.8, unified memory +419.2/+12.1 and +548.7/+6.6, networks +757.5/+39.2 and +845.4/+13.1, engine +742.2/+25.7 and +839.9/+13.5, reduction network +741.1/+43.2 and +836.0/+13.9, accumulation memory +46.2/+17.0 and +152.7/+9.7, vector unit +57.6/+26.2 and +155.7/+8.7, top cells +94.0/+57.8 and +135.8/+24.5; make pnr took about 44 minutes from start to end with the CI run beside it (synthesis 228 s, layout 2,374 s with two parts side by side, the unified memory the longest at 853 s and 2.8 GB) | every net routed, no DRC, no negative slack, within three hours | `make pnr` |
-| Four-engine synthesis of this tree, path report before layout | worst setup -204.4 ps in the vector unit (its input buffer's RAM into the maximum tree), -30.3 ps in the engine (the MAC's normalizing shift into its sum); unified memory +2.6 ps, accumulation memory +149.9 ps, sequencer +154.6 ps, reduction network +252.8 ps, DMA +169.0 ps, register block +1,033.0 ps, networks +1,466.7 ps; the layout estimate meets the clock with 11 ps to spare | no negative slack | `make synth-engines` (the first step of `make pnr`) |
+| Layout of the four-engine, four-bank build with eight vector lanes, unit by unit, with matched minimum port delays (this tree; 837,732 cells from one synthesis run, whose engine and distribution-network netlists were byte for byte those of an earlier run of the same RTL, so those two parts were laid out from it) | every net routed, 0 router DRC violations and WC and BC setup and hold met in all ten parts (setup/hold at WC, then at BC): register block +45.7/+32.1 and +117.5/+15.6 ps, sequencer +30.9/+41.3 and +102.8/+12.5, DMA +118.3/+42.6 and +179.5/+14.6, unified memory +470.6/+0.7 and +579.5/+4.1, networks +757.5/+39.2 and +845.4/+13.1, engine +742.2/+25.7 and +839.9/+13.5, reduction network +744.6/+31.4 and +837.3/+12.2, accumulation memory +84.8/+20.9 and +173.2/+14.3, vector unit +16.9/+29.4 and +141.4/+24.0, top cells +94.0/+57.8 and +135.8/+24.5. The vector unit (271,077 cells, 715 s) keeps 40 ps of hold margin in its repair and the unified memory 25 ps, after runs with 15 and 25 ps (vector unit, -2.2 and -0.8 ps of WC hold on its scale-word register) and with 15 ps (unified memory, -1.6 ps on its vector buffer) | every net routed, no DRC, no negative slack, within three hours | `make pnr`, `make pnr-unit-UNIT` |
+| Four-engine synthesis of this tree, path report before layout | worst setup -561.7 ps in the vector unit (its input buffer's format register into the maximum tree), -30.3 ps in the engine; unified memory +8.4 ps, accumulation memory +178.5, sequencer +224.9, DMA +310.7, reduction network +321.6, register block +989.0, networks +1,466.7; the layout estimate misses the clock by 130 ps on the same vector-unit path. The same target gave -146.5 ps in the vector unit on a run of the same vector-unit RTL an hour earlier on a loaded machine | no negative slack | `make synth-engines` (the first step of `make pnr`) |
 | Equivalence of each routed part of the layout above with its RTL | top level with the units as black boxes (1 s), register block (2 s), DMA (38 s), unified memory (76 s), networks (3 s), engine (56 s), reduction network (27 s) and accumulation memory (22 s) equivalent from any power-up state; no answer for the sequencer (from any power-up state none after 951 s; from a reset of two cycles, stopped unfinished) and the vector unit (from a reset of two cycles, its 6 GB memory budget ran out after 1,813 s; with 12 GB, stopped unfinished) | every job equivalent | `make eqcheck`, `make eqcheck-unit-UNIT` |
-| Gate-level tests of this tree's four-engine netlist with eight vector lanes (the netlist of the layout) | DMA smoke case bit-exact (1,668 DRAM bytes in 900 cycles); from X, 8 control outputs known from reset for 212 cycles | pass | `make gate` |
+| Gate-level tests of this tree's four-engine netlist with eight vector lanes (the synthesized netlist that the layout above was made from) | DMA smoke case bit-exact (1,668 DRAM bytes in 900 cycles); one VECTOR COPY of a 32-column FP32 beat bit-exact (192 DRAM bytes in 955 cycles, every column); from X, 8 control outputs known from reset for 212 cycles | pass | `make gate` |
 | Line and branch coverage over the Verilator tests (unit builds and the four-engine top), and the test plan's cover points | 99.0% of lines (4,400 of 4,445), 99.5% of branches (3,105 of 3,120), 101 of 101 cover points, no exclusions, over 68 Verilator tests | 90% each, every cover point | `make coverage` (with `make test` in one run) |
 | Aborts with bursts and accumulations in flight, each started from a state seen at the ports (AXI bursts outstanding, MAC_BUSY growing) and checked at the abort write, every word a cut command may write checked as old or new, the registers defined after an abort, and a run afterwards, also the same contraction again without a reset; abort with a compute and a preload in flight; ABORT cleared at once while a fetch loses banks | pass | pass | `make test-top_abort_bursts`, `_accumulate`, `_rerun`, `_traffic`, `test-top_preload_abort`, `test-top_abort_conflict`, and the `top_vlt_` variants |
 | Counters of known command streams | MAC_BUSY equal to the compute steps in OS, WS and IS windows, CONFLICT 0 on held blocks, DMA_STALL 0 with operands resident, CYCLES grows by exactly the cycles between two reads | exact | `make test-top_counters_exact` |
@@ -284,55 +284,51 @@ Tests that fail for a known reason are listed with their cause in
 
 Other open points:
 
-- This tree is not release 1.0: `make eqcheck` has no answer for the
-  routed sequencer and vector unit (below). The other release conditions
-  hold on it: every CI goal passed (the mutant goal once its table was
-  mended, see CI below), `make pnr` and `make gate` pass, `make synth` ran, every requirement figure that is missed is listed below after
-  two attempts with its best figure, and no data corruption or hang is
-  known.
-- Equivalence: every routed part but two is proved equal to its RTL from any
-  power-up state. The sequencer's job gave no answer on this tree: from any
-  power-up state it found no relation between the registers of the two
-  designs after 951 s (the tree before the registered quiet flags and the
-  tail-write fetch change proved it in 267 s), and a run from a reset of two
-  cycles was stopped unfinished. The vector unit, which is checked from a
-  reset of two cycles (`EQ_RESET_UNITS` in the Makefile, which now also
-  names the sequencer), ran out of its 6 GB memory budget after 1,813 s,
-  where the tree before the FMA's compound-adder fold had proved it in
-  706 s; a run with 12 GB was stopped unfinished.
-- Timing: the full-size `make synth` of this tree misses the clock by 36.6 ps
-  on the path report, only in the unified memory, from the vector buffer's
-  head fields through the write ports' bank requests and the bank
-  arbitration into the writeback port's granted flags, and by up to 28.9 ps
-  on 21 paths of the layout estimate, each from a unit register to a unit
-  port or between two units' ports across the top, the worst the unified
-  memory's DMA-write ready. It is listed after two attempts on the unified
-  memory's paths. The first kept the write buffers' request fields apart
-  from their data and picked a bank's first open word by a prefix OR
-  (full-size -72.9 ps); the second, in this tree, took the fetch stage's
-  reuse distance off its ripple adder, formed the read ports' head ages and
-  queue heads for both values of the late release and pop, and ran the
-  vector port's row check on each buffer slot from its own registers (the
-  unit alone from -117.9 to -29.4 ps, `make synth SYNTH_TOPS=fnp_umem`,
-  and full-size -36.6 ps). The unit alone then misses from the writeback
-  buffer's pointer copy through the vector write port's ready, which fans
-  out to about 120 loads, into the vector read port's allocation pointer;
-  loading that pointer from a precomputed increment and taking the late
-  accept off the assembly's row enables were not tried. The quiet flags
-  now cross the top from flop to flop, which removed the estimate's worst
-  path (-69.6 ps). Synthesis results move by up to about 100 ps between
-  runs of the same target on a loaded machine, so margins under that are
-  single samples. Every part of the four-engine layout meets setup and
-  hold.
-- The unified memory is 656,594 cells when synthesized alone, above the aim
+- This tree is not release 1.0. Its layout, its gate-level tests and part
+  of its equivalence check were run (below), but the CI goals were not run
+  to the end on it: a run of `.ci/run` in a fresh clone was stopped on a
+  loaded machine (see CI below). The timing of the full-size `make synth`
+  and of the unified memory alone misses the clock (below).
+- Equivalence: EQUIVALENCE_PLACEHOLDER
+- Timing: the full-size `make synth`, run on the tree before the
+  vector-lane, error-record and reset-check mends, misses the clock by
+  36.6 ps on the path report, only in the unified memory, and by up to
+  28.9 ps on 21 paths of the layout estimate, each from a unit register to a
+  unit port or between two units' ports across the top. Synthesized alone
+  against its own port budgets (`make synth SYNTH_TOPS=fnp_umem`, which now
+  sets them), the unified memory misses by 294.8 ps on the path report, from
+  the writeback buffer's read slot into the vector read port's arrival
+  flags, and by 191 ps on the layout estimate, into the fetch-block output,
+  and the accumulation memory by 8 ps on the estimate, from the abort input
+  to the writeback credit; earlier runs against the top's budgets had
+  shown -29.4 ps and +7 ps. The miss was listed after two attempts on the
+  unified memory's paths: the first kept the write buffers' request fields
+  apart from their data and picked a bank's first open word by a prefix OR
+  (full-size -72.9 ps); the second took the fetch stage's reuse distance off
+  its ripple adder, formed the read ports' head ages and queue heads for
+  both values of the late release and pop, and ran the vector port's row
+  check on each buffer slot from its own registers (full-size -36.6 ps).
+  Loading the vector read port's allocation pointer from a precomputed
+  increment and taking the late accept off the assembly's row enables were
+  not tried. The four-engine synthesis of this tree misses by 561.7 ps
+  before layout in the vector unit's new 32-column maximum tree, which reads
+  a whole beat in every pass at 8 lanes; the layout meets the clock there.
+  Synthesis results move by up to several hundred picoseconds between runs
+  of the same target on a loaded machine (-146.5 and -561.7 ps for the same
+  vector-unit RTL), so margins are single samples.
+- The unified memory is 663,158 cells when synthesized alone, above the aim
   of well under 500,000. About a third are the multiplexers that bring a
   bank's word to an assembly lane, and the changes that would cut them each
   cost fetch throughput in the cycle model. The reworked vector row check
   added about 27,000 cells, a second copy of the address compare for the
   other buffer slot.
 - Layout: every part of the four-engine build meets setup and hold at WC and
-  BC in one `make pnr` from start to end with the committed SDC. The matched
-  minimum port delays cost the register block setup (+35.0 ps at WC),
+  BC with the committed SDC and layout configuration. The parts were laid
+  out one at a time with `make pnr-unit-UNIT` from one synthesis run, not in
+  one `make pnr` from start to end, and the hold margins of the vector unit
+  and the unified memory were raised between runs. The unified memory's worst
+  hold at WC, on its vector-buffer inputs, is 0.7 ps, so another synthesis
+  run may need a larger margin. The matched minimum port delays cost the register block setup,
   because hold buffers pad its APB-to-abort path, which runs from a top port
   (minimum 0) to a unit output that must hold for 0.01 of the period. The
   wires between units and the skew between unit clock trees are budgeted in
