@@ -193,13 +193,13 @@ figures.
 | Four-engine synthesis of this tree, path report before layout | worst setup -561.7 ps in the vector unit (its input buffer's format register into the maximum tree), -30.3 ps in the engine; unified memory +8.4 ps, accumulation memory +178.5, sequencer +224.9, DMA +310.7, reduction network +321.6, register block +989.0, networks +1,466.7; the layout estimate misses the clock by 130 ps on the same vector-unit path. The same target gave -146.5 ps in the vector unit on a run of the same vector-unit RTL an hour earlier on a loaded machine | no negative slack | `make synth-engines` (the first step of `make pnr`) |
 | Equivalence of each routed part of the layout above with its RTL | top level with the units as black boxes (1 s), register block (2 s), DMA (38 s), unified memory (76 s), networks (3 s), engine (56 s), reduction network (27 s) and accumulation memory (22 s) equivalent from any power-up state; no answer for the sequencer (from any power-up state none after 951 s; from a reset of two cycles, stopped unfinished) and the vector unit (from a reset of two cycles, its 6 GB memory budget ran out after 1,813 s; with 12 GB, stopped unfinished) | every job equivalent | `make eqcheck`, `make eqcheck-unit-UNIT` |
 | Gate-level tests of this tree's four-engine netlist with eight vector lanes (the synthesized netlist that the layout above was made from) | DMA smoke case bit-exact (1,668 DRAM bytes in 900 cycles); one VECTOR COPY of a 32-column FP32 beat bit-exact (192 DRAM bytes in 955 cycles, every column); from X, 8 control outputs known from reset for 212 cycles | pass | `make gate` |
-| Line and branch coverage over the Verilator tests (unit builds and the four-engine top), and the test plan's cover points | 99.0% of lines (4,400 of 4,445), 99.5% of branches (3,105 of 3,120), 101 of 101 cover points, no exclusions, over 68 Verilator tests | 90% each, every cover point | `make coverage` (with `make test` in one run) |
+| Line and branch coverage over the Verilator tests (unit builds and the four-engine top), and the test plan's cover points (the tree before the vector-lane, error-record and reset-check mends) | 99.0% of lines (4,400 of 4,445), 99.5% of branches (3,105 of 3,120), 101 of 101 cover points, no exclusions, over 68 Verilator tests | 90% each, every cover point | `make coverage` (with `make test` in one run) |
 | Aborts with bursts and accumulations in flight, each started from a state seen at the ports (AXI bursts outstanding, MAC_BUSY growing) and checked at the abort write, every word a cut command may write checked as old or new, the registers defined after an abort, and a run afterwards, also the same contraction again without a reset; abort with a compute and a preload in flight; ABORT cleared at once while a fetch loses banks | pass | pass | `make test-top_abort_bursts`, `_accumulate`, `_rerun`, `_traffic`, `test-top_preload_abort`, `test-top_abort_conflict`, and the `top_vlt_` variants |
 | Counters of known command streams | MAC_BUSY equal to the compute steps in OS, WS and IS windows, CONFLICT 0 on held blocks, DMA_STALL 0 with operands resident, CYCLES grows by exactly the cycles between two reads | exact | `make test-top_counters_exact` |
 | Random soak: legal streams of contractions (OS, WS, IS, K-last and M-last A and B), strided and unaligned DMA, vector operations with quantization and optimizer steps, barriers, LOOP, PARAM and CONFIG, with dependencies through shared regions and the memory's latency, backpressure and reordering drawn from the seed | 39 seeds (1, 106 to 142 and 144), 887,249 cycles in all, on the tree before the unified memory's last timing changes and the registered quiet flags; seed 143 was not among them and, run alone later on the tree before the vector-lane, error-record and reset-check mends, passed in 49,241 cycles (on this tree, seed 1 in the CI run): every stored DRAM byte as the reference model gives, BARRIER_INDEX, BARRIER_COUNT, ERR_CODE, RING_TAIL, PREC and MAC_BUSY after each batch and NAN_INDEX, IRQ_STATUS and STATUS at the end as the model gives, no hang | no data corruption or hang | `make test-top_soak`, `make soak` |
-| Proofs | every proof passes, see below | every proof decided | `make formal` |
+| Proofs (the tree before the vector-lane, error-record and reset-check mends; on this tree `dma_read_ids` and `dma_read_return` were proved again, in 3 s and 30 s) | every proof passes, see below | every proof decided | `make formal` |
 
-The proofs, from the CI run on this tree, in which the proofs ran beside the
+The proofs, from the CI run of the tree before the vector-lane, error-record and reset-check mends, in which the proofs ran beside the
 tests and the longest took 909 s:
 
 | Proof | Kind | Time |
@@ -371,22 +371,18 @@ Other open points:
   vector unit took eight command contexts. That proof no longer closes by
   induction, and the property-directed search reached a store action in the
   first cycle after reset, which the store's environment never gives.
-- CI: `.ci/run`, the test command above, ran in a fresh clone of this tree
-  before its last commits (the mutant table's row for the registered quiet
-  flag, the read limit of the equivalence prover of mutants, the reset list
-  of the equivalence check and this README), on eight cores with the layout
-  running beside it: lint clean on every build, 230 tests passed and 8
-  failed for their listed reasons, the synthesis read clean, and all 10
-  proofs passed (`umem_requests` the longest at 909 s). The mutant goal gave
-  35 kills and the 3 survivors, and stopped on row M042, whose line the
-  registered quiet flag had rewritten; moved to the new line, that row is
-  killed by `acc128_sim` when run alone, and M027 is proved equivalent again
-  by eqy once its reader may unroll the package's prefix adders. Coverage,
-  read from the run's data after the mutant goal had stopped the run, is as
-  in the results table. The pool of lint, tests, proofs and coverage took
-  3,479 s, over the half-hour aim, mostly in the planned stride and
-  transposed-contraction cases, which each simulate for about 25 minutes
-  alone.
+- CI: `.ci/run` was started in a fresh clone of this tree before its last
+  commits (the layout's hold margins, the gate-level file list, this
+  README) and stopped unfinished, because the layout and the synthesis ran
+  beside it on the same eight cores and its full-size lint ran out of
+  memory there. What was run on this tree instead, each goal alone: `make
+  elab` (clean on every build), the 23 mutants in the units whose logic
+  changed (22 killed, M036 survives and stays waived), the new and changed
+  directed cases of the vector unit, the error records under abort, the
+  accumulation row order and the short resets in the simulator, the
+  laid-out build's Verilator cases, and the DMA proofs. The coverage and
+  proof figures in the results table and the proof table are of the CI run
+  of the tree before the vector-lane, error-record and reset-check mends.
 - The simulator slows down on a heavily loaded machine: it reported
   internal faults and started runs anew, and some top-level cases then ran
   past their wall-clock limit (`top_vector_abort_pair`, `top_tiling_os_grid`,
