@@ -188,7 +188,7 @@ figures.
 | Abort with 16 reads and 8 writes outstanding until quiet | 375 cycles, 435 with joined bursts in flight | within 2,000 | `make test-dma_abort_sim`, `test-dma_merge_abort_sim` |
 | Abort at the top level, written once at least 8 read and 2 write bursts are outstanding (16 and 5 at the write), with a 128 KiB load, a contraction and a store queued | 541 cycles to a quiet AXI port, 780 from the CYCLES read before the abort write to the ABORT_DONE read | within 2,000 | `make test-top_perf_abort` |
 | Full-size synthesis in one run at 2.78 ns, slow corner, units kept apart (the tree before the vector-lane, error-record and reset-check mends) | 4,639,392 cells, 944 s, 16.2 GB; on the path report worst setup -36.6 ps in the unified memory (the vector buffer's head fields through the write ports' bank requests and the bank arbitration into the writeback port's granted flags; 9 of the 1,000 listed endpoints miss, all there); every other unit meets: vector unit +15.3 ps, engine +24.2 (the MAC's normalizing shift into its sum), accumulation memory +65.3, sequencer +179.7, DMA +194.6, reduction network +258.2, networks +721.9, register block +1,033.0. On the layout estimate 21 paths miss, worst -28.9 ps, all from a unit register to a unit port or across the top between two units' ports: the unified memory's DMA-write ready (-28.9) and done (-9.4), the sequencer's failing-command index (-11.8), the reduction network's lanes (-8.5), a network's block input into its staging RAM (-7.7), the vector port's read data across the top (-4.9), and the accumulation memory's NaN tag (-2.8). The quiet path no longer misses. Before this tree the same target gave -72.9 ps and 23 misses on the estimate, worst -69.6 ps | no negative slack | `make synth` |
-| Units synthesized alone, each against its own port budgets (the tree before the vector-lane, error-record and reset-check mends, whose synthesized logic in these units is the same) | unified memory 663,158 cells, -294.8 ps on the path report (the writeback buffer's read slot into the vector read port's arrival flags; 268 of the 1,000 listed endpoints miss), -191 ps on the layout estimate (the fetch stage's reuse shift into the fetch-block output); accumulation memory 366,269 cells, +42.4 ps, -8 ps on the estimate (abort in to writeback credit out); reduction network 535,362 cells, +82.5 ps (+76 ps); engine 68,606 cells, +140.8 ps (+316 ps); one distribution network 63,501 cells, +555.1 ps (+537 ps). The vector unit, the sequencer and the DMA were not synthesized alone with their own budgets | no negative slack | `make synth SYNTH_TOPS=fnp_umem`, `fnp_acc`, `fnp_rnet`, `fnp_ce`, `fnp_dnet` |
+| Units synthesized alone, each against its own port budgets (the tree before the vector-lane, error-record and reset-check mends, whose synthesized logic in these units is the same) | unified memory 663,158 cells, -294.8 ps on the path report (the writeback buffer's read slot into the vector read port's arrival flags; 268 of the 1,000 listed endpoints miss), -191 ps on the layout estimate (the fetch stage's reuse shift into the fetch-block output); accumulation memory 366,269 cells, +42.4 ps, -8 ps on the estimate (abort in to writeback credit out); reduction network 535,362 cells, +82.5 ps (+76 ps); engine 68,606 cells, +140.8 ps (+316 ps); one distribution network 63,501 cells, +555.1 ps (+537 ps). On this tree: DMA 63,640 cells, -15.3 ps (the abort input into the load splitter's beat count; +14 ps on the estimate); sequencer 118,821 cells, +115.2 ps (+5 ps). The vector unit was not synthesized alone with its own budgets | no negative slack | `make synth SYNTH_TOPS=fnp_umem`, `fnp_acc`, `fnp_rnet`, `fnp_ce`, `fnp_dnet`, `fnp_dma`, `fnp_cmd` |
 | Layout of the four-engine, four-bank build with eight vector lanes, unit by unit, with matched minimum port delays (this tree; 837,732 cells from one synthesis run, whose engine and distribution-network netlists were byte for byte those of an earlier run of the same RTL, so those two parts were laid out from it) | every net routed, 0 router DRC violations and WC and BC setup and hold met in all ten parts (setup/hold at WC, then at BC): register block +45.7/+32.1 and +117.5/+15.6 ps, sequencer +30.9/+41.3 and +102.8/+12.5, DMA +118.3/+42.6 and +179.5/+14.6, unified memory +470.6/+0.7 and +579.5/+4.1, networks +757.5/+39.2 and +845.4/+13.1, engine +742.2/+25.7 and +839.9/+13.5, reduction network +744.6/+31.4 and +837.3/+12.2, accumulation memory +84.8/+20.9 and +173.2/+14.3, vector unit +16.9/+29.4 and +141.4/+24.0, top cells +94.0/+57.8 and +135.8/+24.5. The vector unit (271,077 cells, 715 s) keeps 40 ps of hold margin in its repair and the unified memory 25 ps, after runs with 15 and 25 ps (vector unit, -2.2 and -0.8 ps of WC hold on its scale-word register) and with 15 ps (unified memory, -1.6 ps on its vector buffer) | every net routed, no DRC, no negative slack, within three hours | `make pnr`, `make pnr-unit-UNIT` |
 | Four-engine synthesis of this tree, path report before layout | worst setup -561.7 ps in the vector unit (its input buffer's format register into the maximum tree), -30.3 ps in the engine; unified memory +8.4 ps, accumulation memory +178.5, sequencer +224.9, DMA +310.7, reduction network +321.6, register block +989.0, networks +1,466.7; the layout estimate misses the clock by 130 ps on the same vector-unit path. The same target gave -146.5 ps in the vector unit on a run of the same vector-unit RTL an hour earlier on a loaded machine | no negative slack | `make synth-engines` (the first step of `make pnr`) |
 | Equivalence of each routed part of the layout above with its RTL | top level with the units as black boxes (1 s), register block (2 s), DMA (38 s), unified memory (76 s), networks (3 s), engine (56 s), reduction network (27 s) and accumulation memory (22 s) equivalent from any power-up state; no answer for the sequencer (from any power-up state none after 951 s; from a reset of two cycles, stopped unfinished) and the vector unit (from a reset of two cycles, its 6 GB memory budget ran out after 1,813 s; with 12 GB, stopped unfinished) | every job equivalent | `make eqcheck`, `make eqcheck-unit-UNIT` |
@@ -197,7 +197,7 @@ figures.
 | Aborts with bursts and accumulations in flight, each started from a state seen at the ports (AXI bursts outstanding, MAC_BUSY growing) and checked at the abort write, every word a cut command may write checked as old or new, the registers defined after an abort, and a run afterwards, also the same contraction again without a reset; abort with a compute and a preload in flight; ABORT cleared at once while a fetch loses banks | pass | pass | `make test-top_abort_bursts`, `_accumulate`, `_rerun`, `_traffic`, `test-top_preload_abort`, `test-top_abort_conflict`, and the `top_vlt_` variants |
 | Counters of known command streams | MAC_BUSY equal to the compute steps in OS, WS and IS windows, CONFLICT 0 on held blocks, DMA_STALL 0 with operands resident, CYCLES grows by exactly the cycles between two reads | exact | `make test-top_counters_exact` |
 | Random soak: legal streams of contractions (OS, WS, IS, K-last and M-last A and B), strided and unaligned DMA, vector operations with quantization and optimizer steps, barriers, LOOP, PARAM and CONFIG, with dependencies through shared regions and the memory's latency, backpressure and reordering drawn from the seed | 39 seeds (1, 106 to 142 and 144), 887,249 cycles in all, on the tree before the unified memory's last timing changes and the registered quiet flags; seed 143 was not among them and, run alone later on the tree before the vector-lane, error-record and reset-check mends, passed in 49,241 cycles (on this tree, seed 1 in the CI run): every stored DRAM byte as the reference model gives, BARRIER_INDEX, BARRIER_COUNT, ERR_CODE, RING_TAIL, PREC and MAC_BUSY after each batch and NAN_INDEX, IRQ_STATUS and STATUS at the end as the model gives, no hang | no data corruption or hang | `make test-top_soak`, `make soak` |
-| Proofs (the tree before the vector-lane, error-record and reset-check mends; on this tree `dma_read_ids` and `dma_read_return` were proved again, in 3 s and 30 s) | every proof passes, see below | every proof decided | `make formal` |
+| Proofs (the tree before the vector-lane, error-record and reset-check mends; on this tree `dma_read_ids` and `dma_read_return` were proved again, in 4 s and 39 s) | every proof passes, see below | every proof decided | `make formal` |
 
 The proofs, from the CI run of the tree before the vector-lane, error-record and reset-check mends, in which the proofs ran beside the
 tests and the longest took 909 s:
