@@ -1,13 +1,12 @@
 #!/usr/bin/env python3
 """Judge the unified memory's stride sweep: stall cycles of each case against 3% of its blocks."""
 
-import argparse
 import pathlib
 import re
 import sys
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent))
-from verdict import simulation_verdict  # noqa: E402
+from verdict import judge_run  # noqa: E402
 
 # Stall target of the requirements, as a share of the fetch cycles of a case
 STALL_MAX_PERCENT = 3
@@ -49,45 +48,5 @@ def judge_sweep(log):
     return missed, lines
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("name", help="test name")
-    parser.add_argument("--log", type=pathlib.Path, required=True, help="simulation log")
-    parser.add_argument("--result", type=pathlib.Path, required=True,
-                        help="result file, holding the simulation's own result")
-    parser.add_argument("--fail-pattern", default="",
-                        help="regular expression of the log lines that fail a simulation")
-    args = parser.parse_args()
-
-    # A crash below must not leave the simulation's PASS in place
-    simulation = simulation_verdict(args.result, args.log, args.fail_pattern)
-    args.result.parent.mkdir(parents=True, exist_ok=True)
-    args.result.write_text("FAIL\n")
-
-    # FAIL where the simulation failed or the sweep could not be read, else MISS with the
-    # cases above the target
-    lines = []
-    missed = []
-    failed = simulation != "PASS"
-    try:
-        missed, lines = judge_sweep(args.log)
-    except (OSError, ValueError) as error:
-        lines.append("%s: %s" % (args.name, error))
-        failed = True
-    lines.append("simulation: %s" % simulation)
-    if failed:
-        result = "FAIL"
-    elif missed:
-        result = "MISS " + " ".join(missed)
-    else:
-        result = "PASS"
-    lines.append("%s %s%s" % (result.split()[0], args.name,
-                              " (missed %s)" % ", ".join(missed) if missed else ""))
-    sys.stdout.write("\n".join(lines) + "\n")
-    args.result.parent.mkdir(parents=True, exist_ok=True)
-    args.result.write_text(result + "\n")
-    return 0 if result == "PASS" else 1
-
-
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(judge_run(__doc__, judge_sweep))
