@@ -191,7 +191,7 @@ figures.
 | Units synthesized alone, each against its own port budgets (the tree before the vector-lane, error-record and reset-check mends, whose synthesized logic in these units is the same) | unified memory 663,158 cells, -294.8 ps on the path report (the writeback buffer's read slot into the vector read port's arrival flags; 268 of the 1,000 listed endpoints miss), -191 ps on the layout estimate (the fetch stage's reuse shift into the fetch-block output); accumulation memory 366,269 cells, +42.4 ps, -8 ps on the estimate (abort in to writeback credit out); reduction network 535,362 cells, +82.5 ps (+76 ps); engine 68,606 cells, +140.8 ps (+316 ps); one distribution network 63,501 cells, +555.1 ps (+537 ps). On this tree: DMA 63,640 cells, -15.3 ps (the abort input into the load splitter's beat count; +14 ps on the estimate); sequencer 118,821 cells, +115.2 ps (+5 ps). The vector unit was not synthesized alone with its own budgets | no negative slack | `make synth SYNTH_TOPS=fnp_umem`, `fnp_acc`, `fnp_rnet`, `fnp_ce`, `fnp_dnet`, `fnp_dma`, `fnp_cmd` |
 | Layout of the four-engine, four-bank build with eight vector lanes, unit by unit, with matched minimum port delays (this tree; 837,732 cells from one synthesis run, whose engine and distribution-network netlists were byte for byte those of an earlier run of the same RTL, so those two parts were laid out from it) | every net routed, 0 router DRC violations and WC and BC setup and hold met in all ten parts (setup/hold at WC, then at BC): register block +45.7/+32.1 and +117.5/+15.6 ps, sequencer +30.9/+41.3 and +102.8/+12.5, DMA +118.3/+42.6 and +179.5/+14.6, unified memory +470.6/+0.7 and +579.5/+4.1, networks +757.5/+39.2 and +845.4/+13.1, engine +742.2/+25.7 and +839.9/+13.5, reduction network +744.6/+31.4 and +837.3/+12.2, accumulation memory +84.8/+20.9 and +173.2/+14.3, vector unit +16.9/+29.4 and +141.4/+24.0, top cells +94.0/+57.8 and +135.8/+24.5. The vector unit (271,077 cells, 715 s) keeps 40 ps of hold margin in its repair and the unified memory 25 ps, after runs with 15 and 25 ps (vector unit, -2.2 and -0.8 ps of WC hold on its scale-word register) and with 15 ps (unified memory, -1.6 ps on its vector buffer) | every net routed, no DRC, no negative slack, within three hours | `make pnr`, `make pnr-unit-UNIT` |
 | Four-engine synthesis of this tree, path report before layout | worst setup -561.7 ps in the vector unit (its input buffer's format register into the maximum tree), -30.3 ps in the engine; unified memory +8.4 ps, accumulation memory +178.5, sequencer +224.9, DMA +310.7, reduction network +321.6, register block +989.0, networks +1,466.7; the layout estimate misses the clock by 130 ps on the same vector-unit path. The same target gave -146.5 ps in the vector unit on a run of the same vector-unit RTL an hour earlier on a loaded machine | no negative slack | `make synth-engines` (the first step of `make pnr`) |
-| Equivalence of each routed part of the layout above with its RTL | top level with the units as black boxes (1 s), register block (2 s), DMA (38 s), unified memory (76 s), networks (3 s), engine (56 s), reduction network (27 s) and accumulation memory (22 s) equivalent from any power-up state; no answer for the sequencer (from any power-up state none after 951 s; from a reset of two cycles, stopped unfinished) and the vector unit (from a reset of two cycles, its 6 GB memory budget ran out after 1,813 s; with 12 GB, stopped unfinished) | every job equivalent | `make eqcheck`, `make eqcheck-unit-UNIT` |
+| Equivalence of each routed part of the layout above with its RTL | top level with the units as black boxes (1 s), register block (1 s), DMA (35 s), unified memory (139 s), networks (3 s), engine (73 s), reduction network (26 s) and accumulation memory (17 s) equivalent from any power-up state; vector unit equivalent from a reset of two cycles (399 s); no answer for the sequencer from a reset of two cycles within a budget of 900 s | every job equivalent | `make eqcheck`, `make eqcheck-unit-UNIT` |
 | Gate-level tests of this tree's four-engine netlist with eight vector lanes (the synthesized netlist that the layout above was made from) | DMA smoke case bit-exact (1,668 DRAM bytes in 900 cycles); one VECTOR COPY of a 32-column FP32 beat bit-exact (192 DRAM bytes in 955 cycles, every column); from X, 8 control outputs known from reset for 212 cycles | pass | `make gate` |
 | Line and branch coverage over the Verilator tests (unit builds and the four-engine top), and the test plan's cover points (the tree before the vector-lane, error-record and reset-check mends) | 99.0% of lines (4,400 of 4,445), 99.5% of branches (3,105 of 3,120), 101 of 101 cover points, no exclusions, over 68 Verilator tests | 90% each, every cover point | `make coverage` (with `make test` in one run) |
 | Aborts with bursts and accumulations in flight, each started from a state seen at the ports (AXI bursts outstanding, MAC_BUSY growing) and checked at the abort write, every word a cut command may write checked as old or new, the registers defined after an abort, and a run afterwards, also the same contraction again without a reset; abort with a compute and a preload in flight; ABORT cleared at once while a fetch loses banks | pass | pass | `make test-top_abort_bursts`, `_accumulate`, `_rerun`, `_traffic`, `test-top_preload_abort`, `test-top_abort_conflict`, and the `top_vlt_` variants |
@@ -284,12 +284,19 @@ Tests that fail for a known reason are listed with their cause in
 
 Other open points:
 
-- This tree is not release 1.0. Its layout, its gate-level tests and part
-  of its equivalence check were run (below), but the CI goals were not run
-  to the end on it: a run of `.ci/run` in a fresh clone was stopped on a
-  loaded machine (see CI below). The timing of the full-size `make synth`
+- This tree is not release 1.0. Its layout and gate-level tests pass and
+  every routed part but the sequencer is proved equal to its RTL, but the
+  sequencer's equivalence has no answer, the CI goals were not run to the
+  end on it (see CI below), and the timing of the full-size `make synth`
   and of the unified memory alone misses the clock (below).
-- Equivalence: EQUIVALENCE_PLACEHOLDER
+- Equivalence: every routed part is proved equal to its RTL from any
+  power-up state, but the vector unit, which is proved from a reset of two
+  cycles, and the sequencer, whose job from a reset of two cycles gave no
+  answer within the 900 s it was given on this tree (the tree before the
+  registered quiet flags proved it from any power-up state in 267 s). The
+  eight unit jobs and the top
+  level ran as `make eqcheck-unit-UNIT` and `make eqcheck EQ_ONLY`, one or
+  two at a time, not as one `make eqcheck`.
 - Timing: the full-size `make synth`, run on the tree before the
   vector-lane, error-record and reset-check mends, misses the clock by
   36.6 ps on the path report, only in the unified memory, and by up to
