@@ -197,7 +197,7 @@ figures.
 | Aborts with bursts and accumulations in flight, each started from a state seen at the ports (AXI bursts outstanding, MAC_BUSY growing) and checked at the abort write, every word a cut command may write checked as old or new, the registers defined after an abort, and a run afterwards, also the same contraction again without a reset; abort with a compute and a preload in flight; ABORT cleared at once while a fetch loses banks | pass | pass | `make test-top_abort_bursts`, `_accumulate`, `_rerun`, `_traffic`, `test-top_preload_abort`, `test-top_abort_conflict`, and the `top_vlt_` variants |
 | Counters of known command streams | MAC_BUSY equal to the compute steps in OS, WS and IS windows, CONFLICT 0 on held blocks, DMA_STALL 0 with operands resident, CYCLES grows by exactly the cycles between two reads | exact | `make test-top_counters_exact` |
 | Random soak: legal streams of contractions (OS, WS, IS, K-last and M-last A and B), strided and unaligned DMA, vector operations with quantization and optimizer steps, barriers, LOOP, PARAM and CONFIG, with dependencies through shared regions and the memory's latency, backpressure and reordering drawn from the seed | 39 seeds (1, 106 to 142 and 144), 887,249 cycles in all, on the tree before the unified memory's last timing changes and the registered quiet flags; seed 143 was not among them and, run alone later on the tree before the vector-lane, error-record and reset-check mends, passed in 49,241 cycles (on this tree, seed 1 in the CI run): every stored DRAM byte as the reference model gives, BARRIER_INDEX, BARRIER_COUNT, ERR_CODE, RING_TAIL, PREC and MAC_BUSY after each batch and NAN_INDEX, IRQ_STATUS and STATUS at the end as the model gives, no hang | no data corruption or hang | `make test-top_soak`, `make soak` |
-| Proofs (the tree before the vector-lane, error-record and reset-check mends; on this tree `dma_read_ids` and `dma_read_return` were proved again, in 4 s and 39 s) | every proof passes, see below | every proof decided | `make formal` |
+| Proofs (the tree before the vector-lane, error-record and reset-check mends; on this tree `fifo`, `rr_arb`, `dma_read_ids`, `dma_read_return`, `acc_requests`, `rnet_lanes`, `dnet_route` and `vpu_load` were proved again) | every proof passes, see below | every proof decided | `make formal` |
 
 The proofs, from the CI run of the tree before the vector-lane, error-record and reset-check mends, in which the proofs ran beside the
 tests and the longest took 909 s:
@@ -387,7 +387,13 @@ Other open points:
   changed (22 killed, M036 survives and stays waived), the new and changed
   directed cases of the vector unit, the error records under abort, the
   accumulation row order and the short resets in the simulator, the
-  laid-out build's Verilator cases, and the DMA proofs. The coverage and
+  laid-out build's Verilator cases, and the proofs `fifo`, `rr_arb`,
+  `dma_read_ids`, `dma_read_return`, `acc_requests`, `rnet_lanes`,
+  `dnet_route` and `vpu_load` (all passed). The Verilator cases of the error
+  records, the row order and the short resets (`top_vlt_abort_error_short`,
+  `top_vlt_acc_row_order`, `top_vlt_reset_short_pair`) were not run on this
+  tree, nor were `umem_requests`, `vpu_port`, coverage and the other tests
+  and mutants. The coverage and
   proof figures in the results table and the proof table are of the CI run
   of the tree before the vector-lane, error-record and reset-check mends.
 - The simulator slows down on a heavily loaded machine: it reported
