@@ -161,9 +161,9 @@ figures.
 | Vector commands back to back: random dependent and independent sequences, dependent chains, the NaN index with two commands in the unit, an abort with two commands in the unit | bit-exact, every check passes | bit-exact | `make test-top_vector_b2b_mix`, `_chain`, `_nan_pair`, `_abort_pair` |
 | The laid-out build (four engines, eight vector lanes): every vector case of the full build, one beat of 32 FP32 columns copied, all 15 operations on rows of two and three beats with a short last beat, a NaN at column 8 or above and quantization groups whose largest magnitude lies in columns 24 to 31, a DMA round trip and OS, WS and IS contractions within 16 lanes | bit-exact, every NaN and register check passes | bit-exact | `make test-top_pnr_vector_ops` and the other `top_pnr_` and `top_vlt_pnr_` tests |
 | The vector unit alone at 8, 16 and 32 lanes: all 15 operations in every input format on rows of 70 columns, a NaN at columns 8 to 37, quantization groups with their maximum in the last pass, a short quantization beat behind an SGD, one-cycle resets | bit-exact, every check passes | bit-exact | `make test-vpu_l8_sim`, `vpu_l16_sim`, `vpu_l8_vlt`, `vpu_l16_vlt`, `vpu_sim`, `vpu_vlt` |
-| An abort written 0 to 10 cycles after a SLVERR read beat, a DECERR write response or a SLVERR command-fetch beat is accepted (four engines, simulator; `top_vlt_abort_error_short` runs 0 to 2 in Verilator and was not run on this tree), and an abort 300 cycles ahead of an error response | every error recorded with its code and index, STOPPED and IRQ_STATUS.ERROR set; no write lands after the early abort | recorded for every response accepted up to the abort's cycle | `make test-top_abort_error_load`, `_store`, `_fetch`, `_late`, `test-top_vlt_abort_error_short` |
-| Updates of one accumulation row by tiles one or two steps apart, rows 2 or 3 apart, in one slot or the next: the sequencer's cases in both simulators, the top-level cases in the simulator (their Verilator runs were not made on this tree) | bit-exact, no update within the row gap | bit-exact | `make test-top_acc_row_order`, `_variants`, `test-cmd_row_overlap_vlt`, `cmd_row_overlap_small_vlt` |
-| Resets of one cycle at 40 offsets after MAC_BUSY is seen growing in a 1,600-step contraction, and of 2, 3 and 4 cycles, then an APB access and a command in the first cycles after reset and random OS contractions, in the simulator (the Verilator pair was not run on this tree) | registers at their reset values, bit-exact, no assertion fired | no assertion, bit-exact | `make test-top_reset_short`, `_lengths`, `test-top_vlt_reset_short_pair` |
+| An abort written 0 to 10 cycles after a SLVERR read beat, a DECERR write response or a SLVERR command-fetch beat is accepted (four engines; 0 to 2 in Verilator), and an abort 300 cycles ahead of an error response | every error recorded with its code and index, STOPPED and IRQ_STATUS.ERROR set; no write lands after the early abort | recorded for every response accepted up to the abort's cycle | `make test-top_abort_error_load`, `_store`, `_fetch`, `_late`, `test-top_vlt_abort_error_short` |
+| Updates of one accumulation row by tiles one or two steps apart, rows 2 or 3 apart, in one slot or the next: the sequencer's cases and `top_acc_row_order` in both simulators, the variants in the simulator | bit-exact, no update within the row gap | bit-exact | `make test-top_acc_row_order`, `_variants`, `test-cmd_row_overlap_vlt`, `cmd_row_overlap_small_vlt` |
+| Resets of one cycle at 40 offsets after MAC_BUSY is seen growing in a 1,600-step contraction, and of 2, 3 and 4 cycles, then an APB access and a command in the first cycles after reset and random OS contractions (two offsets also in Verilator) | registers at their reset values, bit-exact, no assertion fired | no assertion, bit-exact | `make test-top_reset_short`, `_lengths`, `test-top_vlt_reset_short_pair` |
 | DMA bursts across rows at every alignment of start and end, the exact burst cut and write strobes, strided rows one burst a row, SLVERR and DECERR inside joined bursts, abort with joined bursts in flight | byte-exact, every burst as the specification cuts it | byte-exact | `make test-top_dma_merge`, `_merge_bursts`, `_strided_bursts`, `_merge_slverr`, `_merge_two_errors`, `_merge_abort`, and `make test-dma_merge_sim` |
 | BF16 multiply-accumulate against SoftFloat | 201,018 of 201,018 cases | every case | `make test-mac_sim` |
 | FP32 add against SoftFloat | about 205,000 of 205,000 cases | every case | `make test-fadd_sim` |
@@ -389,11 +389,11 @@ Other open points:
   accumulation row order and the short resets in the simulator, the
   laid-out build's Verilator cases, and the proofs `fifo`, `rr_arb`,
   `dma_read_ids`, `dma_read_return`, `acc_requests`, `rnet_lanes`,
-  `dnet_route` and `vpu_load` (all passed). The Verilator cases of the error
-  records, the row order and the short resets (`top_vlt_abort_error_short`,
-  `top_vlt_acc_row_order`, `top_vlt_reset_short_pair`) were not run on this
-  tree, nor were `umem_requests`, `vpu_port`, coverage and the other tests
-  and mutants. The coverage and
+  `dnet_route` and `vpu_load` (all passed), and the Verilator cases
+  `top_vlt_abort_error_short`, `top_vlt_acc_row_order` and
+  `top_vlt_reset_short_pair` (passed). `top_vlt_acc_row_order_variants`,
+  `umem_requests`, `vpu_port`, coverage and the other tests and mutants were
+  not run on this tree. The coverage and
   proof figures in the results table and the proof table are of the CI run
   of the tree before the vector-lane, error-record and reset-check mends.
 - The simulator slows down on a heavily loaded machine: it reported
