@@ -55,6 +55,15 @@ def judge_run(description, judge):
     except (OSError, ValueError) as error:
         lines.append("%s: %s" % (args.name, error))
         failed = True
+    result = conclude(args.name, lines, missed, failed, simulation)
+    sys.stdout.write("\n".join(lines) + "\n")
+    args.result.write_text(result + "\n")
+    return 0 if result == "PASS" else 1
+
+
+def conclude(label, lines, missed, failed, simulation):
+    """The result word of a judged run, FAIL, MISS with the missed figures or PASS, with the
+    closing lines of its report appended to lines."""
     lines.append("simulation: %s" % simulation)
     if failed:
         result = "FAIL"
@@ -62,8 +71,6 @@ def judge_run(description, judge):
         result = "MISS " + " ".join(missed)
     else:
         result = "PASS"
-    lines.append("%s %s%s" % (result.split()[0], args.name,
+    lines.append("%s %s%s" % (result.split()[0], label,
                               " (missed %s)" % ", ".join(missed) if missed else ""))
-    sys.stdout.write("\n".join(lines) + "\n")
-    args.result.write_text(result + "\n")
-    return 0 if result == "PASS" else 1
+    return result

@@ -7,7 +7,7 @@ import re
 import sys
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent))
-from verdict import simulation_verdict  # noqa: E402
+from verdict import conclude, simulation_verdict  # noqa: E402
 
 MACS_PER_CYCLE = 512
 
@@ -438,15 +438,7 @@ def main():
                 lines.append(("%-*s  %-40s %-10s %-6s %s" % (width, name, text, target, verdict,
                                                              figure or "")).rstrip())
             missed = judge.missed()
-    lines.append("simulation: %s" % simulation)
-    if failed:
-        result = "FAIL"
-    elif missed:
-        result = "MISS " + " ".join(missed)
-    else:
-        result = "PASS"
-    lines.append("%s top_%s%s" % (result.split()[0], args.name,
-                                  " (missed %s)" % ", ".join(missed) if missed else ""))
+    result = conclude("top_" + args.name, lines, missed, failed, simulation)
     report = "\n".join(lines) + "\n"
     sys.stdout.write(report)
     if args.report:
