@@ -1571,7 +1571,7 @@ program, up to 127 cycles for ``ADAMW``, so a stream of short commands would
 leave the port idle most of the time if each waited for the previous one to
 finish. The unit therefore has eight command contexts, as many as the
 scoreboard has entries, so every ``VECTOR`` that the scoreboard can issue
-finds a free one. Contexts are taken, loaded and reported in ring order. A
+finds a free one. Contexts are taken and reported in ring order. A
 context holds what the command needs after its beats have left the load
 walker: the operation, formats, scalars, tag, the output walkers, the
 ``QUANT`` scale packing, the NaN flag and the count of records the port has
@@ -1589,6 +1589,32 @@ slots are still taken in ring order, but each slot has a busy bit and is
 freed by its own token, because the programs of two commands free their
 slots at different stages. The walker waits while the next slot of the ring
 is busy.
+
+The walker does not always take the oldest waiting command. When it starts a
+command, it takes the oldest command in the unit if that one is still
+waiting, else the oldest waiting command whose operation is the same as that
+of the command it started last, and else the oldest waiting command. A
+change of operation is what costs time in the lanes (see the reservation
+table below): at 32 lanes ``ADAMW`` keeps the FMA busy at every residue
+modulo 7 and ``QUANT`` at every residue modulo 2, so the first beats of one
+wait for the last beats of the other to leave the FMA. Eight commands of 4 x
+32 that alternate between ``QUANT`` and ``ADAMW`` lost about 120 cycles that
+way over their seven changes when they ran in queue order. With the walker
+picking by operation they run as four of one and four of the other, with one
+change. The commands held in the unit never touch a word that another of them
+writes, because the scoreboard issues a ``VECTOR`` only when its regions do
+not conflict with those of the vector commands before it, so the order in
+which they run is free. They still report in ring order, so a command that
+ran early waits to report until every older one has. The walker looks only at
+the commands that are in the unit when it starts the next one, and never
+waits for a command to arrive.
+
+The oldest command is never passed over, because every newer command waits
+for its report and a long program started last would drain with nothing
+beside it. A command is thus passed over only while an older command is
+still in the unit, and at most until every older one has reported. Each beat carries its
+context from the walker to the lanes, so the lanes take the beats in walk
+order.
 
 Every token carries its operation and its context. The controls of the
 programs in flight are merged, which is safe only if no unit is used by two
@@ -1612,8 +1638,8 @@ beats of a newer command while the last beats of an older one are in flight.
 For example, behind ``ADAMW``, whose FMA is busy at every residue modulo 7, a
 ``COPY`` beat enters once its FMA, result register and store cycles fall on
 cycles that the last ``ADAMW`` beats leave free, which takes a few cycles
-rather than the 105 stages of the ``ADAMW`` program. Beats still enter in
-command order.
+rather than the 105 stages of the ``ADAMW`` program. Beats enter in the
+order the walker loaded them.
 
 A beat of several passes books all of them at entry, each shifted by its
 start, and also the assembly register of each gathered output from its

@@ -571,7 +571,8 @@ scoreboard in index order and issue from its head in index order. The head
 issues when no unretired earlier command writes a region that the head reads
 or writes, and no unretired earlier command reads a region that the head
 writes. Issued commands go to four queues (contraction, DMA load, DMA store,
-vector), each executed in order, and retire out of order:
+vector), each taken in order (the vector unit may start the commands it
+holds in another order, see "Vector unit"), and retire out of order:
 
 * a ``DMA_LOAD`` when its last unified-memory write has landed,
 * a ``DMA_STORE`` when the write response of its last burst has arrived,
@@ -922,9 +923,10 @@ to its last.
 Vector unit
 -----------
 
-The vector unit executes the commands of the vector queue in order and
+The vector unit takes the commands of the vector queue in order and
 holds up to eight of them, as many as the scoreboard can issue, so the next
-command starts while the previous ones drain. It works on tensors of ``rows`` x ``columns`` elements. Each
+command starts while the previous ones drain. The order in which it starts
+the commands it holds is free, and it retires them in vector queue order. It works on tensors of ``rows`` x ``columns`` elements. Each
 operand has its own base and row pitch, so a ``VECTOR`` can work in place on
 the drained output of a ``CONTRACT`` or on a gradient tile inside a larger
 tensor.
@@ -1138,7 +1140,7 @@ ADAMW                                         113      127
 
 Eight ``VECTOR`` commands as above must finish within 1.05 times the sum of
 their bound counts and of these waits, one for each command whose operation
-differs from the one before it, plus 200 cycles.
+differs from the one before it in vector queue order, plus 200 cycles.
 
 Unit interfaces
 ---------------
