@@ -17,14 +17,15 @@ COUNTERS = (("CYCLES", "cycles"), ("MAC_BUSY", "mac_busy"), ("CONFLICT", "confli
             ("DMA_STALL", "dma_stall"))
 
 
-def resident_session(name, seed, **kwargs):
+def resident_session(name, seed, latency=250, **kwargs):
     """Session for work on resident operands.
 
     The memory answers in order and without backpressure, so that two runs of the same
     work see the same command fetches and their cycles can be compared. The streaming
-    case keeps the default memory.
+    case keeps the default memory. A case whose commands are too short to hide the
+    command fetch behind them takes a shorter memory latency.
     """
-    s = Session(name, seed, latency=250, backpressure=0, **kwargs)
+    s = Session(name, seed, latency=latency, backpressure=0, **kwargs)
     s.meta["ooo"] = 0
     return s
 

@@ -1211,6 +1211,77 @@ def perf_vector_b2b(seed):
     return finish_nan(s)
 
 
+# Eight short commands of two operations in turn, four batches in one case. Each batch
+# is (label, first operation, second operation, rows, formats of each), 32 columns wide,
+# and each is judged against its own sum of port-bound counts.
+ALT_COLS, ALT_PAIRS = 32, 4
+ALT_QUANT = (fv.QUANT, dict(x=BF16, z=INT8))
+ALT_ADAMW = (fv.ADAMW, dict(x=FP32, y=FP32, u=FP32, v=FP32, z=FP32, z2=FP32, z3=FP32))
+ALT_SGD = (fv.SGD, dict(x=FP32, y=FP32, u=FP32, z=FP32, z2=FP32))
+ALT_SQRT = (fv.SQRT, dict(x=FP32, out=FP32))
+ALT_BATCHES = (
+    ("quant_adamw_4", ALT_QUANT, ALT_ADAMW, 4),
+    ("adamw_sgd_4", ALT_ADAMW, ALT_SGD, 4),
+    ("sqrt_adamw_4", ALT_SQRT, ALT_ADAMW, 4),
+    ("quant_adamw_1", ALT_QUANT, ALT_ADAMW, 1),
+)
+# The memory latency of the case. With 250 cycles the fetcher brings about one command
+# every 31 cycles (architecture document, "Where planned contractions wait"), slower
+# than these commands run, so the window would measure the command fetch.
+ALT_LATENCY = 2
+
+
+def alt_command(s, arena, op, rows, formats):
+    """One command of an alternating batch on new tensors, its outputs apart from its
+    inputs. SQRT gets inputs of positive sign."""
+    inputs = None
+    if op == fv.SQRT:
+        values = positive(random_values(s.rng, FP32, (rows, ALT_COLS), 1.5, 0.02), FP32)
+        inputs = dict(x=arena.tensor(rows, ALT_COLS, FP32, values=values))
+    words, _ = b2b_command(s, arena, op, rows, ALT_COLS, formats, inputs=inputs)
+    return words
+
+
+@case
+def perf_vector_alt(seed):
+    """Eight independent VECTOR commands back to back that alternate two operations,
+    four such batches, each against the sum of its port-bound counts: QUANT and ADAMW
+    of 4 x 32, ADAMW and SGD of 4 x 32, SQRT and ADAMW of 4 x 32, QUANT and ADAMW of
+    1 x 32. QUANT takes BF16 and writes INT8 codes and FP32 scales, every other operand
+    is FP32."""
+    from perf_cases import resident_session, vector_window
+    s = resident_session("perf_vector_alt", seed, latency=ALT_LATENCY)
+    lay = fp.Layout(s, 0x0100_0000)
+    arena = Arena(s, 0x1000, 0xE000)
+    batches = []
+    for label, first, second, rows in ALT_BATCHES:
+        commands = []
+        for _ in range(ALT_PAIRS):
+            for op, formats in (first, second):
+                commands.append(alt_command(s, arena, op, rows, formats))
+        batches.append((label, commands))
+    start(s)
+    s.mark("perf_vector_alt operands")
+    s.run([arena.load(lay), b2b_params(s.rng)])
+    s.mark("perf_vector_alt baseline")
+    vector_window(s, "baseline", fm.nop())
+    for label, commands in batches:
+        # Every batch starts at a slot of the same place in a fetch burst of four
+        pad = -(s.head + 1) % 4
+        if pad:
+            s.run([fm.nop()] * pad)
+        s.mark("perf_vector_alt " + label)
+        first = len(s.model.vector_log)
+        b2b_window(s, label + "_vector", commands)
+        log = s.model.vector_log[first:]
+        s.figure(label + "_commands", len(log))
+        s.figure(label + "_accesses", sum(entry["accesses"] for entry in log))
+        s.figure(label + "_largest", max(entry["accesses"] for entry in log))
+        s.figure(label + "_ops", "/".join(fv.OPS[entry["op"]][0] for entry in log))
+    s.run([arena.store(lay)])
+    return finish_nan(s)
+
+
 # Random mixes of dependent and independent commands
 
 

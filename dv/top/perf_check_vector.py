@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Judge perf_vector_b2b: eight VECTOR commands back to back against their port-bound counts."""
+"""Judge perf_vector_b2b and perf_vector_alt: eight VECTOR commands back to back against
+their port-bound counts."""
 
 import sys
 
@@ -33,6 +34,37 @@ def check_vector_b2b(judge):
                   "%d (%.4f of the count, bound %s)" % (cycles, cycles / accesses, bound))
 
 
+# Batches of perf_vector_alt, each of eight commands that alternate two operations
+ALT_BATCHES = ("quant_adamw_4", "adamw_sgd_4", "sqrt_adamw_4", "quant_adamw_1")
+
+
+def check_vector_alt(judge):
+    """Each batch's window less the window around one NOP, as in perf_vector_b2b, against
+    1.05 times the batch's own sum of port-bound counts plus 200 cycles."""
+    baseline = judge.value("baseline_cycles")
+    judge.info("NOP window, cycles", str(baseline))
+    for label in ALT_BATCHES:
+        if judge.value(label + "_commands") != B2B_COMMANDS:
+            raise CheckError("%s: %d VECTOR commands measured, expected %d"
+                             % (label, judge.value(label + "_commands"), B2B_COMMANDS))
+        ops = str(judge.value(label + "_ops")).split("/")
+        if any(a == b for a, b in zip(ops, ops[1:])):
+            raise CheckError("%s: the operations do not alternate (%s)"
+                             % (label, "/".join(ops)))
+        accesses = judge.value(label + "_accesses")
+        window = judge.value(label + "_vector_cycles")
+        cycles = window - baseline
+        bound = round(VECTOR_FACTOR * accesses + VECTOR_FILL, 1)
+        judge.info(label + " operations", "/".join(ops))
+        judge.info(label + " VECTOR window, cycles", str(window))
+        judge.info(label + " sum of port-bound counts", "%d (largest %d)"
+                   % (accesses, judge.value(label + "_largest")))
+        judge.at_most(label + "_cycles", label + ", eight VECTOR commands, cycles", cycles,
+                      bound, "%d (%.4f of the count, bound %s)"
+                      % (cycles, cycles / accesses, bound))
+
+
 if __name__ == "__main__":
     perf_check.CHECKS["perf_vector_b2b"] = check_vector_b2b
+    perf_check.CHECKS["perf_vector_alt"] = check_vector_alt
     sys.exit(perf_check.main())

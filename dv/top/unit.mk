@@ -185,8 +185,10 @@ $(foreach case,$(TOP_WATCH_CASES),$(eval $(call top_watch_rules,$(case))))
 $(foreach case,$(TOP_WATCH_VLT_CASES),$(eval $(call top_vlt_case_rules,$(case))))
 
 # Eight VECTOR commands back to back, judged by dv/top/perf_check_vector.py against
-# 1.05 times the sum of their port-bound counts plus 200 cycles
-TOP_VECTOR_PERF_CASES := perf_vector_b2b
+# 1.05 times the sum of their port-bound counts plus 200 cycles. perf_vector_alt
+# measures four batches of eight short commands that alternate two operations, at a
+# memory latency of 2 cycles, each batch against its own sum.
+TOP_VECTOR_PERF_CASES := perf_vector_b2b perf_vector_alt
 
 define top_vector_perf_rules
 TESTS += top_$(1)
