@@ -586,6 +586,9 @@ module tb_fnp_vpu
         member.command = command;
         member.accesses = accesses;
         member.expect_nan = nan_flag != 0;
+        // member is static: without this its words would gather every earlier
+        // command's, which a later batch may write again
+        member.words.delete();
         foreach (expect_now[addr]) member.words[addr] = expect_now[addr];
         members.push_back(member);
         command_count++;
