@@ -8,7 +8,8 @@ import sys
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent))
 from verdict import judge_run  # noqa: E402
 
-METRIC_LINE = re.compile(r"^METRIC (batch\d+)_(cycles|bound) (\d+)\s*$")
+# batchN, or a name from the case file such as batch_quant_adamw_4
+METRIC_LINE = re.compile(r"^METRIC (batch\w+?)_(cycles|bound) (\d+)\s*$")
 
 
 def judge_batches(log):
@@ -29,7 +30,8 @@ def judge_batches(log):
 
     missed = []
     lines = []
-    for name in sorted(batches, key=lambda label: int(label[len("batch"):])):
+    # In the order of the run
+    for name in batches:
         figures = batches[name]
         if set(figures) != {"cycles", "bound"}:
             raise ValueError("%s lacks its cycles or its bound" % name)

@@ -692,9 +692,60 @@ def suite(rng, test, memory, first_tag):
                 members.append(add_command(op, rows, 32, fmts=qfmts if op == "QUANT" else fp,
                                            **kwargs))
             members[0].batch = (len(members), True, None)
+        # Every unordered pair of operations, the one earlier in OPS first, at 4
+        # rows and 1 row, and the pairs of the long programs also with the later
+        # one first; the three batches above stand for their own pairs. Each
+        # batch is written to one region from its own image, emitted just ahead
+        # of it, so that the batches fit in the memory after the other suites.
+        long_programs = {"ADAMW", "QUANT", "SGD", "DIV", "SQRT", "DEQUANT"}
+        done = {("QUANT", "ADAMW", 1), ("ADAMW", "SGD", 1), ("QUANT", "ADAMW", 4)}
+        orders = []
+        for index, first in enumerate(OPS):
+            for second in OPS[index + 1:]:
+                pairs = [(first, second)]
+                if first in long_programs and second in long_programs:
+                    pairs.append((second, first))
+                orders += [(a, b, rows) for a, b in pairs for rows in (4, 1)
+                           if (a, b, rows) not in done]
+        # A suite after this one allocates above every batch's region
+        region_top = memory.next_free
+        for first, second, rows in orders:
+            members = []
+            shared_image = memory.init
+            memory.init = {}
+            memory.next_free = rng.randrange(0, 64)
+            for index in range(8):
+                members.append(alternate_command(rng, add_command,
+                                                 first if index % 2 == 0 else second, rows))
+            members[0].batch = (len(members), True, None)
+            members[0].label = f"batch_{first.lower()}_{second.lower()}_{rows}"
+            members[0].image = memory.init
+            memory.init = shared_image
+            region_top = max(region_top, memory.next_free)
+        memory.next_free = region_top
     else:
         raise SystemExit(f"unknown test {test}")
     return commands
+
+
+def alternate_command(rng, add_command, op, rows):
+    """One command of 32 FP32 columns for the batches of alternating operations,
+    QUANT from BF16 to INT8 codes and FP32 scales, DEQUANT from INT8 codes and FP32
+    scales to FP32."""
+    fmts = {role: FP32 for role in ROLES}
+    kwargs = {}
+    if op == "QUANT":
+        fmts = {"X": BF16, "Z": INT8, "Z2": FP32}
+        kwargs["values"] = {"X": quant_values(rng, rows, 32, BF16)}
+    if op == "DEQUANT":
+        fmts = {"X": INT8, "Y": FP32, "Z": FP32}
+    if op == "ADAMW":
+        kwargs["params"] = adamw_params(rng)
+        kwargs["values"] = optimizer_values(rng, op, rows, 32, fmts)
+    if op == "SGD":
+        kwargs["params"] = [float_bits(1e-4), float_bits(0.9), float_bits(-0.01)] + [0] * 5
+        kwargs["values"] = optimizer_values(rng, op, rows, 32, fmts)
+    return add_command(op, rows, 32, fmts=fmts, **kwargs)
 
 
 def input_formats(op):
@@ -771,11 +822,16 @@ def main():
     lines = []
     for command in commands:
         kind, after = getattr(command, "interrupt", ("", 0))
+        # A batch with an image of its own finds it in place as it starts
+        for addr, data in sorted(getattr(command, "image", {}).items()):
+            lines.append(f"init {addr:x} {data:032x}")
         if hasattr(command, "batch"):
             count, perf, interrupt = command.batch
             batch_kind, batch_after = interrupt or ("", 0)
             lines.append(f"batch {count} {int(perf)} {batch_after if batch_kind == 'abort' else 0} "
                          f"{batch_after if batch_kind == 'reset' else 0}")
+            if hasattr(command, "label"):
+                lines.append(f"label {command.label}")
         before = dict(memory.expect)
         memory.expect = {}
         lines += command.emit(memory, after if kind == "abort" else 0,
@@ -784,7 +840,8 @@ def main():
             lines.append(f"expect {addr:x} {data:032x}")
         memory.expect.update(before)
         lines.append("end")
-    # The image goes first, so that every command reads what the generator wrote
+    # The image goes first, so that every command reads what the generator wrote;
+    # a batch with an image of its own has it written just ahead of it
     image = [f"init {addr:x} {data:032x}" for addr, data in sorted(memory.init.items())]
     with open(args.out, "w") as handle:
         handle.write("\n".join(image + lines) + "\nfinish\n")

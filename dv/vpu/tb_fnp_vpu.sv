@@ -77,6 +77,9 @@ module tb_fnp_vpu
   // from a failed check
   bit batch_unjudged;
   int batches_timed = 0;
+  // Name of the figures of the batch being read, batchN where the case file
+  // gives none
+  string batch_label;
   initial batch_unjudged = $test$plusargs("batch_unjudged");
 
   // Memory image and expectations
@@ -473,13 +476,14 @@ module tb_fnp_vpu
       longint bound;
       taken = finish_cycle - first_taken;
       bound = (longint'(sum) * 105 + 99) / 100 + 200;
-      $display("perf: batch of %0d commands, %0d cycles for a bound count of %0d, bound %0d",
-               members.size(), taken, sum, bound);
       batches_timed++;
-      $display("METRIC batch%0d_cycles %0d", batches_timed, taken);
-      $display("METRIC batch%0d_bound %0d", batches_timed, bound);
+      if (batch_label == "") batch_label = $sformatf("batch%0d", batches_timed);
+      $display("perf: %s of %0d commands, %0d cycles for a bound count of %0d, bound %0d",
+               batch_label, members.size(), taken, sum, bound);
+      $display("METRIC %s_cycles %0d", batch_label, taken);
+      $display("METRIC %s_bound %0d", batch_label, bound);
       if (taken > bound && !batch_unjudged) begin
-        $error("batch took %0d cycles, bound %0d", taken, bound);
+        $error("%s took %0d cycles, bound %0d", batch_label, taken, bound);
         errors++;
       end
     end
@@ -581,6 +585,9 @@ module tb_fnp_vpu
       end else if (word == "batch") begin
         count = $fscanf(fd, "%d %d %d %d", batch_size, batch_perf, batch_abort, batch_reset);
         members.delete();
+        batch_label = "";
+      end else if (word == "label") begin
+        count = $fscanf(fd, "%s", batch_label);
       end else if (word == "end" && batch_size > 0) begin
         member_t member;
         member.command = command;
