@@ -475,7 +475,8 @@ module tb_fnp_vpu
       longint taken;
       longint bound;
       taken = finish_cycle - first_taken;
-      bound = (longint'(sum) * 105 + 99) / 100 + 200;
+      // Whole cycles within 1.05 times the sum plus 200
+      bound = (longint'(sum) * 105) / 100 + 200;
       batches_timed++;
       if (batch_label == "") batch_label = $sformatf("batch%0d", batches_timed);
       $display("perf: %s of %0d commands, %0d cycles for a bound count of %0d, bound %0d",
