@@ -829,7 +829,8 @@ def main():
             count, perf, interrupt = command.batch
             batch_kind, batch_after = interrupt or ("", 0)
             lines.append(f"batch {count} {int(perf)} {batch_after if batch_kind == 'abort' else 0} "
-                         f"{batch_after if batch_kind == 'reset' else 0}")
+                         f"{batch_after if batch_kind == 'reset' else 0} "
+                         f"{getattr(command, 'spacing', 0)}")
             if hasattr(command, "label"):
                 lines.append(f"label {command.label}")
         before = dict(memory.expect)

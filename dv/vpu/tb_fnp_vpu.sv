@@ -365,8 +365,9 @@ module tb_fnp_vpu
   endtask
 
   // A batch of independent commands, handed over as fast as the unit takes
-  // them. An abort or reset comes the given number of cycles after the second
-  // command is taken, so that two commands are in the unit.
+  // them, or with spacing above 1 no sooner than spacing cycles after the one
+  // before was taken. An abort or reset comes the given number of cycles after
+  // the second command is taken, so that two commands are in the unit.
   typedef struct {
     vpu_cmd_t command;
     int accesses;
@@ -376,8 +377,10 @@ module tb_fnp_vpu
 
   member_t members[$];
 
-  task automatic run_batch(input bit perf, input int abort_after, input int reset_after);
+  task automatic run_batch(input bit perf, input int abort_after, input int reset_after,
+                           input int spacing);
     longint first_taken;
+    longint next_offer;
     longint finish_cycle;
     longint interrupt_cycle;
     longint quiet_cycles;
@@ -402,6 +405,7 @@ module tb_fnp_vpu
     end
     sent = 0;
     first_taken = 0;
+    next_offer = 0;
     interrupt_cycle = 0;
     interrupted = 1'b0;
     cmd <= members[0].command;
@@ -414,11 +418,17 @@ module tb_fnp_vpu
           interrupt_cycle = cycle + longint'(abort_after) + longint'(reset_after);
         end
         sent++;
-        if (sent < members.size()) begin
+        if (sent < members.size() && spacing <= 1) begin
           cmd <= members[sent].command;
         end else begin
           cmd_valid <= 1'b0;
+          next_offer = cycle + longint'(spacing);
         end
+      end else if (!cmd_valid && !interrupted && sent > 0 && sent < members.size()
+                   && cycle + 1 >= next_offer) begin
+        // Raised one cycle ahead, so that the unit sees it at next_offer
+        cmd <= members[sent].command;
+        cmd_valid <= 1'b1;
       end
       if (interrupt_cycle != 0 && cycle == interrupt_cycle) begin
         cmd_valid <= 1'b0;
@@ -475,12 +485,15 @@ module tb_fnp_vpu
       longint taken;
       longint bound;
       taken = finish_cycle - first_taken;
-      // Whole cycles within 1.05 times the sum plus 200
-      bound = (longint'(sum) * 105) / 100 + 200;
+      // Whole cycles within 1.05 times the sum plus 200. A spaced batch also
+      // gets the spacing cycles ahead of each of its later commands, which the
+      // testbench holds back, not the unit.
+      bound = (longint'(sum) * 105) / 100 + 200
+          + (longint'(members.size()) - 1) * longint'(spacing);
       batches_timed++;
       if (batch_label == "") batch_label = $sformatf("batch%0d", batches_timed);
-      $display("perf: %s of %0d commands, %0d cycles for a bound count of %0d, bound %0d",
-               batch_label, members.size(), taken, sum, bound);
+      $display("perf: %s, %0d commands %0d cycles apart, %0d cycles, bound count %0d, bound %0d",
+               batch_label, members.size(), spacing, taken, sum, bound);
       $display("METRIC %s_cycles %0d", batch_label, taken);
       $display("METRIC %s_bound %0d", batch_label, bound);
       if (taken > bound && !batch_unjudged) begin
@@ -505,6 +518,7 @@ module tb_fnp_vpu
     int batch_perf;
     int batch_abort;
     int batch_reset;
+    int batch_spacing;
     longint taken;
     longint first_overhead;
     int perf_index;
@@ -584,7 +598,8 @@ module tb_fnp_vpu
         expect_now[addr] = data;
         expect_all[addr] = data;
       end else if (word == "batch") begin
-        count = $fscanf(fd, "%d %d %d %d", batch_size, batch_perf, batch_abort, batch_reset);
+        count = $fscanf(fd, "%d %d %d %d %d", batch_size, batch_perf, batch_abort, batch_reset,
+                        batch_spacing);
         members.delete();
         batch_label = "";
       end else if (word == "label") begin
@@ -608,7 +623,7 @@ module tb_fnp_vpu
             latency_max = latency_min;
             wait_cycles(2);
           end
-          run_batch(batch_perf != 0, batch_abort, batch_reset);
+          run_batch(batch_perf != 0, batch_abort, batch_reset, batch_spacing);
           stall_pct   = stall_setting;
           latency_max = latency_setting;
           batch_size  = 0;
