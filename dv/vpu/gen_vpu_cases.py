@@ -709,43 +709,68 @@ def suite(rng, test, memory, first_tag):
                            if (a, b, rows) not in done]
         # A suite after this one allocates above every batch's region
         region_top = memory.next_free
-        for first, second, rows in orders:
+
+        def own_region_batch(label, plan, spacing=0):
+            nonlocal region_top
             members = []
             shared_image = memory.init
             memory.init = {}
             memory.next_free = rng.randrange(0, 64)
-            for index in range(8):
-                members.append(alternate_command(rng, add_command,
-                                                 first if index % 2 == 0 else second, rows))
+            for op, rows, cols in plan:
+                members.append(alternate_command(rng, add_command, op, rows, cols))
             members[0].batch = (len(members), True, None)
-            members[0].label = f"batch_{first.lower()}_{second.lower()}_{rows}"
+            members[0].label = label
+            members[0].spacing = spacing
             members[0].image = memory.init
             memory.init = shared_image
             region_top = max(region_top, memory.next_free)
+
+        for first, second, rows in orders:
+            own_region_batch(f"batch_{first.lower()}_{second.lower()}_{rows}",
+                             [(first if index % 2 == 0 else second, rows, 32)
+                              for index in range(8)])
+
+        # A long ADAMW behind one QUANT and ahead of six more
+        own_region_batch("batch_quant_then_adamw_4x256",
+                         [("QUANT", 4, 32), ("ADAMW", 4, 256)] + [("QUANT", 4, 32)] * 6)
+
+        # A lone ADAMW 1 x 32 among QUANT 4 x 32, at position 2, then at 2 and 6
+        for positions in ((2,), (2, 6)):
+            own_region_batch("batch_quant_with_adamw_1_at_" + "_".join(map(str, positions)),
+                             [("ADAMW", 1, 32) if index + 1 in positions else ("QUANT", 4, 32)
+                              for index in range(8)])
+
+        # Commands handed over only every 4 or 12 cycles, slower than the unit takes them
+        for first, second, rows in (("QUANT", "ADAMW", 1), ("QUANT", "ADAMW", 4),
+                                    ("ADAMW", "SGD", 4)):
+            for spacing in (4, 12):
+                own_region_batch(f"batch_{first.lower()}_{second.lower()}_{rows}_every_{spacing}",
+                                 [(first if index % 2 == 0 else second, rows, 32)
+                                  for index in range(8)], spacing)
         memory.next_free = region_top
     else:
         raise SystemExit(f"unknown test {test}")
     return commands
 
 
-def alternate_command(rng, add_command, op, rows):
-    """One command of 32 FP32 columns for the batches of alternating operations,
+def alternate_command(rng, add_command, op, rows, cols=32):
+    """One command of cols FP32 columns for the measured batches of the alternate suite,
     QUANT from BF16 to INT8 codes and FP32 scales, DEQUANT from INT8 codes and FP32
     scales to FP32."""
     fmts = {role: FP32 for role in ROLES}
     kwargs = {}
     if op == "QUANT":
         fmts = {"X": BF16, "Z": INT8, "Z2": FP32}
-        kwargs["values"] = {"X": quant_values(rng, rows, 32, BF16)}
+        kwargs["values"] = {"X": quant_values(rng, rows, cols, BF16)}
     if op == "DEQUANT":
         fmts = {"X": INT8, "Y": FP32, "Z": FP32}
     if op == "ADAMW":
         kwargs["params"] = adamw_params(rng)
-        kwargs["values"] = optimizer_values(rng, op, rows, 32, fmts)
+        kwargs["values"] = optimizer_values(rng, op, rows, cols, fmts)
     if op == "SGD":
         kwargs["params"] = [float_bits(1e-4), float_bits(0.9), float_bits(-0.01)] + [0] * 5
-        kwargs["values"] = optimizer_values(rng, op, rows, 32, fmts)
-    return add_command(op, rows, 32, fmts=fmts, **kwargs)
+        kwargs["values"] = optimizer_values(rng, op, rows, cols, fmts)
+    return add_command(op, rows, cols, fmts=fmts, **kwargs)
 
 
 def input_formats(op):
