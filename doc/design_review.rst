@@ -21,7 +21,8 @@ before their RTL. The wait of abort done for the engines and the
 registered quiet flags (architecture document, section "Errors and abort")
 were reviewed after their RTL was written (rows 60 to 68); the reviewer had
 the requirements, the specification's abort paragraphs and that section. The passes that take a beat through 8 or 16 vector lanes were
-reviewed before their RTL (rows 69 to 74). The first version of that permission showed no fault in
+reviewed before their RTL (rows 69 to 74), and so was the order in which
+the vector unit starts the commands it holds (rows 75 to 77). The first version of that permission showed no fault in
 review, but its unit test found one (row 56), and rows 57 and 58 come from
 the review of its revision. Each row below is a fault that was shown with a concrete
 case, the fix now in the specification (for rows 27 to 37, in the plan of
@@ -387,8 +388,8 @@ listed in the known issues of the README.
    * - 70
      - Eight commands alternating ``QUANT`` 1 x 32 and ``ADAMW`` 1 x 32 at 8 lanes take about 440 cycles against the eight-command rule's 351, because the first beat of another operation waits for every pass that the last beat booked. The same holds at 16 lanes, and the 4 x 32 alternation at 32 lanes also comes out over its figure.
      - medium
-     - The rule stays as it was at 32 lanes. At 8 and 16 lanes it allows, for each command whose operation differs from the one before, the earlier operation's program length at that lane count (interface specification, "Vector unit"). The 32-lane shortfall is of the unchanged full-size design and is listed as a known failure.
-     - The alternating batches at 8 and 16 lanes against the amended rule (``vpu_l8_sim``, ``vpu_l16_sim``); at 32 lanes ``vpu_alt_sim`` (known failure, 408 cycles against 368)
+     - The rule stays as it was at 32 lanes. At 8 and 16 lanes it allows, for each command whose operation differs from the one before, the earlier operation's program length at that lane count (interface specification, "Vector unit"). At 32 lanes the walker now starts held commands of one operation together (rows 75 to 77).
+     - The alternating batches at 8 and 16 lanes against the amended rule (``vpu_l8_sim``, ``vpu_l16_sim``); at 32 lanes ``vpu_alt_sim`` and ``top_perf_vector_alt``
    * - 71
      - The plan's throughput table at 16 lanes called ``FMA`` limited by both the port and the lanes, and ``COPY``, ``SCALE`` and ``SQRT`` by the port alone.
      - low
@@ -409,3 +410,18 @@ listed in the known issues of the README.
      - low
      - Stated for 32 lanes, with the lane count named as ``LANES``.
      - Text only
+   * - 75
+     - With the walker picking commands of the last operation first, a long ``ADAMW`` (4 x 256) between a ``QUANT`` and six more ``QUANT`` commands would start last and drain its 127 cycles alone, and a single ``ADAMW`` passed over in a stream of ``QUANT`` commands holds every newer report, so no context is freed and the lanes and the port fall idle.
+     - medium
+     - The oldest command in the unit is never passed over, so a command is passed over only while an older one is still in the unit.
+     - ``vpu_alt_sim`` batches ``batch_quant_then_adamw_4x256``, ``batch_quant_with_adamw_1_at_2`` and ``batch_quant_with_adamw_1_at_2_6`` against the eight-command rule, and the mixed batches of ``vpu_sim``
+   * - 76
+     - The interface text stated the walker's rule, which a testbench cannot observe (whether a command is in the unit when the walker picks depends on port latency and backpressure), and it contradicted the statements that each queue executes in order and that the 8 and 16 lane waits follow the command before.
+     - medium
+     - The interface specification says the start order of held commands is free, that they retire in vector queue order and that the 8 and 16 lane waits are counted in vector queue order. The walker's rule is in the architecture document only.
+     - Text only. Results and done order are checked by every vector test, with the order free, in ``vpu_alt_sim`` and ``top_perf_vector_alt`` among others
+   * - 77
+     - The gain depends on how fast commands arrive. One-beat commands handed over further apart than a walk takes keep every change of operation, and the plan gives no wait per change at 32 lanes.
+     - low
+     - None in the design. The 32-lane rule has no allowance per change and stays, and the batches that keep their changes must meet it.
+     - ``vpu_alt_sim``: every pair of operations at 1 and 4 rows as fast as the unit takes them, and ``QUANT`` with ``ADAMW`` and ``ADAMW`` with ``SGD`` handed over every 4 and every 12 cycles; ``top_perf_vector_alt`` at the sequencer's own issue rate
