@@ -1593,15 +1593,14 @@ is busy.
 The walker does not always take the oldest waiting command. When it starts a
 command, it takes the oldest command in the unit if that one is still
 waiting, else the oldest waiting command whose operation is the same as that
-of the command it started last, and else the oldest waiting command. A
+of the command it started last, if no older waiting command has a longer
+program, and else the oldest waiting command. A
 change of operation is what costs time in the lanes (see the reservation
 table below): at 32 lanes ``ADAMW`` keeps the FMA busy at every residue
 modulo 7 and ``QUANT`` at every residue modulo 2, so the first beats of one
 wait for the last beats of the other to leave the FMA. Eight commands of 4 x
 32 that alternate between ``QUANT`` and ``ADAMW`` lost about 120 cycles that
-way over their seven changes when they ran in queue order. With the walker
-picking by operation they run as four of one and four of the other, with one
-change. The commands held in the unit never touch a word that another of them
+way over their seven changes when they ran in queue order. The commands held in the unit never touch a word that another of them
 writes, because the scoreboard issues a ``VECTOR`` only when its regions do
 not conflict with those of the vector commands before it, so the order in
 which they run is free. They still report in ring order, so a command that
@@ -1610,9 +1609,16 @@ the commands that are in the unit when it starts the next one, and never
 waits for a command to arrive.
 
 The oldest command is never passed over, because every newer command waits
-for its report and a long program started last would drain with nothing
-beside it. A command is thus passed over only while an older command is
-still in the unit, and at most until every older one has reported. Each beat carries its
+for its report. Nor is a command passed over for one with a shorter program,
+because a long program started late drains with nothing beside it and sets
+the end of the run. The length of a program is its last stage (at 32 lanes
+105 for ``ADAMW``, 42 for ``QUANT``, 32 for ``DIV`` and ``SQRT``, 23 for
+``SGD``, 9 for the operations of one FMA and 3 for ``MIN`` and ``MAX``). So
+eight commands alternating ``QUANT`` and ``ADAMW`` run as ``QUANT``, then the
+four ``ADAMW`` commands, then the other three ``QUANT`` commands, with two
+changes, and an ``ADAMW`` among shorter commands starts in queue order. A
+command is thus passed over only while an older command is still in the
+unit, and at most until every older one has reported. Each beat carries its
 context from the walker to the lanes, so the lanes take the beats in walk
 order.
 
