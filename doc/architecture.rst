@@ -1593,7 +1593,8 @@ is busy.
 The walker does not always take the oldest waiting command. When it starts a
 command, it takes the oldest command in the unit if that one is still
 waiting, else the oldest waiting command whose operation is the same as that
-of the command it started last, if no older waiting command has a longer
+of the command it started last, if that operation keeps a lane unit busy in
+every cycle of its interval and no older waiting command has a longer
 program, and else the oldest waiting command. A
 change of operation is what costs time in the lanes (see the reservation
 table below): at 32 lanes ``ADAMW`` keeps the FMA busy at every residue
@@ -1618,7 +1619,17 @@ eight commands alternating ``QUANT`` and ``ADAMW`` run as ``QUANT``, then the
 four ``ADAMW`` commands, then the other three ``QUANT`` commands, with two
 changes, and an ``ADAMW`` among shorter commands starts in queue order. A
 command is thus passed over only while an older command is still in the
-unit, and at most until every older one has reported. Each beat carries its
+unit, and at most until every older one has reported.
+
+Only an operation that keeps a unit busy in every cycle of its interval
+(``II`` at 32 lanes, ``Lp`` with passes) gathers the commands of its kind.
+At 32 lanes these are ``ADAMW`` and ``QUANT``, whose programs leave no gap
+for another operation's beats, while the beats of the others fit between
+each other's bookings within a few cycles. At 8 and 16 lanes every operation
+does, because the passes book the units in dense clusters. Grouping an
+operation that leaves gaps saves little and can move a long program's start
+later. The unit derives both the busy property and the program lengths from
+its program tables at elaboration. Each beat carries its
 context from the walker to the lanes, so the lanes take the beats in walk
 order.
 
