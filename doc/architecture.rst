@@ -1617,7 +1617,7 @@ the end of the run. The length of a program is its last stage (at 32 lanes
 ``SGD``, 9 for the operations of one FMA and 3 for ``MIN`` and ``MAX``). So
 eight commands alternating ``QUANT`` and ``ADAMW`` run as ``QUANT``, then the
 four ``ADAMW`` commands, then the other three ``QUANT`` commands, with two
-changes, and an ``ADAMW`` among shorter commands starts in queue order. A
+changes, and an ``ADAMW`` never starts later than in queue order. A
 command is thus passed over only while an older command is still in the
 unit, and at most until every older one has reported.
 
@@ -1627,8 +1627,7 @@ At 32 lanes these are ``ADAMW`` and ``QUANT``, whose programs leave no gap
 for another operation's beats, while the beats of the others fit between
 each other's bookings within a few cycles. At 8 and 16 lanes every operation
 does, because the passes book the units in dense clusters. Grouping an
-operation that leaves gaps saves little and can move a long program's start
-later. The unit derives both the busy property and the program lengths from
+operation that leaves gaps would save little. The unit derives both the busy property and the program lengths from
 its program tables at elaboration. Each beat carries its
 context from the walker to the lanes, so the lanes take the beats in walk
 order.

@@ -1122,9 +1122,9 @@ accesses that runs alone must finish within 1.05 times its bound count plus
 200 cycles.
 
 The passes of a beat occupy the lanes' units in dense clusters, so the first
-beat of a command whose operation differs from the previous command's may
-wait for the previous command's last beat to clear the lanes, at most the
-program length of that earlier operation:
+beat of a command whose operation differs from that of the command started
+before it may wait for that command's last beat to clear the lanes, at most
+the program length of that earlier operation:
 
 ============================================= ======== ========
 Operation                                     16 lanes 8 lanes
@@ -1140,7 +1140,8 @@ ADAMW                                         113      127
 
 Eight ``VECTOR`` commands as above must finish within 1.05 times the sum of
 their bound counts and of these waits, one for each command whose operation
-differs from the one before it in vector queue order, plus 200 cycles.
+differs from the one before it in vector queue order, plus 200 cycles. The
+count in queue order holds for any order in which the unit starts them.
 
 Unit interfaces
 ---------------
