@@ -1141,7 +1141,8 @@ ADAMW                                         113      127
 Eight ``VECTOR`` commands as above must finish within 1.05 times the sum of
 their bound counts and of these waits, one for each command whose operation
 differs from the one before it in vector queue order, plus 200 cycles. The
-count in queue order holds for any order in which the unit starts them.
+changes are counted in vector queue order whatever order the unit starts the
+commands in.
 
 Unit interfaces
 ---------------
