@@ -22,7 +22,7 @@ registered quiet flags (architecture document, section "Errors and abort")
 were reviewed after their RTL was written (rows 60 to 68); the reviewer had
 the requirements, the specification's abort paragraphs and that section. The passes that take a beat through 8 or 16 vector lanes were
 reviewed before their RTL (rows 69 to 74), and so was the order in which
-the vector unit starts the commands it holds (rows 75 to 77). The first version of that permission showed no fault in
+the vector unit starts the commands it holds (rows 75 to 81, the last four from a second review of the refined rule). The first version of that permission showed no fault in
 review, but its unit test found one (row 56), and rows 57 and 58 come from
 the review of its revision. Each row below is a fault that was shown with a concrete
 case, the fix now in the specification (for rows 27 to 37, in the plan of
@@ -388,7 +388,7 @@ listed in the known issues of the README.
    * - 70
      - Eight commands alternating ``QUANT`` 1 x 32 and ``ADAMW`` 1 x 32 at 8 lanes take about 440 cycles against the eight-command rule's 351, because the first beat of another operation waits for every pass that the last beat booked. The same holds at 16 lanes, and the 4 x 32 alternation at 32 lanes also comes out over its figure.
      - medium
-     - The rule stays as it was at 32 lanes. At 8 and 16 lanes it allows, for each command whose operation differs from the one before, the earlier operation's program length at that lane count (interface specification, "Vector unit"). At 32 lanes the walker now starts held commands of one operation together (rows 75 to 77).
+     - The rule stays as it was at 32 lanes. At 8 and 16 lanes it allows, for each command whose operation differs from the one before, the earlier operation's program length at that lane count (interface specification, "Vector unit"). At 32 lanes the walker now starts held commands of one operation together (rows 75 to 81, the last four from a second review of the refined rule).
      - The alternating batches at 8 and 16 lanes against the amended rule (``vpu_l8_sim``, ``vpu_l16_sim``); at 32 lanes ``vpu_alt_sim`` and ``top_perf_vector_alt``
    * - 71
      - The plan's throughput table at 16 lanes called ``FMA`` limited by both the port and the lanes, and ``COPY``, ``SCALE`` and ``SQRT`` by the port alone.
@@ -413,8 +413,8 @@ listed in the known issues of the README.
    * - 75
      - With the walker picking commands of the last operation first, a long ``ADAMW`` (4 x 256) between a ``QUANT`` and six more ``QUANT`` commands would start last and drain its 127 cycles alone, and a single ``ADAMW`` passed over in a stream of ``QUANT`` commands holds every newer report, so no context is freed and the lanes and the port fall idle.
      - medium
-     - The oldest command in the unit is never passed over, so a command is passed over only while an older one is still in the unit.
-     - ``vpu_alt_sim`` batches ``batch_quant_then_adamw_4x256``, ``batch_quant_with_adamw_1_at_2`` and ``batch_quant_with_adamw_1_at_2_6`` against the eight-command rule, and the mixed batches of ``vpu_sim``
+     - The oldest command in the unit is never passed over, so a command is passed over only while an older one is still in the unit. In the RTL built to that rule a mixed batch of ``vpu_sim`` still went from 635 to 648 cycles and a short batch from 141 to 175, so a command is also never passed over for one with a shorter program, and only an operation that keeps a lane unit busy every cycle of its interval gathers its commands.
+     - ``vpu_alt_sim`` batches ``batch_quant_then_adamw_4x256``, ``batch_quant_with_adamw_1_at_2`` and ``batch_quant_with_adamw_1_at_2_6`` against the eight-command rule, and the mixed and short batches of ``vpu_sim`` against their figures in queue order
    * - 76
      - The interface text stated the walker's rule, which a testbench cannot observe (whether a command is in the unit when the walker picks depends on port latency and backpressure), and it contradicted the statements that each queue executes in order and that the 8 and 16 lane waits follow the command before.
      - medium
@@ -425,3 +425,23 @@ listed in the known issues of the README.
      - low
      - None in the design. The 32-lane rule has no allowance per change and stays, and the batches that keep their changes must meet it.
      - ``vpu_alt_sim``: every pair of operations at 1 and 4 rows as fast as the unit takes them, and ``QUANT`` with ``ADAMW`` and ``ADAMW`` with ``SGD`` handed over every 4 and every 12 cycles; ``top_perf_vector_alt`` at the sequencer's own issue rate
+   * - 78
+     - The rule was stated in two places, and the sentence that listed its three cases lacked the condition that only an operation keeping a unit busy every cycle gathers its commands. Read alone, it gives eight alternating ``SGD`` and ``ADD`` commands one change where the unit keeps queue order with seven.
+     - medium
+     - The condition is in the one sentence that states the rule.
+     - Text only; the start order is free at the ports, and ``vpu_alt_sim`` measures the pairs against the rule
+   * - 79
+     - The reason given for that condition, that grouping could start a long program later, no longer held once no command is passed over for a shorter one.
+     - low
+     - The reason is now that grouping such an operation saves little.
+     - Text only
+   * - 80
+     - "An ``ADAMW`` among shorter commands starts in queue order" is true only for a single ``ADAMW``; with ``ADAMW``, ``QUANT``, ``ADAMW``, ``QUANT`` the second ``ADAMW`` starts second.
+     - low
+     - Stated as: an ``ADAMW`` never starts later than in queue order.
+     - Text only
+   * - 81
+     - The 8 and 16 lane wait was tied to the previous command, which with a free start order is not the command started before.
+     - low
+     - The wait follows the command started before, and the eight-command bound counts changes in vector queue order whatever the start order.
+     - ``vpu_l8_sim``, ``vpu_l16_sim`` (every alternating pair against that bound)
