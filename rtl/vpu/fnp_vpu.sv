@@ -2,10 +2,12 @@
 //
 // Each command takes a context that holds its scalars, formats and output
 // walkers until it reports done. The load side walks one command at a time in
-// beats of up to 32 columns, the schedule lets each loaded beat into the lanes
-// once its program's resources are free and fires the actions as the beat
-// moves down its token pipeline, in 32 / LANES passes, and the store side
-// gathers, packs and writes the output beats. The port takes a write whenever the store buffer has one and
+// beats of up to 32 columns, the oldest command first if it still waits and
+// otherwise preferring the operation it walked last. The schedule lets each
+// loaded beat into the lanes in walk order once its program's resources are
+// free and fires the actions as the beat moves down its token pipeline, in
+// 32 / LANES passes, and the store side gathers, packs and writes the output
+// beats. The port takes a write whenever the store buffer has one and
 // a read otherwise. Abort drops everything except the count of accesses the
 // port still owes.
 module fnp_vpu
@@ -60,14 +62,14 @@ module fnp_vpu
   localparam logic [FP32_W-1:0] FP32_127 = 32'h42FE_0000;
   localparam logic [FP32_W-1:0] FP32_127_SMALL = 32'h22FE_0000;
 
-  // Command contexts, taken, loaded and reported in ring order
+  // Command contexts, taken and reported in ring order
   logic start;
   logic finish;
   vpu_context_t take_r;
-  vpu_context_t load_r;
   vpu_context_t done_r;
   logic [VPU_CONTEXTS-1:0] held_r;
   logic [VPU_CONTEXTS-1:0] load_wait_r;
+  logic [VPU_CONTEXTS-1:0] load_wait_nxt;
   logic [VPU_CONTEXTS-1:0] entered_last_r;
   logic [VPU_CONTEXTS-1:0] nan_r;
   logic [VPU_CONTEXTS-1:0] acking_r;
@@ -92,6 +94,9 @@ module fnp_vpu
   logic port_clear;
 
   // Load side
+  vpu_context_t pick_r;
+  logic pick_valid_r;
+  vec_op_e last_op_r;
   logic load_start;
   logic load_ready;
   logic read_valid;
@@ -177,13 +182,17 @@ module fnp_vpu
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
       take_r <= '0;
-      load_r <= '0;
       done_r <= '0;
     end else begin
       if (start) take_r <= take_r + VPU_CONTEXT_W'(1);
-      if (load_start) load_r <= load_r + VPU_CONTEXT_W'(1);
       if (finish) done_r <= done_r + VPU_CONTEXT_W'(1);
     end
+  end
+
+  always_comb begin
+    load_wait_nxt = load_wait_r;
+    if (load_start) load_wait_nxt[pick_r] = 1'b0;
+    if (start) load_wait_nxt[take_r] = 1'b1;
   end
 
   always_ff @(posedge i_clk) begin
@@ -191,12 +200,10 @@ module fnp_vpu
       if (!i_rst_n || i_abort) begin
         held_r[entry] <= 1'b0;
         load_wait_r[entry] <= 1'b0;
-      end else if (start && int'(take_r) == entry) begin
-        held_r[entry] <= 1'b1;
-        load_wait_r[entry] <= 1'b1;
       end else begin
+        if (start && int'(take_r) == entry) held_r[entry] <= 1'b1;
         if (finish && int'(done_r) == entry) held_r[entry] <= 1'b0;
-        if (load_start && int'(load_r) == entry) load_wait_r[entry] <= 1'b0;
+        load_wait_r[entry] <= load_wait_nxt[entry];
       end
     end
   end
@@ -228,8 +235,70 @@ module fnp_vpu
     end
   end
 
+  // Walk order
+  //
+  // The next command to walk is picked a cycle ahead from the state of the
+  // next cycle, so that the load side's command registers load from a flop.
+  // The oldest command goes first while it waits, then the oldest waiting
+  // one of the last walked operation, then the oldest waiting one. A context
+  // that finishes has been walked, so ring order from done_r stays right for
+  // the cycle after it, and only the oldest-first test looks one context on.
+  logic [VPU_CONTEXTS-1:0] same_op_nxt;
+  vec_op_e last_op_nxt;
+  vpu_context_t oldest_waiting;
+  vpu_context_t oldest_same;
+  logic any_waiting;
+  logic any_same;
+  logic oldest_in_unit_waits;
+
+  assign last_op_nxt = load_start ? op_r[pick_r] : last_op_r;
+
+  always_comb begin
+    for (int entry = 0; entry < VPU_CONTEXTS; entry++) begin
+      if (start && int'(take_r) == entry) begin
+        same_op_nxt[entry] = i_cmd.op == last_op_nxt;
+      end else begin
+        same_op_nxt[entry] = op_r[entry] == last_op_nxt;
+      end
+    end
+  end
+
+  always_comb begin
+    oldest_waiting = done_r;
+    oldest_same = done_r;
+    any_waiting = 1'b0;
+    any_same = 1'b0;
+    for (int age = VPU_CONTEXTS - 1; age >= 0; age--) begin
+      vpu_context_t entry;
+      entry = done_r + VPU_CONTEXT_W'(age);
+      if (load_wait_nxt[entry]) begin
+        oldest_waiting = entry;
+        any_waiting = 1'b1;
+        if (same_op_nxt[entry]) begin
+          oldest_same = entry;
+          any_same = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign oldest_in_unit_waits = load_wait_nxt[done_r]
+      || (finish && load_wait_nxt[done_r+VPU_CONTEXT_W'(1)]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      pick_r <= '0;
+      pick_valid_r <= 1'b0;
+      last_op_r <= VOP_COPY;
+    end else begin
+      pick_r <= (any_same && !oldest_in_unit_waits) ? oldest_same : oldest_waiting;
+      pick_valid_r <= any_waiting;
+      last_op_r <= last_op_nxt;
+    end
+  end
+
   // The load side walks one command at a time
-  assign load_start = load_wait_r[load_r] && load_ready && !i_abort;
+  assign load_start = pick_valid_r && load_ready && !i_abort;
 
   // Completion. A context has stored everything once its last beat has
   // entered and the port has taken all its records. It then notes the write
@@ -366,10 +435,10 @@ module fnp_vpu
       .i_rst_n         (i_rst_n),
       .i_flush         (i_abort),
       .i_start         (load_start),
-      .i_op            (op_r[load_r]),
-      .i_rows          (rows_r[load_r]),
-      .i_cols          (cols_r[load_r]),
-      .i_operand       (inputs_r[load_r]),
+      .i_op            (op_r[pick_r]),
+      .i_rows          (rows_r[pick_r]),
+      .i_cols          (cols_r[pick_r]),
+      .i_operand       (inputs_r[pick_r]),
       .o_read_valid    (read_valid),
       .o_read_addr     (read_addr),
       .o_read_en       (read_en),
@@ -416,8 +485,9 @@ module fnp_vpu
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_flush           (i_abort),
-      .i_held            (held_r),
-      .i_ops             (op_r),
+      .i_walk_start      (load_start),
+      .i_walk_context    (pick_r),
+      .i_walk_op         (op_r[pick_r]),
       .i_loaded          (loaded),
       .i_enter_slot      (enter_slot),
       .i_enter_cols_m1   (enter_cols_m1),
@@ -626,6 +696,87 @@ module fnp_vpu
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       write_accept && !i_abort |-> records_r[req_context] != '0)
   else $error("fnp_vpu: write of a context with no record reserved");
+
+  // Walk order, against the rule taken from the current state
+  vpu_context_t rule_pick;
+
+  always_comb begin
+    vpu_context_t entry;
+    vpu_context_t first_waiting;
+    vpu_context_t first_same;
+    bit have_waiting;
+    bit have_same;
+    first_waiting = done_r;
+    first_same = done_r;
+    have_waiting = 1'b0;
+    have_same = 1'b0;
+    for (int age = 0; age < VPU_CONTEXTS; age++) begin
+      entry = done_r + VPU_CONTEXT_W'(age);
+      if (load_wait_r[entry] && !have_waiting) begin
+        first_waiting = entry;
+        have_waiting  = 1'b1;
+      end
+      if (load_wait_r[entry] && op_r[entry] == last_op_r && !have_same) begin
+        first_same = entry;
+        have_same  = 1'b1;
+      end
+    end
+    if (load_wait_r[done_r]) begin
+      rule_pick = done_r;
+    end else if (have_same) begin
+      rule_pick = first_same;
+    end else begin
+      rule_pick = first_waiting;
+    end
+  end
+
+  a_pick_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_valid_r == (load_wait_r != '0))
+  else $error("fnp_vpu: walker pick valid %0d with waiting %b", pick_valid_r, load_wait_r);
+
+  a_walk_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_start |-> load_wait_r[pick_r])
+  else $error("fnp_vpu: walker started context %0d, which was not waiting", pick_r);
+
+  a_walk_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load_start && load_wait_r[done_r] |-> pick_r == done_r)
+  else $error("fnp_vpu: walker passed over the oldest command, context %0d", done_r);
+
+  a_walk_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_start |-> pick_r == rule_pick)
+  else $error("fnp_vpu: walker started context %0d, the rule picks %0d", pick_r, rule_pick);
+
+  // Beats enter in walk order: each entered beat belongs to the oldest
+  // walked command whose last beat has not entered
+  int walks;
+  int commands_entered;
+  int walk_index[VPU_CONTEXTS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      walks <= 0;
+      commands_entered <= 0;
+    end else begin
+      if (load_start) begin
+        walk_index[pick_r] <= walks;
+        walks <= walks + 1;
+      end
+      if (enter && enter_last) commands_entered <= commands_entered + 1;
+    end
+  end
+
+  a_enter_walk_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+      enter |-> held_r[enter_context] && !load_wait_r[enter_context]
+      && walk_index[enter_context] == commands_entered)
+  else
+    $error(
+        "fnp_vpu: beat of context %0d entered out of walk order (walk %0d, next to enter %0d)",
+        enter_context,
+        walk_index[enter_context],
+        commands_entered
+    );
 
 `endif
 

@@ -1,13 +1,13 @@
 // Vector unit schedule: beat entry, token pipeline and unit controls
 //
-// Loaded beats enter the lanes in command order once the store buffer has
-// room for all their records and their operation's reservation mask meets
-// nothing that beats already in flight have booked. With fewer than 32 lanes
-// a beat then goes through in PASSES passes, II cycles apart and booked
-// together at entry. Each pass travels down a token shift register that
-// carries its operation and command context, and every action of that
-// operation's program fires when the token reaches its stage. Unit controls
-// are decoded one stage early and registered, so the lanes see flops.
+// Loaded beats enter the lanes in walk order once the store buffer has room
+// for all their records and their operation's reservation mask meets nothing
+// that beats already in flight have booked. With fewer than 32 lanes a beat
+// then goes through in PASSES passes, II cycles apart and booked together at
+// entry. Each pass travels down a token shift register that carries its
+// operation and command context, and every action of that operation's
+// program fires when the token reaches its stage. Unit controls are decoded
+// one stage early and registered, so the lanes see flops.
 module fnp_vpu_sched
   import fnp_pkg::*;
   import fnp_vpu_program_pkg::*;
@@ -22,9 +22,10 @@ module fnp_vpu_sched
     input logic i_rst_n,
     input logic i_flush,
 
-    // Commands held, by context
-    input logic    [VPU_CONTEXTS-1:0] i_held,
-    input vec_op_e [VPU_CONTEXTS-1:0] i_ops,
+    // Commands as the walker starts them
+    input logic         i_walk_start,
+    input vpu_context_t i_walk_context,
+    input vec_op_e      i_walk_op,
 
     // Loaded beats from the load side, oldest first
     input  logic                      i_loaded,
@@ -140,7 +141,7 @@ module fnp_vpu_sched
   localparam logic [STAGES-1:0] FREE_STAGES = free_stages();
 
   // Entry
-  vpu_context_t enter_context_r;
+  vpu_context_t enter_context;
   vec_op_e enter_op;
   logic [PASS_W-1:0] pass_r;
   logic pass_issue;
@@ -160,7 +161,56 @@ module fnp_vpu_sched
   table_mask_t reserve_r;
   table_mask_t enter_mask;
 
-  assign enter_op = i_ops[enter_context_r];
+  // Commands whose beats are still to enter, in walk order. Entry 0 is the
+  // one whose beats enter now, and its operation comes straight from a flop
+  // because it selects the reservation mask on the entry path.
+  logic [VPU_CONTEXTS-1:0] order_valid_r;
+  vpu_context_t [VPU_CONTEXTS-1:0] order_context_r;
+  vec_op_e [VPU_CONTEXTS-1:0] order_op_r;
+  logic [VPU_CONTEXTS-1:0] kept_valid;
+  vpu_context_t [VPU_CONTEXTS-1:0] kept_context;
+  vec_op_e [VPU_CONTEXTS-1:0] kept_op;
+  logic [VPU_CONTEXTS-1:0] order_tail;
+  logic order_pop;
+
+  assign order_pop = beat_done && i_enter_last;
+
+  always_comb begin
+    kept_valid   = order_valid_r;
+    kept_context = order_context_r;
+    kept_op      = order_op_r;
+    if (order_pop) begin
+      kept_valid   = order_valid_r >> 1;
+      kept_context = order_context_r >> VPU_CONTEXT_W;
+      kept_op      = order_op_r >> $bits(vec_op_e);
+    end
+  end
+
+  // A walked command joins behind the last valid entry
+  assign order_tail = ~kept_valid & {kept_valid[VPU_CONTEXTS-2:0], 1'b1};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      order_valid_r <= '0;
+      order_context_r <= '0;
+      order_op_r <= {VPU_CONTEXTS{VOP_COPY}};
+    end else begin
+      for (int entry = 0; entry < VPU_CONTEXTS; entry++) begin
+        if (i_walk_start && order_tail[entry]) begin
+          order_valid_r[entry] <= 1'b1;
+          order_context_r[entry] <= i_walk_context;
+          order_op_r[entry] <= i_walk_op;
+        end else begin
+          order_valid_r[entry] <= kept_valid[entry];
+          order_context_r[entry] <= kept_context[entry];
+          order_op_r[entry] <= kept_op[entry];
+        end
+      end
+    end
+  end
+
+  assign enter_context = order_context_r[0];
+  assign enter_op = order_op_r[0];
   assign enter_mask = MASKS[enter_op];
   assign scale_push = i_enter_group == 2'd3 || i_enter_row_last;
   assign need = STORE_COUNT_W'(RECORDS[enter_op]) + STORE_COUNT_W'(enter_op == VOP_QUANT
@@ -188,12 +238,12 @@ module fnp_vpu_sched
     end
   end
 
-  assign enter = i_held[enter_context_r] && i_loaded && (first_r || phase_r == '0) && room_r
-      && !collide && !i_flush && pass_r == '0;
+  assign enter = order_valid_r[0] && i_loaded && (first_r || phase_r == '0) && room_r && !collide
+      && !i_flush && pass_r == '0;
   assign token_valid = enter || pass_issue;
   assign beat_done = token_valid && last_pass;
   assign o_enter = beat_done;
-  assign o_enter_context = enter_context_r;
+  assign o_enter_context = enter_context;
   assign o_enter_records = 2'(need);
 
   // Passes after the first follow on the grid with no further check, since
@@ -223,11 +273,9 @@ module fnp_vpu_sched
   // the length of the program.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      enter_context_r <= '0;
       first_r <= 1'b1;
       phase_r <= '0;
     end else begin
-      if (beat_done && i_enter_last) enter_context_r <= enter_context_r + VPU_CONTEXT_W'(1);
       if (beat_done) first_r <= i_enter_last;
       if (token_valid || (!first_r && phase_r == '0)) begin
         phase_r <= IIS[enter_op] - 3'd1;
@@ -275,7 +323,7 @@ module fnp_vpu_sched
     token_in = '0;
     token_in.valid = token_valid;
     token_in.op = enter_op;
-    token_in.command = enter_context_r;
+    token_in.command = enter_context;
     token_in.slot = i_enter_slot;
     token_in.cols_m1 = i_enter_cols_m1;
     token_in.group = i_enter_group;
@@ -597,9 +645,19 @@ module fnp_vpu_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n) enter |-> !collide && i_loaded)
   else $error("fnp_vpu_sched: beat entered onto a booked resource");
 
-  a_enter_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) enter |-> i_held[enter_context_r])
-  else $error("fnp_vpu_sched: beat of a context that holds no command");
+  a_loaded_walked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_loaded |-> order_valid_r[0])
+  else $error("fnp_vpu_sched: loaded beat of a command the walker did not start");
+
+  a_order_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_walk_start |-> !order_valid_r[VPU_CONTEXTS-1] || order_pop)
+  else $error("fnp_vpu_sched: walk order full when a command started");
+
+  a_order_packed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (order_valid_r & (order_valid_r + 1'b1)) == '0)
+  else $error("fnp_vpu_sched: walk order has a gap");
 
   a_reserve_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -617,7 +675,7 @@ module fnp_vpu_sched
 
   a_pass_of_loaded_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pass_issue |-> i_held[enter_context_r] && i_loaded)
+      pass_issue |-> order_valid_r[0] && i_loaded)
   else $error("fnp_vpu_sched: pass of a beat that is no longer at the head");
 `endif
 
