@@ -669,6 +669,14 @@ def suite(rng, test, memory, first_tag):
             members.append(add_command("QUANT", rows, cols, fmts={"X": fmt, "Z": INT8, "Z2": FP32},
                                        values={"X": values}))
             members[0].batch = (len(members), False, None)
+    elif test == "walk":
+        # The walker passes over the ADD for the large MIN, which has the
+        # operation it walked last. The small MIN reports while the large one
+        # is still walked, so the ADD is then the oldest command and goes
+        # ahead of the last MIN.
+        members = [add_command("MIN", 1, 8), add_command("ADD", 1, 8),
+                   add_command("MIN", 8, 128), add_command("MIN", 1, 8)]
+        members[0].batch = (len(members), False, None)
     elif test == "alternate":
         # Measured batches whose operations alternate, so that every command
         # waits for the program of the one before it to clear the lanes
@@ -750,7 +758,7 @@ def quant_peak_row(rng, cols, first, last, small, fmt):
 
 
 SUITES = ["ops", "random", "formats", "inplace", "quant", "nan", "abort", "reset", "perf", "b2b",
-          "lanes"]
+          "lanes", "walk"]
 
 
 def main():

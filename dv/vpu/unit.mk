@@ -1,7 +1,7 @@
 # fnp_vpu: every operation and format, in-place outputs, quantization corners,
-# NaN reports, abort and reset in mid-command, and the cycle count of ADAMW and
-# QUANT against their bound counts, at 32 lanes and at the 8 and 16 lanes
-# whose beats take several passes
+# NaN reports, abort and reset in mid-command, the walk order of held commands,
+# and the cycle count of ADAMW and QUANT against their bound counts, at 32
+# lanes and at the 8 and 16 lanes whose beats take several passes
 
 VPU_BUILD := $(BUILD)/vpu
 VPU_SEED  := 1
