@@ -9,7 +9,9 @@
 // port that takes a request within PORT_WAIT cycles, the store head waits
 // less than two request slots of PORT_WAIT + 1 cycles (behind one request and
 // one read whose turn has come), and a read of the load side less than
-// READ_TURN + 1 of them (behind the writes that go before it).
+// READ_TURN + 1 of them (behind the writes that go before it). It also
+// checks the walk order: the walker starts the command that the rule picks
+// from the commands waiting in that cycle, and beats enter in walk order.
 module fnp_vpu_formal
   import fnp_pkg::*;
 #(
@@ -218,6 +220,89 @@ module fnp_vpu_formal
       // Writes wait behind at most one read, and reads behind READ_TURN writes
       assert (int'(head_wait_r) <= HEAD_WAIT_MAX);
       assert (int'(read_wait_r) <= READ_WAIT_MAX);
+    end
+  end
+
+  // Walk order. The last walked operation is followed here, and the rule
+  // reads the waiting contexts and the oldest context from the unit.
+  localparam int WALKS_W = 4;
+
+  logic walk;
+  vpu_context_t walk_context;
+  logic walked_r;
+  vec_op_e walked_op_r;
+  vpu_context_t rule_pick;
+
+  assign walk = u_vpu.load_start;
+  assign walk_context = u_vpu.pick_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      walked_r <= 1'b0;
+    end else if (walk) begin
+      walked_r <= 1'b1;
+      walked_op_r <= u_vpu.op_r[walk_context];
+    end
+  end
+
+  always_comb begin
+    vpu_context_t entry;
+    logic have_waiting;
+    logic have_same;
+    vpu_context_t first_waiting;
+    vpu_context_t first_same;
+    have_waiting = 1'b0;
+    have_same = 1'b0;
+    first_waiting = '0;
+    first_same = '0;
+    for (int age = 0; age < VPU_CONTEXTS; age++) begin
+      entry = u_vpu.done_r + VPU_CONTEXT_W'(age);
+      if (u_vpu.load_wait_r[entry] && !have_waiting) begin
+        have_waiting  = 1'b1;
+        first_waiting = entry;
+      end
+      if (u_vpu.load_wait_r[entry] && walked_r && u_vpu.op_r[entry] == walked_op_r &&
+          !have_same) begin
+        have_same  = 1'b1;
+        first_same = entry;
+      end
+    end
+    if (u_vpu.load_wait_r[u_vpu.done_r] || !have_same) begin
+      rule_pick = first_waiting;
+    end else begin
+      rule_pick = first_same;
+    end
+  end
+
+  // Each walked context notes its place in walk order, and each entered
+  // beat must belong to the next command to finish entering
+  logic [WALKS_W-1:0] walks_r;
+  logic [WALKS_W-1:0] entered_r;
+  logic [VPU_CONTEXTS-1:0][WALKS_W-1:0] walk_index_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      walks_r   <= '0;
+      entered_r <= '0;
+    end else begin
+      if (walk) begin
+        walks_r <= walks_r + 1'b1;
+        walk_index_r[walk_context] <= walks_r;
+      end
+      if (u_vpu.enter && u_vpu.enter_last) entered_r <= entered_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (started_r && i_rst_n) begin
+      // The walker starts only a waiting command, the one the rule picks
+      assert (!walk || u_vpu.load_wait_r[walk_context]);
+      assert (!walk || walk_context == rule_pick);
+      assert (!(u_vpu.load_wait_r != '0 && u_vpu.load_ready && !i_abort) || walk);
+
+      // Beats enter in walk order, and the walk order never overflows
+      assert (!u_vpu.enter || walk_index_r[u_vpu.enter_context] == entered_r);
+      assert (!walk || !u_vpu.u_sched.order_valid_r[VPU_CONTEXTS-1] || u_vpu.u_sched.order_pop);
     end
   end
 
