@@ -1612,9 +1612,10 @@ waits for a command to arrive.
 The oldest command is never passed over, because every newer command waits
 for its report and a long program started last would drain with nothing
 beside it. A command is thus passed over only while an older command is
-still in the unit, and at most until every older one has reported. Each beat carries its
-context from the walker to the lanes, so the lanes take the beats in walk
-order.
+still in the unit, and at most until every older one has reported. The
+schedule keeps the contexts that the walker has started in a queue in walk
+order and lets loaded beats in for the context at its head, so the lanes
+take the beats in walk order.
 
 Every token carries its operation and its context. The controls of the
 programs in flight are merged, which is safe only if no unit is used by two
@@ -1672,12 +1673,20 @@ The unit testbench (``make test-vpu_sim``) runs batches of independent
 commands on a port that is always ready at 6 cycles of latency. Two batches
 of eight mixed commands, five of them 1 to 4 beats tall and up to 32 columns
 wide and three large ones (``ADAMW`` 4 x 256, ``QUANT`` 4 x 512 and ``ADD``
-8 x 128), took 664 cycles for 506 port accesses and 635 cycles for 515,
-against bounds of 732 and 741. The first ends with the ``ADAMW``, so it pays
-that program's drain of 127 cycles, and the ``ADAMW`` beats enter only once
-the ``QUANT`` before them has left the FMA. Six batches of four short
-commands behind the longest programs took 79 to 168 cycles for 21 to 54
-accesses.
+8 x 128), took 638 cycles for 506 port accesses and 648 cycles for 515,
+against bounds of 732 and 741. Both end with the drain of the ``ADAMW``, 127
+cycles. Six batches of four short commands behind the longest programs took
+79 to 175 cycles for 21 to 54 accesses. Picking by operation does not always
+pay. In the second mixed batch the walker takes a short ``ADD`` ahead of the
+``ADAMW`` because it walked the large ``ADD`` last, and in the short batch
+``QUANT``, ``ADAMW``, ``QUANT``, ``DIV`` it takes the second ``QUANT`` first,
+so the ``ADAMW`` then waits for both to leave the FMA. In both cases the
+``ADAMW``, whose drain ends the batch, starts later than in queue order, and
+the batches took 13 and 34 cycles more than with the walker in queue order
+(635 and 141). The alternating batches of ``make test-vpu_alt_sim`` took
+181, 156 and 294 cycles against bounds of 242, 251 and 368, and 176, 182
+and 408 in queue order. The last of them alternates ``QUANT`` and ``ADAMW``
+4 x 32.
 
 NaN, completion and abort
 ~~~~~~~~~~~~~~~~~~~~~~~~~
