@@ -77,6 +77,9 @@ module tb_fnp_vpu
   // from a failed check
   bit batch_unjudged;
   int batches_timed = 0;
+  // Name of the figures of the batch being read, batchN where the case file
+  // gives none
+  string batch_label;
   initial batch_unjudged = $test$plusargs("batch_unjudged");
 
   // Memory image and expectations
@@ -362,8 +365,9 @@ module tb_fnp_vpu
   endtask
 
   // A batch of independent commands, handed over as fast as the unit takes
-  // them. An abort or reset comes the given number of cycles after the second
-  // command is taken, so that two commands are in the unit.
+  // them, or with spacing above 1 no sooner than spacing cycles after the one
+  // before was taken. An abort or reset comes the given number of cycles after
+  // the second command is taken, so that two commands are in the unit.
   typedef struct {
     vpu_cmd_t command;
     int accesses;
@@ -373,8 +377,10 @@ module tb_fnp_vpu
 
   member_t members[$];
 
-  task automatic run_batch(input bit perf, input int abort_after, input int reset_after);
+  task automatic run_batch(input bit perf, input int abort_after, input int reset_after,
+                           input int spacing);
     longint first_taken;
+    longint next_offer;
     longint finish_cycle;
     longint interrupt_cycle;
     longint quiet_cycles;
@@ -399,6 +405,7 @@ module tb_fnp_vpu
     end
     sent = 0;
     first_taken = 0;
+    next_offer = 0;
     interrupt_cycle = 0;
     interrupted = 1'b0;
     cmd <= members[0].command;
@@ -411,11 +418,17 @@ module tb_fnp_vpu
           interrupt_cycle = cycle + longint'(abort_after) + longint'(reset_after);
         end
         sent++;
-        if (sent < members.size()) begin
+        if (sent < members.size() && spacing <= 1) begin
           cmd <= members[sent].command;
         end else begin
           cmd_valid <= 1'b0;
+          next_offer = cycle + longint'(spacing);
         end
+      end else if (!cmd_valid && !interrupted && sent > 0 && sent < members.size()
+                   && cycle + 1 >= next_offer) begin
+        // Raised one cycle ahead, so that the unit sees it at next_offer
+        cmd <= members[sent].command;
+        cmd_valid <= 1'b1;
       end
       if (interrupt_cycle != 0 && cycle == interrupt_cycle) begin
         cmd_valid <= 1'b0;
@@ -472,14 +485,19 @@ module tb_fnp_vpu
       longint taken;
       longint bound;
       taken = finish_cycle - first_taken;
-      bound = (longint'(sum) * 105 + 99) / 100 + 200;
-      $display("perf: batch of %0d commands, %0d cycles for a bound count of %0d, bound %0d",
-               members.size(), taken, sum, bound);
+      // Whole cycles within 1.05 times the sum plus 200. A spaced batch also
+      // gets the cycles by which the testbench holds back each of its later
+      // commands, spacing less the one cycle of commands taken back to back.
+      bound = (longint'(sum) * 105) / 100 + 200
+          + (longint'(members.size()) - 1) * longint'((spacing > 1) ? spacing - 1 : 0);
       batches_timed++;
-      $display("METRIC batch%0d_cycles %0d", batches_timed, taken);
-      $display("METRIC batch%0d_bound %0d", batches_timed, bound);
+      if (batch_label == "") batch_label = $sformatf("batch%0d", batches_timed);
+      $display("perf: %s, %0d commands %0d cycles apart, %0d cycles, bound count %0d, bound %0d",
+               batch_label, members.size(), spacing, taken, sum, bound);
+      $display("METRIC %s_cycles %0d", batch_label, taken);
+      $display("METRIC %s_bound %0d", batch_label, bound);
       if (taken > bound && !batch_unjudged) begin
-        $error("batch took %0d cycles, bound %0d", taken, bound);
+        $error("%s took %0d cycles, bound %0d", batch_label, taken, bound);
         errors++;
       end
     end
@@ -500,6 +518,7 @@ module tb_fnp_vpu
     int batch_perf;
     int batch_abort;
     int batch_reset;
+    int batch_spacing;
     longint taken;
     longint first_overhead;
     int perf_index;
@@ -579,13 +598,20 @@ module tb_fnp_vpu
         expect_now[addr] = data;
         expect_all[addr] = data;
       end else if (word == "batch") begin
-        count = $fscanf(fd, "%d %d %d %d", batch_size, batch_perf, batch_abort, batch_reset);
+        count = $fscanf(fd, "%d %d %d %d %d", batch_size, batch_perf, batch_abort, batch_reset,
+                        batch_spacing);
         members.delete();
+        batch_label = "";
+      end else if (word == "label") begin
+        count = $fscanf(fd, "%s", batch_label);
       end else if (word == "end" && batch_size > 0) begin
         member_t member;
         member.command = command;
         member.accesses = accesses;
         member.expect_nan = nan_flag != 0;
+        // member is static: without this its words would gather every earlier
+        // command's, which a later batch may write again
+        member.words.delete();
         foreach (expect_now[addr]) member.words[addr] = expect_now[addr];
         members.push_back(member);
         command_count++;
@@ -597,7 +623,7 @@ module tb_fnp_vpu
             latency_max = latency_min;
             wait_cycles(2);
           end
-          run_batch(batch_perf != 0, batch_abort, batch_reset);
+          run_batch(batch_perf != 0, batch_abort, batch_reset, batch_spacing);
           stall_pct   = stall_setting;
           latency_max = latency_setting;
           batch_size  = 0;
