@@ -3,16 +3,19 @@
 // Each command takes a context that holds its scalars, formats and output
 // walkers until it reports done. The load side walks one command at a time in
 // beats of up to 32 columns, the oldest command first if it still waits and
-// otherwise preferring the operation it walked last. The schedule lets each
-// loaded beat into the lanes in walk order once its program's resources are
-// free and fires the actions as the beat moves down its token pipeline, in
-// 32 / LANES passes, and the store side gathers, packs and writes the output
-// beats. The port takes a write whenever the store buffer has one and
-// a read otherwise. Abort drops everything except the count of accesses the
-// port still owes.
+// otherwise keeping to the operation it walked last where that pays. The
+// schedule lets each loaded beat into the lanes in walk order once its
+// program's resources are free and fires the actions as the beat moves down
+// its token pipeline, in 32 / LANES passes, and the store side gathers, packs
+// and writes the output beats. The port takes a write whenever the store
+// buffer has one and a read otherwise. Abort drops everything except the
+// count of accesses the port still owes.
 module fnp_vpu
   import fnp_pkg::*;
+  import fnp_vpu_program_pkg::OPS;
   import fnp_vpu_program_pkg::PASS_W;
+  import fnp_vpu_program_pkg::build_keeps_unit_busy;
+  import fnp_vpu_program_pkg::build_longer;
 #(
     parameter int LANES = VPU_LANES_MAX
 ) (
@@ -239,16 +242,23 @@ module fnp_vpu
   //
   // The next command to walk is picked a cycle ahead from the state of the
   // next cycle, so that the load side's command registers load from a flop.
-  // The oldest command goes first while it waits, then the oldest waiting
-  // one of the last walked operation, then the oldest waiting one. A context
-  // that finishes has been walked, so ring order from done_r stays right for
-  // the cycle after it, and only the oldest-first test looks one context on.
+  // The oldest command goes first while it waits. Next comes the oldest
+  // waiting one of the last walked operation, but only if that operation
+  // keeps a unit busy every cycle and no older waiting command has a longer
+  // program, and otherwise the oldest waiting one. A context that finishes
+  // has been walked, so ring order from done_r stays right for the cycle
+  // after it, and only the oldest-first test looks one context on.
+  localparam logic [OPS-1:0] KEEPS_UNIT_BUSY = build_keeps_unit_busy(PASSES);
+  localparam logic [OPS-1:0][OPS-1:0] LONGER = build_longer(PASSES);
+
   logic [VPU_CONTEXTS-1:0] same_op_nxt;
+  logic [VPU_CONTEXTS-1:0] longer_nxt;
   vec_op_e last_op_nxt;
   vpu_context_t oldest_waiting;
   vpu_context_t oldest_same;
   logic any_waiting;
   logic any_same;
+  logic passed_longer;
   logic oldest_in_unit_waits;
 
   assign last_op_nxt = load_start ? op_r[pick_r] : last_op_r;
@@ -257,27 +267,33 @@ module fnp_vpu
     for (int entry = 0; entry < VPU_CONTEXTS; entry++) begin
       if (start && int'(take_r) == entry) begin
         same_op_nxt[entry] = i_cmd.op == last_op_nxt;
+        longer_nxt[entry]  = LONGER[i_cmd.op][last_op_nxt];
       end else begin
         same_op_nxt[entry] = op_r[entry] == last_op_nxt;
+        longer_nxt[entry]  = LONGER[op_r[entry]][last_op_nxt];
       end
     end
   end
 
+  // Oldest first. A command of the last operation is not taken once an
+  // older waiting command with a longer program has been passed.
   always_comb begin
     oldest_waiting = done_r;
     oldest_same = done_r;
     any_waiting = 1'b0;
     any_same = 1'b0;
-    for (int age = VPU_CONTEXTS - 1; age >= 0; age--) begin
+    passed_longer = 1'b0;
+    for (int age = 0; age < VPU_CONTEXTS; age++) begin
       vpu_context_t entry;
       entry = done_r + VPU_CONTEXT_W'(age);
       if (load_wait_nxt[entry]) begin
-        oldest_waiting = entry;
+        if (!any_waiting) oldest_waiting = entry;
         any_waiting = 1'b1;
-        if (same_op_nxt[entry]) begin
+        if (same_op_nxt[entry] && !any_same && !passed_longer) begin
           oldest_same = entry;
           any_same = 1'b1;
         end
+        if (longer_nxt[entry]) passed_longer = 1'b1;
       end
     end
   end
@@ -291,7 +307,8 @@ module fnp_vpu
       pick_valid_r <= 1'b0;
       last_op_r <= VOP_COPY;
     end else begin
-      pick_r <= (any_same && !oldest_in_unit_waits) ? oldest_same : oldest_waiting;
+      pick_r <= (any_same && KEEPS_UNIT_BUSY[last_op_nxt] && !oldest_in_unit_waits)
+          ? oldest_same : oldest_waiting;
       pick_valid_r <= any_waiting;
       last_op_r <= last_op_nxt;
     end
@@ -697,7 +714,18 @@ module fnp_vpu
       write_accept && !i_abort |-> records_r[req_context] != '0)
   else $error("fnp_vpu: write of a context with no record reserved");
 
-  // Walk order, against the rule taken from the current state
+  // Walk order, against the rule taken from the current state. Program
+  // lengths are compared here, not through LONGER.
+  function automatic logic [OPS-1:0][7:0] program_lengths();
+    logic [OPS-1:0][7:0] result;
+    for (int op = 0; op < OPS; op++) begin
+      result[op] = 8'(fnp_vpu_program_pkg::beat_length(vec_op_e'(op), PASSES));
+    end
+    return result;
+  endfunction
+
+  localparam logic [OPS-1:0][7:0] PROGRAM_LENGTHS = program_lengths();
+
   vpu_context_t rule_pick;
 
   always_comb begin
@@ -706,24 +734,29 @@ module fnp_vpu
     vpu_context_t first_same;
     bit have_waiting;
     bit have_same;
+    bit have_longer;
     first_waiting = done_r;
     first_same = done_r;
     have_waiting = 1'b0;
     have_same = 1'b0;
+    have_longer = 1'b0;
     for (int age = 0; age < VPU_CONTEXTS; age++) begin
       entry = done_r + VPU_CONTEXT_W'(age);
       if (load_wait_r[entry] && !have_waiting) begin
         first_waiting = entry;
         have_waiting  = 1'b1;
       end
-      if (load_wait_r[entry] && op_r[entry] == last_op_r && !have_same) begin
+      if (load_wait_r[entry] && op_r[entry] == last_op_r && !have_same && !have_longer) begin
         first_same = entry;
         have_same  = 1'b1;
+      end
+      if (load_wait_r[entry] && PROGRAM_LENGTHS[op_r[entry]] > PROGRAM_LENGTHS[last_op_r]) begin
+        have_longer = 1'b1;
       end
     end
     if (load_wait_r[done_r]) begin
       rule_pick = done_r;
-    end else if (have_same) begin
+    end else if (have_same && KEEPS_UNIT_BUSY[last_op_r]) begin
       rule_pick = first_same;
     end else begin
       rule_pick = first_waiting;
@@ -732,20 +765,38 @@ module fnp_vpu
 
   a_pick_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_valid_r == (load_wait_r != '0))
-  else $error("fnp_vpu: walker pick valid %0d with waiting %b", pick_valid_r, load_wait_r);
+  else
+    $error(
+        "fnp_vpu: walker pick valid %0d with waiting %b",
+        $sampled(
+            pick_valid_r
+        ),
+        $sampled(
+            load_wait_r
+        )
+    );
 
   a_walk_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load_start |-> load_wait_r[pick_r])
-  else $error("fnp_vpu: walker started context %0d, which was not waiting", pick_r);
+  else $error("fnp_vpu: walker started context %0d, which was not waiting", $sampled(pick_r));
 
   a_walk_oldest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       load_start && load_wait_r[done_r] |-> pick_r == done_r)
-  else $error("fnp_vpu: walker passed over the oldest command, context %0d", done_r);
+  else $error("fnp_vpu: walker passed over the oldest command, context %0d", $sampled(done_r));
 
   a_walk_rule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load_start |-> pick_r == rule_pick)
-  else $error("fnp_vpu: walker started context %0d, the rule picks %0d", pick_r, rule_pick);
+  else
+    $error(
+        "fnp_vpu: walker started context %0d, the rule picks %0d",
+        $sampled(
+            pick_r
+        ),
+        $sampled(
+            rule_pick
+        )
+    );
 
   // Beats enter in walk order: each entered beat belongs to the oldest
   // walked command whose last beat has not entered

@@ -481,6 +481,45 @@ package fnp_vpu_program_pkg;
     return stages;
   endfunction
 
+  // Walk order of held commands
+  //
+  // A program that uses one unit as often as its interval has cycles leaves
+  // no gap for another operation's beats, so only its commands are walked
+  // together
+  function automatic logic keeps_unit_busy(input vec_op_e op, input int passes);
+    vpu_program_t steps;
+    int uses;
+    logic result;
+    steps  = build_program(op, pass_ii(op, passes));
+    result = 1'b0;
+    for (int unit = int'(VUNIT_FMA); unit <= int'(VUNIT_STORE); unit++) begin
+      uses = 0;
+      for (int act = 0; act < VPU_ACTIONS; act++) begin
+        if (int'(steps[act].unit) == unit) uses++;
+      end
+      if (uses >= pass_ii(op, passes)) result = 1'b1;
+    end
+    return result;
+  endfunction
+
+  function automatic logic [OPS-1:0] build_keeps_unit_busy(input int passes);
+    logic [OPS-1:0] result;
+    for (int op = 0; op < OPS; op++) result[op] = keeps_unit_busy(vec_op_e'(op), passes);
+    return result;
+  endfunction
+
+  // Bit other of row op is set when op's program is longer than other's
+  function automatic logic [OPS-1:0][OPS-1:0] build_longer(input int passes);
+    logic [OPS-1:0][OPS-1:0] result;
+    for (int op = 0; op < OPS; op++) begin
+      for (int other = 0; other < OPS; other++) begin
+        result[op][other] = beat_length(vec_op_e'(op), passes) >
+            beat_length(vec_op_e'(other), passes);
+      end
+    end
+    return result;
+  endfunction
+
   // Reservation masks
   //
   // A beat books every shared resource for the stages in which it uses it:
