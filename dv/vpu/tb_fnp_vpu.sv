@@ -484,12 +484,14 @@ module tb_fnp_vpu
     if (perf) begin
       longint taken;
       longint bound;
+      int held_back;
       taken = finish_cycle - first_taken;
       // Whole cycles within 1.05 times the sum plus 200. A spaced batch also
       // gets the cycles by which the testbench holds back each of its later
       // commands, spacing less the one cycle of commands taken back to back.
+      held_back = (spacing > 1) ? spacing - 1 : 0;
       bound = (longint'(sum) * 105) / 100 + 200
-          + (longint'(members.size()) - 1) * longint'((spacing > 1) ? spacing - 1 : 0);
+          + (longint'(members.size()) - 1) * longint'(held_back);
       batches_timed++;
       if (batch_label == "") batch_label = $sformatf("batch%0d", batches_timed);
       $display("perf: %s, %0d commands %0d cycles apart, %0d cycles, bound count %0d, bound %0d",
