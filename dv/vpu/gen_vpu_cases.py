@@ -670,12 +670,19 @@ def suite(rng, test, memory, first_tag):
                                        values={"X": values}))
             members[0].batch = (len(members), False, None)
     elif test == "walk":
-        # The walker passes over the ADD for the large MIN, which has the
-        # operation it walked last. The small MIN reports while the large one
-        # is still walked, so the ADD is then the oldest command and goes
-        # ahead of the last MIN.
-        members = [add_command("MIN", 1, 8), add_command("ADD", 1, 8),
-                   add_command("MIN", 8, 128), add_command("MIN", 1, 8)]
+        # QUANT keeps the FMA busy every cycle and its program is longer than
+        # that of ADD, so the walker passes over the ADD for the large QUANT.
+        # The small QUANT reports while the large one is still walked, so the
+        # ADD is then the oldest command and goes ahead of the last QUANT.
+        quant_formats = {"X": BF16, "Z": INT8, "Z2": FP32}
+        members = []
+        for op, rows, cols in (("QUANT", 1, 8), ("ADD", 1, 8), ("QUANT", 16, 256),
+                               ("QUANT", 1, 8)):
+            if op == "QUANT":
+                members.append(add_command(op, rows, cols, fmts=quant_formats,
+                                           values={"X": quant_values(rng, rows, cols, BF16)}))
+            else:
+                members.append(add_command(op, rows, cols))
         members[0].batch = (len(members), False, None)
     elif test == "alternate":
         # Measured batches whose operations alternate, so that every command
