@@ -14,6 +14,9 @@
 // from the commands waiting in that cycle, and beats enter in walk order.
 module fnp_vpu_formal
   import fnp_pkg::*;
+  import fnp_vpu_program_pkg::OPS;
+  import fnp_vpu_program_pkg::beat_length;
+  import fnp_vpu_program_pkg::build_keeps_unit_busy;
 #(
     parameter int LANES = 8,
     parameter int PORT_WAIT = 2,
@@ -226,6 +229,18 @@ module fnp_vpu_formal
   // Walk order. The last walked operation is followed here, and the rule
   // reads the waiting contexts and the oldest context from the unit.
   localparam int WALKS_W = 4;
+  localparam int PASSES = VPU_LANES_MAX / LANES;
+  localparam logic [OPS-1:0] KEEPS_UNIT_BUSY = build_keeps_unit_busy(PASSES);
+
+  function automatic logic [OPS-1:0][7:0] program_lengths();
+    logic [OPS-1:0][7:0] result;
+    for (int op = 0; op < OPS; op++) begin
+      result[op] = 8'(beat_length(vec_op_e'(op), PASSES));
+    end
+    return result;
+  endfunction
+
+  localparam logic [OPS-1:0][7:0] PROGRAM_LENGTHS = program_lengths();
 
   logic walk;
   vpu_context_t walk_context;
@@ -249,10 +264,12 @@ module fnp_vpu_formal
     vpu_context_t entry;
     logic have_waiting;
     logic have_same;
+    logic have_longer;
     vpu_context_t first_waiting;
     vpu_context_t first_same;
     have_waiting = 1'b0;
     have_same = 1'b0;
+    have_longer = 1'b0;
     first_waiting = '0;
     first_same = '0;
     for (int age = 0; age < VPU_CONTEXTS; age++) begin
@@ -262,12 +279,16 @@ module fnp_vpu_formal
         first_waiting = entry;
       end
       if (u_vpu.load_wait_r[entry] && walked_r && u_vpu.op_r[entry] == walked_op_r &&
-          !have_same) begin
+          !have_same && !have_longer) begin
         have_same  = 1'b1;
         first_same = entry;
       end
+      if (u_vpu.load_wait_r[entry] && walked_r &&
+          PROGRAM_LENGTHS[u_vpu.op_r[entry]] > PROGRAM_LENGTHS[walked_op_r]) begin
+        have_longer = 1'b1;
+      end
     end
-    if (u_vpu.load_wait_r[u_vpu.done_r] || !have_same) begin
+    if (u_vpu.load_wait_r[u_vpu.done_r] || !have_same || !KEEPS_UNIT_BUSY[walked_op_r]) begin
       rule_pick = first_waiting;
     end else begin
       rule_pick = first_same;
