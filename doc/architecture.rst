@@ -1690,20 +1690,20 @@ The unit testbench (``make test-vpu_sim``) runs batches of independent
 commands on a port that is always ready at 6 cycles of latency. Two batches
 of eight mixed commands, five of them 1 to 4 beats tall and up to 32 columns
 wide and three large ones (``ADAMW`` 4 x 256, ``QUANT`` 4 x 512 and ``ADD``
-8 x 128), took 638 cycles for 506 port accesses and 648 cycles for 515,
-against bounds of 732 and 741. Both end with the drain of the ``ADAMW``, 127
-cycles. Six batches of four short commands behind the longest programs took
-79 to 175 cycles for 21 to 54 accesses. Picking by operation does not always
-pay. In the second mixed batch the walker takes a short ``ADD`` ahead of the
-``ADAMW`` because it walked the large ``ADD`` last, and in the short batch
-``QUANT``, ``ADAMW``, ``QUANT``, ``DIV`` it takes the second ``QUANT`` first,
-so the ``ADAMW`` then waits for both to leave the FMA. In both cases the
-``ADAMW``, whose drain ends the batch, starts later than in queue order, and
-the batches took 13 and 34 cycles more than with the walker in queue order
-(635 and 141). The alternating batches of ``make test-vpu_alt_sim`` took
-181, 156 and 294 cycles against bounds of 242, 251 and 368, and 176, 182
-and 408 in queue order. The last of them alternates ``QUANT`` and ``ADAMW``
-4 x 32.
+8 x 128), took 637 cycles for 506 port accesses and 635 cycles for 515,
+against bounds of 731 and 740. Six batches of four short commands behind
+the longest programs took 79 to 168 cycles for 21 to 54 accesses. With the
+walker forced to take the oldest waiting command, the mixed batches took 664
+and 635 cycles and the short batches the same as with the rule.
+
+``make test-vpu_alt_sim`` runs 249 batches of eight commands at 32 lanes,
+most of which alternate a pair of operations at 4 rows or 1 row, and every
+one meets its bound. The first three alternate ``QUANT`` and ``ADAMW`` at
+1 x 32, ``ADAMW`` and ``SGD`` at 1 x 32 and ``QUANT`` and ``ADAMW`` at 4 x
+32. They took 163, 156 and 261 cycles against bounds of 242, 250 and 368,
+and 176, 182 and 408 with the walker in queue order. The batch closest to
+its bound is ``QUANT`` and ``ADAMW`` 4 x 32 handed over every 12 cycles,
+which took 413 cycles against 445.
 
 NaN, completion and abort
 ~~~~~~~~~~~~~~~~~~~~~~~~~
