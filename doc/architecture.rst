@@ -1627,9 +1627,11 @@ At 32 lanes these are ``ADAMW`` and ``QUANT``, whose programs leave no gap
 for another operation's beats, while the beats of the others fit between
 each other's bookings within a few cycles. At 8 and 16 lanes every operation
 does, because the passes book the units in dense clusters. Grouping an
-operation that leaves gaps would save little. The unit derives both the busy property and the program lengths from
-its program tables at elaboration. Each beat carries its
-context from the walker to the lanes, so the lanes take the beats in walk
+operation that leaves gaps would save little. The unit derives both the busy
+property and the program lengths from its program tables at elaboration. The
+schedule keeps the contexts that the walker has started in a queue in walk
+order and lets loaded beats in for the context at its head, so the lanes take
+the beats in walk
 order.
 
 Every token carries its operation and its context. The controls of the
@@ -1688,12 +1690,20 @@ The unit testbench (``make test-vpu_sim``) runs batches of independent
 commands on a port that is always ready at 6 cycles of latency. Two batches
 of eight mixed commands, five of them 1 to 4 beats tall and up to 32 columns
 wide and three large ones (``ADAMW`` 4 x 256, ``QUANT`` 4 x 512 and ``ADD``
-8 x 128), took 664 cycles for 506 port accesses and 635 cycles for 515,
-against bounds of 732 and 741. The first ends with the ``ADAMW``, so it pays
-that program's drain of 127 cycles, and the ``ADAMW`` beats enter only once
-the ``QUANT`` before them has left the FMA. Six batches of four short
-commands behind the longest programs took 79 to 168 cycles for 21 to 54
-accesses.
+8 x 128), took 637 cycles for 506 port accesses and 635 cycles for 515,
+against bounds of 731 and 740. Six batches of four short commands behind
+the longest programs took 79 to 168 cycles for 21 to 54 accesses. With the
+walker forced to take the oldest waiting command, the mixed batches took 664
+and 635 cycles and the short batches the same as with the rule.
+
+``make test-vpu_alt_sim`` runs 249 batches of eight commands at 32 lanes,
+most of which alternate a pair of operations at 4 rows or 1 row, and every
+one meets its bound. The first three alternate ``QUANT`` and ``ADAMW`` at
+1 x 32, ``ADAMW`` and ``SGD`` at 1 x 32 and ``QUANT`` and ``ADAMW`` at 4 x
+32. They took 163, 156 and 261 cycles against bounds of 242, 250 and 368,
+and 176, 182 and 408 with the walker in queue order. The batch closest to
+its bound is ``QUANT`` and ``ADAMW`` 4 x 32 handed over every 12 cycles,
+which took 413 cycles against 445.
 
 NaN, completion and abort
 ~~~~~~~~~~~~~~~~~~~~~~~~~
