@@ -1332,7 +1332,7 @@ used input, the scale word first for ``DEQUANT`` (only on beats with
 ``b mod 4 = 0``). The first read of a beat takes the next input slot of the
 ring once that slot is free, and loads of later beats run ahead as long as
 slots are free. The walker takes the next command once the last one's walk
-is done and at most that command still has reads in flight.
+is done and at most the command it walked last still has reads in flight.
 
 Read data returns in order, so a tracking FIFO of 16 entries holds the slot,
 the operand and the group of every read in flight, together with the two
@@ -1582,7 +1582,8 @@ the time of their port-bound counts plus one drain.
 
 The load walker runs the commands one after the other. It moves on to the
 next command as soon as the last one's walk is done, while the returns of
-that command are still coming, but not while an earlier one's are, so at
+that command are still coming, but not while those of the command walked
+before it are, so at
 most two commands have reads in flight. Waiting for every return instead
 would cost the port's read latency at each change of command. Input
 slots are still taken in ring order, but each slot has a busy bit and is
@@ -1595,14 +1596,12 @@ command, it takes the oldest command in the unit if that one is still
 waiting, else the oldest waiting command whose operation is the same as that
 of the command it started last, if that operation keeps a lane unit busy in
 every cycle of its interval and no older waiting command has a longer
-program, and else the oldest waiting command. A
-change of operation is what costs time in the lanes (see the reservation
-table below): at 32 lanes ``ADAMW`` keeps the FMA busy at every residue
-modulo 7 and ``QUANT`` at every residue modulo 2, so the first beats of one
-wait for the last beats of the other to leave the FMA. Eight commands of 4 x
-32 that alternate between ``QUANT`` and ``ADAMW`` lost about 120 cycles that
-way over their seven changes when they ran in queue order. The commands held in the unit never touch a word that another of them
-writes, because the scoreboard issues a ``VECTOR`` only when its regions do
+program, and else the oldest waiting command. A change of operation is
+what costs time in the lanes (see the reservation table below), because at
+32 lanes ``ADAMW`` keeps the FMA busy at every residue modulo 7 and
+``QUANT`` at every residue modulo 2, so the first beats of one wait for the
+last beats of the other to leave the FMA. The commands held in the unit
+never touch a word that another of them writes, because the scoreboard issues a ``VECTOR`` only when its regions do
 not conflict with those of the vector commands before it, so the order in
 which they run is free. They still report in ring order, so a command that
 ran early waits to report until every older one has. The walker looks only at
@@ -1631,8 +1630,7 @@ operation that leaves gaps would save little. The unit derives both the busy
 property and the program lengths from its program tables at elaboration. The
 schedule keeps the contexts that the walker has started in a queue in walk
 order and lets loaded beats in for the context at its head, so the lanes take
-the beats in walk
-order.
+the beats in walk order.
 
 Every token carries its operation and its context. The controls of the
 programs in flight are merged, which is safe only if no unit is used by two
@@ -1692,18 +1690,17 @@ of eight mixed commands, five of them 1 to 4 beats tall and up to 32 columns
 wide and three large ones (``ADAMW`` 4 x 256, ``QUANT`` 4 x 512 and ``ADD``
 8 x 128), took 637 cycles for 506 port accesses and 635 cycles for 515,
 against bounds of 731 and 740. Six batches of four short commands behind
-the longest programs took 79 to 168 cycles for 21 to 54 accesses. With the
-walker forced to take the oldest waiting command, the mixed batches took 664
-and 635 cycles and the short batches the same as with the rule.
+the longest programs took 79 to 168 cycles for 21 to 54 accesses.
 
 ``make test-vpu_alt_sim`` runs 249 batches of eight commands at 32 lanes,
 most of which alternate a pair of operations at 4 rows or 1 row, and every
 one meets its bound. The first three alternate ``QUANT`` and ``ADAMW`` at
 1 x 32, ``ADAMW`` and ``SGD`` at 1 x 32 and ``QUANT`` and ``ADAMW`` at 4 x
-32. They took 163, 156 and 261 cycles against bounds of 242, 250 and 368,
-and 176, 182 and 408 with the walker in queue order. The batch closest to
-its bound is ``QUANT`` and ``ADAMW`` 4 x 32 handed over every 12 cycles,
-which took 413 cycles against 445.
+32. They took 163, 156 and 261 cycles against bounds of 242, 250 and 368.
+The batch closest to its bound is ``QUANT`` and ``ADAMW`` 4 x 32 handed over
+every 12 cycles, which took 413 cycles against 445, a bound that includes
+the testbench's own allowance of 7 x 11 cycles for the spacing (the
+specification's rule covers commands handed over back to back only).
 
 NaN, completion and abort
 ~~~~~~~~~~~~~~~~~~~~~~~~~

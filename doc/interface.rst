@@ -572,13 +572,15 @@ issues when no unretired earlier command writes a region that the head reads
 or writes, and no unretired earlier command reads a region that the head
 writes. Issued commands go to four queues (contraction, DMA load, DMA store,
 vector), each taken in order (the vector unit may start the commands it
-holds in another order, see "Vector unit"), and retire out of order:
+holds in another order, see "Vector unit"). Commands of different queues
+retire out of order:
 
 * a ``DMA_LOAD`` when its last unified-memory write has landed,
 * a ``DMA_STORE`` when the write response of its last burst has arrived,
 * a ``CONTRACT`` when its last accumulation-memory write and, with DRAIN, its
   last unified-memory write have landed,
-* a ``VECTOR`` when its last unified-memory write has landed.
+* a ``VECTOR`` when its last unified-memory write has landed and every
+  earlier ``VECTOR`` has retired.
 
 "Landed" means that any access issued afterwards, from any port, sees the
 data. ``NOP`` and ``BARRIER`` do not enter the scoreboard. A ``BARRIER``
@@ -1140,9 +1142,8 @@ ADAMW                                         113      127
 
 Eight ``VECTOR`` commands as above must finish within 1.05 times the sum of
 their bound counts and of these waits, one for each command whose operation
-differs from the one before it in vector queue order, plus 200 cycles. The
-changes are counted in vector queue order whatever order the unit starts the
-commands in.
+differs from the one before it in vector queue order, whatever order the
+unit starts them in, plus 200 cycles.
 
 Unit interfaces
 ---------------
