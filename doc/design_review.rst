@@ -20,11 +20,14 @@ vector port with the write banks stored in its buffers were reviewed
 before their RTL. The wait of abort done for the engines and the
 registered quiet flags (architecture document, section "Errors and abort")
 were reviewed after their RTL was written (rows 60 to 68); the reviewer had
-the requirements, the specification's abort paragraphs and that section. The passes that take a beat through 8 or 16 vector lanes were
-reviewed before their RTL (rows 69 to 74), and so was the order in which
-the vector unit starts the commands it holds (rows 75 to 81, the last four from a second review of the refined rule). The first version of that permission showed no fault in
-review, but its unit test found one (row 56), and rows 57 and 58 come from
-the review of its revision. Each row below is a fault that was shown with a concrete
+the requirements, the specification's abort paragraphs and that section. The
+first version of the write permission showed no fault in review, but its
+unit test found one (row 56), and rows 57 and 58 come from the review of its
+revision. The passes that take a beat through 8 or 16 vector lanes were
+reviewed before their RTL (rows 69 to 74), and so was the order in which the
+vector unit starts the commands it holds (rows 75 to 81). The condition on
+shorter programs in row 75 comes from the unit test of the first RTL of that
+order, and rows 78 to 81 from a second review of the revised rule. Each row below is a fault that was shown with a concrete
 case, the fix now in the specification (for rows 27 to 37, in the plan of
 the architecture document's section "Engine tiling"), and
 the test or run that covers it. Tests that are not written yet are marked
@@ -388,7 +391,7 @@ listed in the known issues of the README.
    * - 70
      - Eight commands alternating ``QUANT`` 1 x 32 and ``ADAMW`` 1 x 32 at 8 lanes take about 440 cycles against the eight-command rule's 351, because the first beat of another operation waits for every pass that the last beat booked. The same holds at 16 lanes, and the 4 x 32 alternation at 32 lanes also comes out over its figure.
      - medium
-     - The rule stays as it was at 32 lanes. At 8 and 16 lanes it allows, for each command whose operation differs from the one before, the earlier operation's program length at that lane count (interface specification, "Vector unit"). At 32 lanes the walker now starts held commands of one operation together (rows 75 to 81, the last four from a second review of the refined rule).
+     - The rule stays as it was at 32 lanes. At 8 and 16 lanes it allows, for each command whose operation differs from the one before, the earlier operation's program length at that lane count (interface specification, "Vector unit"). At 32 lanes the walker starts held ``ADAMW`` or ``QUANT`` commands together (rows 75 to 81).
      - The alternating batches at 8 and 16 lanes against the amended rule (``vpu_l8_sim``, ``vpu_l16_sim``); at 32 lanes ``vpu_alt_sim`` and ``top_perf_vector_alt``
    * - 71
      - The plan's throughput table at 16 lanes called ``FMA`` limited by both the port and the lanes, and ``COPY``, ``SCALE`` and ``SQRT`` by the port alone.
@@ -413,17 +416,17 @@ listed in the known issues of the README.
    * - 75
      - With the walker picking commands of the last operation first, a long ``ADAMW`` (4 x 256) between a ``QUANT`` and six more ``QUANT`` commands would start last and drain its 127 cycles alone, and a single ``ADAMW`` passed over in a stream of ``QUANT`` commands holds every newer report, so no context is freed and the lanes and the port fall idle.
      - medium
-     - The oldest command in the unit is never passed over, so a command is passed over only while an older one is still in the unit. In the RTL built to that rule a mixed batch of ``vpu_sim`` still went from 635 to 648 cycles and a short batch from 141 to 175, so a command is also never passed over for one with a shorter program, and only an operation that keeps a lane unit busy every cycle of its interval gathers its commands.
-     - ``vpu_alt_sim`` batches ``batch_quant_then_adamw_4x256``, ``batch_quant_with_adamw_1_at_2`` and ``batch_quant_with_adamw_1_at_2_6`` against the eight-command rule, and the mixed and short batches of ``vpu_sim`` against their figures in queue order
+     - The oldest command in the unit is never passed over, nor is a command passed over for one with a shorter program, and only an operation that keeps a lane unit busy every cycle of its interval gathers its commands.
+     - The walk-order check of the ``vpu_port`` proof and the unit's walk assertions, which every vector-unit test runs; ``vpu_alt_sim`` batches ``batch_quant_then_adamw_4x256``, ``batch_quant_with_adamw_1_at_2`` and ``batch_quant_with_adamw_1_at_2_6`` against the eight-command rule. No test hands more than eight commands to the unit in one batch, so a report held up by a passed-over command is covered by the proof and the assertions alone
    * - 76
      - The interface text stated the walker's rule, which a testbench cannot observe (whether a command is in the unit when the walker picks depends on port latency and backpressure), and it contradicted the statements that each queue executes in order and that the 8 and 16 lane waits follow the command before.
      - medium
      - The interface specification says the start order of held commands is free, that they retire in vector queue order and that the 8 and 16 lane waits are counted in vector queue order. The walker's rule is in the architecture document only.
-     - Text only. Results and done order are checked by every vector test, with the order free, in ``vpu_alt_sim`` and ``top_perf_vector_alt`` among others
+     - The results and done order of ``vpu_alt_sim`` and ``top_perf_vector_alt``, whose commands start out of queue order
    * - 77
-     - The gain depends on how fast commands arrive. One-beat commands handed over further apart than a walk takes keep every change of operation, and the plan gives no wait per change at 32 lanes.
+     - The gain depends on how fast commands arrive. One-beat commands handed over further apart than a walk takes keep every change of operation, and the interface specification (section "Throughput") gives no wait per change at 32 lanes.
      - low
-     - None in the design. The 32-lane rule has no allowance per change and stays, and the batches that keep their changes must meet it.
+     - None in the design. The 32-lane rule has no allowance per change and stays. The spaced batches are held to that rule plus the cycles the testbench holds their commands back.
      - ``vpu_alt_sim``: every pair of operations at 1 and 4 rows as fast as the unit takes them, and ``QUANT`` with ``ADAMW`` and ``ADAMW`` with ``SGD`` handed over every 4 and every 12 cycles; ``top_perf_vector_alt`` at the sequencer's own issue rate
    * - 78
      - The rule was stated in two places, and the sentence that listed its three cases lacked the condition that only an operation keeping a unit busy every cycle gathers its commands. Read alone, it gives eight alternating ``SGD`` and ``ADD`` commands one change where the unit keeps queue order with seven.
@@ -431,7 +434,7 @@ listed in the known issues of the README.
      - The condition is in the one sentence that states the rule.
      - Text only; the start order is free at the ports, and ``vpu_alt_sim`` measures the pairs against the rule
    * - 79
-     - The reason given for that condition, that grouping could start a long program later, no longer held once no command is passed over for a shorter one.
+     - The reason given for that condition, that grouping could start a long program later, no longer held once no command is passed over for a shorter one. With ``SGD``, ``ADD``, ``SGD``, ``ADD`` grouping ``SGD`` passes over only the shorter ``ADD``, so no longer program starts later, yet the condition still keeps these commands in queue order.
      - low
      - The reason is now that grouping such an operation saves little.
      - Text only
