@@ -1,15 +1,13 @@
 // Vector unit: up to eight VECTOR commands on LANES FP32 lanes
 //
 // Each command takes a context that holds its scalars, formats and output
-// walkers until it reports done. The load side walks one command at a time in
-// beats of up to 32 columns, the oldest command first if it still waits and
-// otherwise keeping to the operation it walked last where that pays. The
-// schedule lets each loaded beat into the lanes in walk order once its
-// program's resources are free and fires the actions as the beat moves down
-// its token pipeline, in 32 / LANES passes, and the store side gathers, packs
-// and writes the output beats. The port takes a write whenever the store
-// buffer has one and a read otherwise. Abort drops everything except the
-// count of accesses the port still owes.
+// walkers until it reports done, in the order the commands came. The load
+// side walks one command at a time in beats of up to 32 columns, the oldest
+// first if it still waits and otherwise keeping to the operation it walked
+// last where that pays. The schedule lets each loaded beat into the lanes in
+// walk order once its program's resources are free, and the store side
+// gathers, packs and writes the output beats. Abort drops everything except
+// the count of accesses the port still owes.
 module fnp_vpu
   import fnp_pkg::*;
   import fnp_vpu_program_pkg::OPS;
@@ -99,6 +97,7 @@ module fnp_vpu
   // Load side
   vpu_context_t pick_r;
   logic pick_valid_r;
+  logic walk_taken;
   vec_op_e last_op_r;
   logic load_start;
   logic load_ready;
@@ -194,7 +193,7 @@ module fnp_vpu
 
   always_comb begin
     load_wait_nxt = load_wait_r;
-    if (load_start) load_wait_nxt[pick_r] = 1'b0;
+    if (walk_taken) load_wait_nxt[pick_r] = 1'b0;
     if (start) load_wait_nxt[take_r] = 1'b1;
   end
 
@@ -242,12 +241,10 @@ module fnp_vpu
   //
   // The next command to walk is picked a cycle ahead from the state of the
   // next cycle, so that the load side's command registers load from a flop.
-  // The oldest command goes first while it waits. Next comes the oldest
-  // waiting one of the last walked operation, but only if that operation
-  // keeps a unit busy every cycle and no older waiting command has a longer
-  // program, and otherwise the oldest waiting one. A context that finishes
-  // has been walked, so ring order from done_r stays right for the cycle
-  // after it, and only the oldest-first test looks one context on.
+  // A context that finishes has been walked, so ring order from done_r stays
+  // right for the cycle after it, and only the oldest-first test looks one
+  // context on. Abort stays off this logic, because it arrives late and
+  // clears every register the logic feeds.
   localparam logic [OPS-1:0] KEEPS_UNIT_BUSY = build_keeps_unit_busy(PASSES);
   localparam logic [OPS-1:0][OPS-1:0] LONGER = build_longer(PASSES);
 
@@ -261,7 +258,8 @@ module fnp_vpu
   logic passed_longer;
   logic oldest_in_unit_waits;
 
-  assign last_op_nxt = load_start ? op_r[pick_r] : last_op_r;
+  assign walk_taken  = pick_valid_r && load_ready;
+  assign last_op_nxt = walk_taken ? op_r[pick_r] : last_op_r;
 
   always_comb begin
     for (int entry = 0; entry < VPU_CONTEXTS; entry++) begin
@@ -275,8 +273,7 @@ module fnp_vpu
     end
   end
 
-  // Oldest first. A command of the last operation is not taken once an
-  // older waiting command with a longer program has been passed.
+  // Oldest waiting, and oldest of the last operation
   always_comb begin
     oldest_waiting = done_r;
     oldest_same = done_r;
@@ -315,7 +312,7 @@ module fnp_vpu
   end
 
   // The load side walks one command at a time
-  assign load_start = pick_valid_r && load_ready && !i_abort;
+  assign load_start = walk_taken && !i_abort;
 
   // Completion. A context has stored everything once its last beat has
   // entered and the port has taken all its records. It then notes the write
@@ -727,6 +724,18 @@ module fnp_vpu
   localparam logic [OPS-1:0][7:0] PROGRAM_LENGTHS = program_lengths();
 
   vpu_context_t rule_pick;
+  vec_op_e walked_op;
+  bit walked_any;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      walked_op  <= VOP_COPY;
+      walked_any <= 1'b0;
+    end else if (load_start) begin
+      walked_op  <= op_r[pick_r];
+      walked_any <= 1'b1;
+    end
+  end
 
   always_comb begin
     vpu_context_t entry;
@@ -746,17 +755,17 @@ module fnp_vpu
         first_waiting = entry;
         have_waiting  = 1'b1;
       end
-      if (load_wait_r[entry] && op_r[entry] == last_op_r && !have_same && !have_longer) begin
+      if (load_wait_r[entry] && op_r[entry] == walked_op && !have_same && !have_longer) begin
         first_same = entry;
         have_same  = 1'b1;
       end
-      if (load_wait_r[entry] && PROGRAM_LENGTHS[op_r[entry]] > PROGRAM_LENGTHS[last_op_r]) begin
+      if (load_wait_r[entry] && PROGRAM_LENGTHS[op_r[entry]] > PROGRAM_LENGTHS[walked_op]) begin
         have_longer = 1'b1;
       end
     end
     if (load_wait_r[done_r]) begin
       rule_pick = done_r;
-    end else if (have_same && KEEPS_UNIT_BUSY[last_op_r]) begin
+    end else if (walked_any && have_same && KEEPS_UNIT_BUSY[walked_op]) begin
       rule_pick = first_same;
     end else begin
       rule_pick = first_waiting;

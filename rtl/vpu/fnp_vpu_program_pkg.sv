@@ -485,7 +485,7 @@ package fnp_vpu_program_pkg;
   //
   // A program that uses one unit as often as its interval has cycles leaves
   // no gap for another operation's beats, so only its commands are walked
-  // together
+  // together.
   function automatic logic keeps_unit_busy(input vec_op_e op, input int passes);
     vpu_program_t steps;
     int uses;
