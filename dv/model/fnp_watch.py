@@ -4,6 +4,7 @@ state of the vector unit that an abort must find."""
 import os
 
 import fnp_model as fm
+import fnp_vector
 from fnp_case import Session
 
 BEAT_BYTES = 32
@@ -77,7 +78,8 @@ class WatchSession(Session):
 
     bursts.txt names the ring, so that the monitor can tell fetches from DMA reads, and
     lists the bursts of the watched DMA commands when the case expects them exactly.
-    vpu_watch.txt gives the state of the vector unit that every abort must find.
+    vpu_watch.txt gives the state of the vector unit that every abort must find, and
+    the watched VECTOR commands with the order in which they must start.
     """
 
     def __init__(self, name, seed=1, **kwargs):
@@ -87,6 +89,25 @@ class WatchSession(Session):
         self.burst_watch = True
         self.first_read_error = 0
         self.vpu_watch = {}
+        self.vpu_commands = []
+        self.vpu_expect = []
+
+    def watch_vector(self, words, operands=None, rank=None, after=None):
+        """A VECTOR whose start the vector-unit monitor notes, at the first read of one of
+        the named inputs (all of them by default). rank is the position at which it must
+        start, counted from the last reset or abort, and after the count of commands that
+        must be done, since then, before it starts. Returns its number."""
+        number = len(self.vpu_commands)
+        decoded = fnp_vector.Vector(words, self.model.resolve)
+        names = [o.name for o in decoded.inputs] if operands is None else operands
+        spans = [(decoded.operands[name].base, decoded.operands[name].last(decoded.rows))
+                 for name in names]
+        self.vpu_commands.append(spans)
+        if rank is not None:
+            self.vpu_expect.append("rank %d %d" % (number, rank))
+        if after is not None:
+            self.vpu_expect.append("after %d %d" % (number, after))
+        return number
 
     def watch(self, commands):
         """DMA commands whose bursts must be exactly those of the specification."""
@@ -98,9 +119,28 @@ class WatchSession(Session):
             self.write_bursts(folder)
         if self.vpu_watch:
             with open(os.path.join(folder, "vpu_watch.txt"), "w") as out:
-                out.write("# %s: vector unit at the abort\n" % self.name)
+                out.write("# %s: vector unit at the abort and watched commands\n" % self.name)
                 for key, value in self.vpu_watch.items():
-                    out.write("%s %d\n" % (key, value))
+                    if isinstance(value, tuple):
+                        out.write("%s %s\n" % (key, " ".join("%d" % v for v in value)))
+                    else:
+                        out.write("%s %d\n" % (key, value))
+                for line in self.vpu_read_lines():
+                    out.write(line + "\n")
+                for line in self.vpu_expect:
+                    out.write(line + "\n")
+
+    def vpu_read_lines(self):
+        """The watched input spans, which must not meet those of another watched command."""
+        lines = []
+        for number, spans in enumerate(self.vpu_commands):
+            for first, last in spans:
+                for other, other_spans in enumerate(self.vpu_commands):
+                    if other != number and any(low <= last and first <= high
+                                               for low, high in other_spans):
+                        raise fm.CaseError("watched VECTOR %d reads words of %d" % (number, other))
+                lines.append("read %d %X %X" % (number, first, last))
+        return lines
 
     def write_bursts(self, folder):
         with open(os.path.join(folder, "bursts.txt"), "w") as out:

@@ -21,7 +21,9 @@ bind tb_fnp_top fnp_tb_burst_watch u_burst_watch (
     .i_rready(rready)
 );
 
-bind fnp_vpu fnp_tb_vpu_watch u_vpu_watch (
+bind fnp_vpu fnp_tb_vpu_watch #(
+    .LANES(LANES)
+) u_vpu_watch (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_abort(i_abort),
@@ -31,5 +33,7 @@ bind fnp_vpu fnp_tb_vpu_watch u_vpu_watch (
     .o_nan(o_nan),
     .o_vp_valid(o_vp_valid),
     .o_vp_write(o_vp_write),
+    .o_vp_addr(o_vp_addr),
+    .o_vp_en(o_vp_en),
     .i_vp_ready(i_vp_ready)
 );
