@@ -37,15 +37,16 @@ def finish(session, status=fm.STATUS_IDLE, mask=0x1F):
     return session
 
 
-def recover_from_abort(s, done_within, nan=False):
+def recover_from_abort(s, done_within, nan=False, nan_irq=None):
     """Wait for ABORT_DONE after an abort, check the registers that the specification
     defines then, clear CTRL and the interrupt, and enable the ring again at its head.
 
     nan tells whether NAN_SEEN and the NaN interrupt are set beside ABORT_DONE. None
     leaves them and NAN_INDEX unchecked, for a cut command that may have stored a NaN
-    that the model does not know of, and clears the interrupt either way."""
+    that the model does not know of, and clears the interrupt either way. nan_irq, where
+    given, tells the NaN interrupt apart, for a case that cleared it before the abort."""
     nan_status = fm.STATUS_NAN_SEEN if nan else 0
-    nan_irq = fm.IRQ_NAN if nan else 0
+    nan_irq = fm.IRQ_NAN if (nan if nan_irq is None else nan_irq) else 0
     status_mask = 0xF if nan is None else 0x1F
     irq_mask = 0xF & ~fm.IRQ_NAN if nan is None else 0xF
     clear = fm.IRQ_ABORT_DONE | (fm.IRQ_NAN if nan is not False else 0)

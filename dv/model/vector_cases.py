@@ -1560,3 +1560,329 @@ def vector_abort_pair(seed):
     for cut in cuts:
         either_in_store(s, arena, cut)
     return finish_nan(s)
+
+
+# Batches that the vector unit starts out of queue order
+
+
+WALK_BATCH, WALK_ROWS, WALK_COLS = 8, 4, 32
+# Last stage of each program at 32 lanes. Of the operations used here both keep a lane
+# unit busy every cycle, so the walker gathers the commands of each.
+WALK_LENGTH = {fv.QUANT: 42, fv.ADAMW: 105}
+WALK_LANES = 32
+# A NaN sits in this column of the row that equals the command's batch position modulo
+# its rows, so that the commands of one batch store theirs at different times
+WALK_NAN_COLUMN = 13
+
+
+def walk_session(name, seed):
+    """A session with the vector-unit monitor and the short memory latency of the
+    alternating batches, so that every command of a batch is in the unit before the
+    walker picks the third one."""
+    s = b2b_session(name, seed, latency=ALT_LATENCY, backpressure=0)
+    s.meta["ooo"] = 0
+    s.vpu_watch = {"lanes": WALK_LANES, "aborts": 0}
+    return s
+
+
+def walk_order(ops):
+    """Start position of each command when all of them are in the unit, by the walk rule
+    of the architecture document (section "Commands in the unit"). The oldest command
+    starts first. After that the walker takes the oldest waiting command of the
+    operation it started last, unless an older waiting command has a longer program,
+    and else the oldest waiting one. We assume that the oldest command in the unit has
+    always started, which holds in a batch of 4 x 32 because the first ADAMW drains for
+    longer than the other three take to walk."""
+    waiting = list(range(len(ops)))
+    order = []
+    while waiting:
+        pick = waiting[0]
+        if order and ops[order[-1]] in WALK_LENGTH:
+            same = [c for c in waiting if ops[c] == ops[order[-1]]]
+            length = WALK_LENGTH[ops[order[-1]]]
+            if same and all(WALK_LENGTH.get(ops[o], 0) <= length for o in waiting if o < same[0]):
+                pick = same[0]
+        order.append(pick)
+        waiting.remove(pick)
+    return [order.index(c) for c in range(len(ops))]
+
+
+def walk_command(s, arena, op, rows=WALK_ROWS, cols=WALK_COLS, nan_row=None, **shared):
+    """A QUANT of BF16 or an ADAMW of FP32 on new tensors, with no NaN unless nan_row is
+    given. shared names tensors that the command takes from other commands."""
+    rng = s.rng
+    tensors = dict(shared)
+    if op == fv.QUANT:
+        if "x" not in tensors:
+            x = random_values(rng, BF16, (rows, cols), 1.5, 0.0)
+            if nan_row is not None:
+                x[nan_row, WALK_NAN_COLUMN] = 0x7FC0
+            tensors["x"] = arena.tensor(rows, cols, BF16, values=x)
+        if "z" not in tensors:
+            tensors["z"] = arena.tensor(rows, cols, INT8, extra=1)
+        if "z2" not in tensors:
+            tensors["z2"] = arena.tensor(rows, cols, FP32, elements=fv.ceil_div(cols, 32),
+                                         extra=1)
+        return vec(fv.QUANT, rows, cols, **tensors), tensors
+    for number, name in enumerate(("x", "y", "u", "v")):
+        if name in tensors:
+            continue
+        values = random_values(rng, FP32, (rows, cols), 0.1 if name == "y" else 1.5, 0.0)
+        if name == "v":
+            values = positive(values, FP32)
+        if name == "y" and nan_row is not None:
+            values[nan_row, WALK_NAN_COLUMN] = 0x7FC00000
+        tensors[name] = arena.tensor(rows, cols, FP32, values=values, extra=number % 2)
+    for out in ("z", "z2", "z3"):
+        if out not in tensors:
+            tensors[out] = arena.tensor(rows, cols, FP32, extra=1)
+    return vec(fv.ADAMW, rows, cols, B2B_ADAMW_P, **tensors), tensors
+
+
+def walk_batch(s, arena, nan=(), shapes=None, links=None):
+    """Eight commands, QUANT and ADAMW in turn, QUANT first. nan lists the positions that
+    store a NaN, shapes maps a position to its rows and columns, and links maps a
+    position to a function of the earlier commands' tensors that gives the tensors it
+    shares with them. Returns the command words and the tensors of each."""
+    commands, tensors = [], []
+    for position in range(WALK_BATCH):
+        op = fv.ADAMW if position % 2 else fv.QUANT
+        rows, cols = (shapes or {}).get(position, (WALK_ROWS, WALK_COLS))
+        shared = links[position](tensors) if links and position in links else {}
+        words, used = walk_command(s, arena, op, rows, cols,
+                                   nan_row=position % rows if position in nan else None,
+                                   **shared)
+        commands.append(words)
+        tensors.append(used)
+    return commands, tensors
+
+
+def walk_ops(commands):
+    return [fm.field(words[0], 7, 4) for words in commands]
+
+
+def watch_walk(s, commands, first_rank=0, ranked=None, operands=None, after=None):
+    """Let the monitor note the start of every command. The first ranked ones (all by
+    default) must start at the positions of the walk rule, counted on from first_rank.
+    operands and after map a batch position to the inputs that tell the command apart
+    and to the count of commands that must be done before it starts."""
+    ranked = len(commands) if ranked is None else ranked
+    ranks = walk_order(walk_ops(commands[:ranked]))
+    for position, words in enumerate(commands):
+        s.watch_vector(words, (operands or {}).get(position),
+                       rank=first_rank + ranks[position] if position < ranked else None,
+                       after=(after or {}).get(position))
+
+
+def check_walk_nan(s, commands, nan):
+    """The model's NaN flags of the batch just run, as the case means them."""
+    log = s.model.vector_log[-len(commands):]
+    flags = tuple(position for position, entry in enumerate(log) if entry["nan"])
+    if flags != tuple(nan):
+        raise fm.CaseError("batch stores NaN at %s, meant %s" % (flags, tuple(nan)))
+
+
+# (title, batch positions that store a NaN). The walk starts the batch as Q0 A1 A3 A5 A7
+# Q2 Q4 Q6, and NAN_INDEX names the first of them in queue order.
+WALK_NAN_SCENARIOS = (
+    ("QUANT 2 started after ADAMW 3 and 5", (2, 3, 5)),
+    ("QUANT 4 started after ADAMW 5 and 7", (4, 5, 7)),
+    ("QUANT 6 started after ADAMW 7", (6, 7)),
+    ("ADAMW 7 alone, started ahead of three older QUANT", (7,)),
+    ("ADAMW 3, started early, and QUANT 6", (3, 6)),
+)
+
+
+@case
+def vector_walk_nan(seed):
+    """NAN_INDEX, NAN_SEEN and the NaN interrupt for alternating QUANT and ADAMW batches
+    of 4 x 32 that the unit starts out of queue order, with NaNs in commands started
+    late and early, each after a reset."""
+    s = walk_session("vector_walk_nan", seed)
+    lay = fp.Layout(s, 0x0100_0000)
+    arena = Arena(s, 0x1000, 0x6000)
+    batches = [walk_batch(s, arena, nan)[0] for _, nan in WALK_NAN_SCENARIOS]
+    params = b2b_params(s.rng)
+    start(s)
+    s.mark("operands")
+    s.run([arena.load(lay)])
+
+    for (title, nan), commands in zip(WALK_NAN_SCENARIOS, batches):
+        s.reset()
+        start(s, fm.IRQ_NAN, tail=s.head)
+        s.mark("NaN in a batch started out of order: " + title)
+        indices = s.push([params] + commands + [fm.barrier(irq=False)])
+        watch_walk(s, commands)
+        budget = s.kick()
+        check_walk_nan(s, commands, nan)
+        wanted = indices[1 + nan[0]]
+        assert s.model.reg["NAN_INDEX"] == wanted, title
+        s.wait_irq(budget)
+        s.poll("BARRIER_INDEX", 0xFFFFFFFF, indices[-1], budget)
+        s.read("NAN_INDEX", wanted)
+        s.read("STATUS", fm.STATUS_IDLE | fm.STATUS_NAN_SEEN, 0x1F)
+        s.read("IRQ_STATUS", fm.IRQ_NAN, 0xF)
+        s.write("IRQ_STATUS", fm.IRQ_NAN)
+        s.model.reg["IRQ_STATUS"] &= ~fm.IRQ_NAN
+        s.read("IRQ_STATUS", 0, 0xF)
+
+    s.run([arena.store(lay)], irq=False)
+    return finish_nan(s)
+
+
+@case
+def vector_walk_depend(seed):
+    """Alternating batches of 4 x 32 in which one command conflicts with an older one
+    that the walk would start around it: a QUANT of an ADAMW's new weights, an ADAMW
+    that updates in place the weights an older QUANT reads, and an ADAMW on an older
+    ADAMW's outputs beside a QUANT whose scales overwrite an older ADAMW's moments.
+    Then DMA commands behind a batch that must wait for the QUANT commands that the walk
+    starts last."""
+    s = walk_session("vector_walk_depend", seed)
+    lay = fp.Layout(s, 0x0100_0000)
+    arena = Arena(s, 0x1000, 0x6000)
+    # (title, links, inputs that tell a command apart, commands done before it starts)
+    layouts = (
+        ("QUANT 4 reads the weights ADAMW 1 writes",
+         {4: lambda t: dict(x=t[1]["z"])}, {}, {4: 2}),
+        ("ADAMW 5 updates in place the weights QUANT 2 reads",
+         {5: lambda t: dict(x=t[2]["x"], z=t[2]["x"])}, {5: ("y", "u", "v")}, {5: 3}),
+        ("ADAMW 5 steps on the outputs of ADAMW 1, QUANT 6 writes its scales over the "
+         "second moment of ADAMW 3",
+         {5: lambda t: dict(x=t[1]["z"], u=t[1]["z2"], v=t[1]["z3"], z=t[1]["z"],
+                            z2=t[1]["z2"], z3=t[1]["z3"]),
+          6: lambda t: dict(z2=Tensor(t[3]["z3"].base, t[3]["z3"].pitch, WALK_ROWS, 1, FP32))},
+         {}, {5: 2, 6: 4}),
+    )
+    batches = [walk_batch(s, arena, links=links)[0] for _, links, _, _ in layouts]
+    # DMA commands behind a batch that wait for its late starters: stores of the codes and
+    # scales of QUANT 2 and a load over the input of QUANT 6, the last one to start
+    late, late_tensors = walk_batch(s, arena)
+    stores = []
+    for tensor in (late_tensors[2]["z"], late_tensors[2]["z2"]):
+        length = (tensor.last() - tensor.base + 1) * 16
+        dram = lay.take_dram(length + 128) + 64
+        prefill(s, dram, length)
+        stores.append(fm.dma_store(dram, tensor.base, length))
+    overwritten = late_tensors[6]["x"]
+    length = (overwritten.last() - overwritten.base + 1) * 16
+    source = lay.take_dram(length)
+    s.place(source, s.random_bytes(length))
+    overwrite = fm.dma_load(source, overwritten.base, length)
+    start(s)
+    s.mark("operands")
+    s.run([arena.load(lay), b2b_params(s.rng)])
+
+    for number, ((title, _, operands, after), commands) in enumerate(zip(layouts, batches)):
+        # The commands ahead of the first waiting one are in the unit together
+        ranked = min(after)
+        base = number * WALK_BATCH
+        watch_walk(s, commands, first_rank=base, ranked=ranked, operands=operands,
+                   after={position: base + count for position, count in after.items()})
+        s.mark("dependency in a batch started out of order: " + title)
+        s.run(commands)
+        check_walk_nan(s, commands, ())
+
+    s.mark("stores of QUANT 2 and a load over the input of QUANT 6 behind a batch")
+    watch_walk(s, late, first_rank=len(layouts) * WALK_BATCH)
+    s.run(late + stores + [overwrite])
+    s.run([arena.store(lay)])
+    return finish_nan(s)
+
+
+# Cycles from the NaN report of the first QUANT to the abort. The first ADAMW walks its
+# 64 beats in about 400 cycles, the short ADAMW 3 follows, and ADAMW 5 walks 400 cycles
+# more, so the abort comes while ADAMW 5 walks, with ADAMW 3 and 5 started ahead of
+# QUANT 2 and ADAMW 3 written in full but waiting to retire behind QUANT 2.
+WALK_ABORT_DELAY = 550
+WALK_ABORT_LONG = (32, 64)
+
+
+@case
+def vector_walk_abort(seed):
+    """Abort in an alternating batch once two commands have started ahead of an older
+    one: ADAMW 1 and 5 of 32 x 64, the others of 4 x 32, then a batch run afresh."""
+    s = walk_session("vector_walk_abort", seed)
+    s.vpu_watch.update({"aborts": 1, "abort_held": 4, "abort_passed": (2, 0, WALK_BATCH - 1)})
+    lay = fp.Layout(s, 0x0100_0000)
+    arena = Arena(s, 0x1000, 0xE000)
+    # QUANT 0 stores the NaN that times the abort. The dropped commands that store one
+    # must not report it.
+    cut_nan = (0, 2, 3, 5)
+    batch, _ = walk_batch(s, arena, cut_nan, shapes={1: WALK_ABORT_LONG, 5: WALK_ABORT_LONG})
+    again, _ = walk_batch(s, arena, (4,))
+    params = b2b_params(s.rng)
+    start(s, fm.IRQ_BARRIER | fm.IRQ_ABORT_DONE)
+    s.mark("operands")
+    s.run([arena.load(lay), params])
+    s.read("NAN_INDEX", 0)
+
+    s.mark("abort in a batch started out of order")
+    indices = s.kick_unfinished(batch + [fm.barrier(irq=True)])
+    watch_walk(s, batch, ranked=0)
+    s.model.execute(indices[0], batch[0])
+    cuts = [outcomes(s, words) for words in batch[1:]]
+    for words in batch[1:]:
+        s.forget_writes(words)
+    s.poll("STATUS", fm.STATUS_NAN_SEEN, fm.STATUS_NAN_SEEN, 3000)
+    s.read("NAN_INDEX", indices[0])
+    s.write("IRQ_STATUS", fm.IRQ_NAN)
+    s.model.reg["IRQ_STATUS"] &= ~fm.IRQ_NAN
+    s.idle(WALK_ABORT_DELAY)
+    s.abort_when(timeout=100)
+    recover_from_abort(s, 2000, nan=True, nan_irq=False)
+
+    s.mark("batch after the abort")
+    watch_walk(s, again)
+    arena_store = arena.store(lay)
+    s.run([params] + again + [arena_store])
+    check_walk_nan(s, again, (4,))
+    for cut in cuts:
+        either_in_store(s, arena, cut)
+    return finish_nan(s)
+
+
+@case
+def vector_walk_barrier(seed):
+    """BARRIER behind alternating batches that the unit starts out of queue order: a
+    batch and its barrier's interrupt, a barrier in the middle of a batch, and a batch
+    whose QUANT 2 and ADAMW 3 store NaNs. At every interrupt the block must be idle."""
+    s = walk_session("vector_walk_barrier", seed)
+    lay = fp.Layout(s, 0x0100_0000)
+    arena = Arena(s, 0x1000, 0x6000)
+    plain, _ = walk_batch(s, arena)
+    split, _ = walk_batch(s, arena)
+    with_nan, _ = walk_batch(s, arena, (2, 3))
+    half = WALK_BATCH // 2
+    parts = (
+        ("a batch and a barrier", [plain], ()),
+        ("a barrier in the middle of a batch", [split[:half], split[half:]], ()),
+        ("a batch with NaNs in QUANT 2 and ADAMW 3", [with_nan], (2, 3)),
+    )
+    start(s)
+    s.mark("operands")
+    s.run([arena.load(lay), b2b_params(s.rng)])
+
+    first_rank = 0
+    for title, pieces, nan in parts:
+        commands = []
+        for number, piece in enumerate(pieces):
+            watch_walk(s, piece, first_rank=first_rank)
+            first_rank += len(piece)
+            commands += piece + [fm.barrier(irq=number == len(pieces) - 1)]
+        s.mark("barrier behind a batch started out of order: " + title)
+        s.push(commands)
+        budget = s.kick()
+        check_walk_nan(s, [w for piece in pieces for w in piece], nan)
+        s.wait_irq(budget)
+        status = fm.STATUS_IDLE | (fm.STATUS_NAN_SEEN if nan else 0)
+        s.read("STATUS", status, 0x1F)
+        s.read("IRQ_STATUS", s.model.reg["IRQ_STATUS"], 0xF)
+        for name in ("BARRIER_INDEX", "BARRIER_COUNT", "NAN_INDEX", "ERR_CODE"):
+            s.read(name)
+        s.write("IRQ_STATUS", s.model.reg["IRQ_STATUS"])
+        s.model.reg["IRQ_STATUS"] = 0
+        s.read("IRQ_STATUS", 0, 0xF)
+
+    s.run([arena.store(lay)])
+    return finish_nan(s)

@@ -157,7 +157,8 @@ perf-sweep:
 	  [ "$$result" = PASS ] || { echo "FAIL top_$$case (see $(patsubst $(ROOT)/%,%,$(BUILD))/perf/sweep.log)"; status=1; }; \
 	done; exit $$status
 
-# Vector commands back to back and DMA bursts that span rows. These cases run with
+# Vector commands back to back, vector batches that the unit starts out of queue
+# order, and DMA bursts that span rows. These cases run with
 # the burst and vector-unit monitors of dv/top/top_watch.f, which a case switches on
 # with its bursts.txt and vpu_watch.txt, and dv/top/watch_check.py fails a case whose
 # monitor left no report. The DMA cases also run in Verilator, on the shared build
@@ -165,6 +166,7 @@ perf-sweep:
 TOP_WATCH_FILES := dv/top/top_watch.f
 TOP_WATCH_CHECK := dv/top/watch_check.py
 TOP_WATCH_CASES := vector_b2b_mix vector_chain vector_nan_pair vector_abort_pair \
+                   vector_walk_nan vector_walk_depend vector_walk_abort vector_walk_barrier \
                    dma_merge dma_merge_bursts dma_strided_bursts dma_merge_slverr \
                    dma_merge_abort dma_merge_two_errors
 TOP_WATCH_VLT_CASES := dma_merge dma_merge_slverr dma_merge_abort dma_merge_two_errors
