@@ -1570,9 +1570,8 @@ WALK_BATCH, WALK_ROWS, WALK_COLS = 8, 4, 32
 # unit busy every cycle, so the walker gathers the commands of each.
 WALK_LENGTH = {fv.QUANT: 42, fv.ADAMW: 105}
 WALK_LANES = 32
-# A NaN sits in this column of the row that equals the command's batch position modulo
-# its rows, so that the commands of one batch store theirs at different times
-WALK_NAN_COLUMN = 13
+# A NaN sits in the last column of the row that equals the command's batch position
+# modulo its rows, so that the commands of one batch store theirs at different times
 
 
 def walk_session(name, seed):
@@ -1585,39 +1584,47 @@ def walk_session(name, seed):
     return s
 
 
-def walk_order(ops):
+def walk_order(ops, lengths=WALK_LENGTH):
     """Start position of each command when all of them are in the unit, by the walk rule
     of the architecture document (section "Commands in the unit"). The oldest command
     starts first. After that the walker takes the oldest waiting command of the
     operation it started last, unless an older waiting command has a longer program,
-    and else the oldest waiting one. We assume that the oldest command in the unit has
-    always started, which holds in a batch of 4 x 32 because the first ADAMW drains for
-    longer than the other three take to walk."""
+    and else the oldest waiting one. lengths holds the program lengths of the operations
+    that gather. We assume that the oldest command in the unit has always started,
+    which holds in a batch of 4 x 32 because the first ADAMW drains for longer than the
+    other three take to walk."""
     waiting = list(range(len(ops)))
     order = []
     while waiting:
         pick = waiting[0]
-        if order and ops[order[-1]] in WALK_LENGTH:
+        if order and ops[order[-1]] in lengths:
             same = [c for c in waiting if ops[c] == ops[order[-1]]]
-            length = WALK_LENGTH[ops[order[-1]]]
-            if same and all(WALK_LENGTH.get(ops[o], 0) <= length for o in waiting if o < same[0]):
+            length = lengths[ops[order[-1]]]
+            if same and all(lengths.get(ops[o], 0) <= length for o in waiting if o < same[0]):
                 pick = same[0]
         order.append(pick)
         waiting.remove(pick)
     return [order.index(c) for c in range(len(ops))]
 
 
-def walk_command(s, arena, op, rows=WALK_ROWS, cols=WALK_COLS, nan_row=None, **shared):
-    """A QUANT of BF16 or an ADAMW of FP32 on new tensors, with no NaN unless nan_row is
-    given. shared names tensors that the command takes from other commands."""
+NAN_BITS = {BF16: 0x7FC0, FP32: 0x7FC00000}
+
+
+def walk_command(s, arena, op, rows=WALK_ROWS, cols=WALK_COLS, nan_row=None, formats=None,
+                 **shared):
+    """A QUANT or an ADAMW on new tensors, with no NaN unless nan_row is given. QUANT
+    takes BF16 and ADAMW FP32 unless formats says otherwise. shared names tensors that
+    the command takes from other commands."""
     rng = s.rng
+    formats = formats or {}
     tensors = dict(shared)
     if op == fv.QUANT:
         if "x" not in tensors:
-            x = random_values(rng, BF16, (rows, cols), 1.5, 0.0)
+            fmt = formats.get("x", BF16)
+            x = random_values(rng, fmt, (rows, cols), 1.5, 0.0)
             if nan_row is not None:
-                x[nan_row, WALK_NAN_COLUMN] = 0x7FC0
-            tensors["x"] = arena.tensor(rows, cols, BF16, values=x)
+                x[nan_row, cols - 1] = NAN_BITS[fmt]
+            tensors["x"] = arena.tensor(rows, cols, fmt, values=x)
         if "z" not in tensors:
             tensors["z"] = arena.tensor(rows, cols, INT8, extra=1)
         if "z2" not in tensors:
@@ -1627,23 +1634,25 @@ def walk_command(s, arena, op, rows=WALK_ROWS, cols=WALK_COLS, nan_row=None, **s
     for number, name in enumerate(("x", "y", "u", "v")):
         if name in tensors:
             continue
-        values = random_values(rng, FP32, (rows, cols), 0.1 if name == "y" else 1.5, 0.0)
+        fmt = formats.get(name, FP32)
+        values = random_values(rng, fmt, (rows, cols), 0.1 if name == "y" else 1.5, 0.0)
         if name == "v":
-            values = positive(values, FP32)
+            values = positive(values, fmt)
         if name == "y" and nan_row is not None:
-            values[nan_row, WALK_NAN_COLUMN] = 0x7FC00000
-        tensors[name] = arena.tensor(rows, cols, FP32, values=values, extra=number % 2)
+            values[nan_row, cols - 1] = NAN_BITS[fmt]
+        tensors[name] = arena.tensor(rows, cols, fmt, values=values, extra=number % 2)
     for out in ("z", "z2", "z3"):
         if out not in tensors:
-            tensors[out] = arena.tensor(rows, cols, FP32, extra=1)
+            tensors[out] = arena.tensor(rows, cols, formats.get(out, FP32), extra=1)
     return vec(fv.ADAMW, rows, cols, B2B_ADAMW_P, **tensors), tensors
 
 
-def walk_batch(s, arena, nan=(), shapes=None, links=None):
+def walk_batch(s, arena, nan=(), shapes=None, formats=None, links=None):
     """Eight commands, QUANT and ADAMW in turn, QUANT first. nan lists the positions that
-    store a NaN, shapes maps a position to its rows and columns, and links maps a
-    position to a function of the earlier commands' tensors that gives the tensors it
-    shares with them. Returns the command words and the tensors of each."""
+    store a NaN, shapes and formats map a position to its rows and columns and to its
+    operand formats, and links maps a position to a function of the earlier commands'
+    tensors that gives the tensors it shares with them. Returns the command words and
+    the tensors of each."""
     commands, tensors = [], []
     for position in range(WALK_BATCH):
         op = fv.ADAMW if position % 2 else fv.QUANT
@@ -1651,7 +1660,7 @@ def walk_batch(s, arena, nan=(), shapes=None, links=None):
         shared = links[position](tensors) if links and position in links else {}
         words, used = walk_command(s, arena, op, rows, cols,
                                    nan_row=position % rows if position in nan else None,
-                                   **shared)
+                                   formats=(formats or {}).get(position), **shared)
         commands.append(words)
         tensors.append(used)
     return commands, tensors
@@ -1661,13 +1670,14 @@ def walk_ops(commands):
     return [fm.field(words[0], 7, 4) for words in commands]
 
 
-def watch_walk(s, commands, first_rank=0, ranked=None, operands=None, after=None):
+def watch_walk(s, commands, first_rank=0, ranked=None, operands=None, after=None,
+               lengths=WALK_LENGTH):
     """Let the monitor note the start of every command. The first ranked ones (all by
     default) must start at the positions of the walk rule, counted on from first_rank.
     operands and after map a batch position to the inputs that tell the command apart
     and to the count of commands that must be done before it starts."""
     ranked = len(commands) if ranked is None else ranked
-    ranks = walk_order(walk_ops(commands[:ranked]))
+    ranks = walk_order(walk_ops(commands[:ranked]), lengths)
     for position, words in enumerate(commands):
         s.watch_vector(words, (operands or {}).get(position),
                        rank=first_rank + ranks[position] if position < ranked else None,
@@ -1727,6 +1737,53 @@ def vector_walk_nan(seed):
         s.read("IRQ_STATUS", 0, 0xF)
 
     s.run([arena.store(lay)], irq=False)
+    return finish_nan(s)
+
+
+# Shapes of 4 beats or fewer for the ADAMW commands, so that the first one still drains
+# while the other three walk, and QUANT rows of one to seven groups with short last
+# groups. ADAMW 1 and 5 mix BF16 and FP32 operands.
+WALK_SHAPES = {0: (3, 40), 1: (2, 64), 2: (2, 100), 3: (1, 100), 4: (1, 200), 5: (4, 17),
+               6: (4, 17), 7: (2, 50)}
+WALK_MIXED = dict(x=BF16, y=FP32, u=FP32, v=BF16, z=BF16, z2=FP32, z3=BF16)
+WALK_FORMATS = {0: dict(x=FP32), 1: WALK_MIXED, 4: dict(x=FP32), 5: WALK_MIXED}
+# (title, shapes, NaN positions)
+WALK_SHAPE_BATCHES = (
+    ("odd shapes and mixed formats", WALK_SHAPES, ()),
+    ("odd shapes with NaNs in the short last group of QUANT 2 and in ADAMW 5", WALK_SHAPES,
+     (2, 5)),
+    ("one beat each with NaNs in QUANT 4, ADAMW 5 and ADAMW 7",
+     {position: (1, WALK_COLS) for position in range(WALK_BATCH)}, (4, 5, 7)),
+)
+
+
+@case
+def vector_walk_shapes(seed):
+    """Alternating batches that the unit starts out of queue order with other shapes:
+    QUANT rows of several groups with short last groups, ADAMW in mixed formats, and
+    commands of one beat each, which all drain together."""
+    s = walk_session("vector_walk_shapes", seed)
+    lay = fp.Layout(s, 0x0100_0000)
+    arena = Arena(s, 0x1000, 0x6000)
+    batches = [walk_batch(s, arena, nan, shapes, WALK_FORMATS)[0]
+               for _, shapes, nan in WALK_SHAPE_BATCHES]
+    params = b2b_params(s.rng)
+    start(s)
+    s.mark("operands")
+    s.run([arena.load(lay)])
+
+    for (title, _, nan), commands in zip(WALK_SHAPE_BATCHES, batches):
+        s.reset()
+        start(s, tail=s.head)
+        s.mark("batch started out of order: " + title)
+        watch_walk(s, commands)
+        barrier = s.run([params] + commands)
+        check_walk_nan(s, commands, nan)
+        s.read("NAN_INDEX", barrier - WALK_BATCH + nan[0] if nan else 0)
+        s.read("STATUS", fm.STATUS_IDLE | (fm.STATUS_NAN_SEEN if nan else 0), 0x1F)
+        s.read("IRQ_STATUS", fm.IRQ_NAN if nan else 0, 0xF)
+
+    s.run([arena.store(lay)])
     return finish_nan(s)
 
 
@@ -1883,6 +1940,84 @@ def vector_walk_barrier(seed):
         s.write("IRQ_STATUS", s.model.reg["IRQ_STATUS"])
         s.model.reg["IRQ_STATUS"] = 0
         s.read("IRQ_STATUS", 0, 0xF)
+
+    s.run([arena.store(lay)])
+    return finish_nan(s)
+
+
+# Program lengths at 8 lanes, the waits of the interface specification (section
+# "Throughput"). Every operation gathers there.
+NARROW_LANES = 8
+NARROW_LENGTH = {fv.MIN: 7, fv.MAX: 7, fv.SGD: 33, fv.DIV: 36, fv.SQRT: 36, fv.QUANT: 49,
+                 fv.ADAMW: 127}
+NARROW_LENGTH.update({op: 13 for op in (fv.COPY, fv.ADD, fv.SUB, fv.MUL, fv.FMA, fv.SCALE,
+                                         fv.AXPY, fv.DEQUANT)})
+
+
+# The first command of a batch walks 8 beats, so that the commands behind it, which
+# arrive one every 3 cycles, are all in the unit when the walker picks the second one
+NARROW_FIRST = (1, 256)
+
+
+def narrow_command(s, arena, op, cols, nan):
+    """An ADD or a SQRT of one row in FP32, SQRT on positive inputs."""
+    x = random_values(s.rng, FP32, (1, cols), 1.5, 0.0)
+    if op == fv.SQRT:
+        x = positive(x, FP32)
+    if nan:
+        x[0, cols - 1] = NAN_BITS[FP32]
+    tensors = dict(x=arena.tensor(1, cols, FP32, values=x))
+    if op == fv.ADD:
+        tensors["y"] = arena.tensor(1, cols, FP32, extra=1,
+                                    values=random_values(s.rng, FP32, (1, cols), 1.5, 0.0))
+    tensors["z"] = arena.tensor(1, cols, FP32, extra=1)
+    return vec(op, 1, cols, **tensors)
+
+
+def narrow_batch(s, arena, first, second, nan):
+    return [narrow_command(s, arena, first if position % 2 == 0 else second,
+                           NARROW_FIRST[1] if position == 0 else WALK_COLS, position in nan)
+            for position in range(WALK_BATCH)]
+
+
+@case
+def vector_walk_narrow(seed):
+    """Batches of 1 x 32 behind a first command of 1 x 256 that the unit starts out of
+    queue order at 8 lanes, where every operation gathers: QUANT and ADAMW, SQRT and
+    ADD (SQRT 2, 4 and 6 go ahead of ADD 1), and ADD and SQRT (SQRT 3, 5 and 7 go ahead
+    of ADD 2), each after a reset and with NaNs in a command started late and in a
+    younger one started early."""
+    if fm.BUILD_ENGINES == fm.NUM_ENGINES:
+        raise fm.CaseError("vector_walk_narrow is written for the laid-out build")
+    s = walk_session("vector_walk_narrow", seed)
+    s.vpu_watch["lanes"] = NARROW_LANES
+    lay = fp.Layout(s, 0x0100_0000)
+    arena = Arena(s, 0x0800, 0x1000)
+    one_beat = {position: (1, WALK_COLS) for position in range(WALK_BATCH)}
+    one_beat[0] = NARROW_FIRST
+    batches = (
+        ("QUANT and ADAMW, NaNs in QUANT 2 and ADAMW 3",
+         walk_batch(s, arena, (2, 3), one_beat)[0], (2, 3)),
+        ("SQRT and ADD, NaNs in ADD 1 and SQRT 4",
+         narrow_batch(s, arena, fv.SQRT, fv.ADD, (1, 4)), (1, 4)),
+        ("ADD and SQRT, NaNs in ADD 2 and SQRT 5",
+         narrow_batch(s, arena, fv.ADD, fv.SQRT, (2, 5)), (2, 5)),
+    )
+    params = b2b_params(s.rng)
+    start(s)
+    s.mark("operands")
+    s.run([arena.load(lay)])
+
+    for title, commands, nan in batches:
+        s.reset()
+        start(s, tail=s.head)
+        s.mark("batch started out of order at 8 lanes: " + title)
+        watch_walk(s, commands, lengths=NARROW_LENGTH)
+        barrier = s.run([params] + commands)
+        check_walk_nan(s, commands, nan)
+        s.read("NAN_INDEX", barrier - WALK_BATCH + nan[0])
+        s.read("STATUS", fm.STATUS_IDLE | fm.STATUS_NAN_SEEN, 0x1F)
+        s.read("IRQ_STATUS", fm.IRQ_NAN, 0xF)
 
     s.run([arena.store(lay)])
     return finish_nan(s)
