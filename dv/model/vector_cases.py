@@ -1585,14 +1585,13 @@ def walk_session(name, seed):
 
 
 def walk_order(ops, lengths=WALK_LENGTH):
-    """Start position of each command when all of them are in the unit, by the walk rule
-    of the architecture document (section "Commands in the unit"). The oldest command
-    starts first. After that the walker takes the oldest waiting command of the
-    operation it started last, unless an older waiting command has a longer program,
-    and else the oldest waiting one. lengths holds the program lengths of the operations
-    that gather. We assume that the oldest command in the unit has always started,
-    which holds in a batch of 4 x 32 because the first ADAMW drains for longer than the
-    other three take to walk."""
+    """Start position of each command by the walk rule, when all of them are in the
+    unit. The oldest command starts first. After that the walker takes the oldest
+    waiting command of the operation it started last, unless an older waiting command
+    has a longer program, and else the oldest waiting one. lengths holds the program
+    lengths of the operations that gather. We assume that the oldest command in the unit
+    has always started, which holds in a batch of 4 x 32 because the first ADAMW drains
+    for longer than the other three take to walk."""
     waiting = list(range(len(ops)))
     order = []
     while waiting:
@@ -1945,8 +1944,7 @@ def vector_walk_barrier(seed):
     return finish_nan(s)
 
 
-# Program lengths at 8 lanes, the waits of the interface specification (section
-# "Throughput"). Every operation gathers there.
+# Program lengths at 8 lanes, where every operation gathers its commands
 NARROW_LANES = 8
 NARROW_LENGTH = {fv.MIN: 7, fv.MAX: 7, fv.SGD: 33, fv.DIV: 36, fv.SQRT: 36, fv.QUANT: 49,
                  fv.ADAMW: 127}
