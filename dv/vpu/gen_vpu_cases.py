@@ -727,18 +727,10 @@ def suite(rng, test, memory, first_tag):
 
         def own_region_batch(label, plan, spacing=0):
             nonlocal region_top
-            members = []
-            shared_image = memory.init
-            memory.init = {}
-            memory.next_free = rng.randrange(0, 64)
-            for op, rows, cols in plan:
-                members.append(alternate_command(rng, add_command, op, rows, cols))
-            members[0].batch = (len(members), True, None)
-            members[0].label = label
-            members[0].spacing = spacing
-            members[0].image = memory.init
-            memory.init = shared_image
-            region_top = max(region_top, memory.next_free)
+            top = region_batch(rng, memory, label, plan, spacing,
+                               lambda op, rows, cols: alternate_command(rng, add_command, op,
+                                                                        rows, cols))
+            region_top = max(region_top, top)
 
         for first, second, rows in orders:
             own_region_batch(f"batch_{first.lower()}_{second.lower()}_{rows}",
@@ -763,9 +755,61 @@ def suite(rng, test, memory, first_tag):
                                  [(first if index % 2 == 0 else second, rows, 32)
                                   for index in range(8)], spacing)
         memory.next_free = region_top
+    elif test == "mix":
+        # Measured batches of eight commands of random operations and formats,
+        # 1 to 4 rows of 1 to 32 columns with up to three larger ones, each on
+        # a region of its own as in the alternate suite
+        region_top = memory.next_free
+        for number in range(MIX_BATCHES):
+            plan = [(rng.choice(OPS), rng.randrange(1, 5), rng.randrange(1, 33))
+                    for _ in range(8)]
+            for index in rng.sample(range(8), rng.choice([0, 0, 1, 1, 2, 3])):
+                plan[index] = (plan[index][0], rng.randrange(1, 9), rng.randrange(33, 513))
+            top = region_batch(rng, memory, f"batch_mix_{number}", plan, 0,
+                               lambda op, rows, cols: mixed_command(rng, add_command, op,
+                                                                    rows, cols))
+            region_top = max(region_top, top)
+        # The mixes of least margin that a search over such batches found
+        for number, plan in enumerate(MIX_FOUND):
+            top = region_batch(rng, memory, f"batch_mix_found_{number}", plan, 0,
+                               lambda op, rows, cols: mixed_command(rng, add_command, op,
+                                                                    rows, cols))
+            region_top = max(region_top, top)
+        memory.next_free = region_top
     else:
         raise SystemExit(f"unknown test {test}")
     return commands
+
+
+def region_batch(rng, memory, label, plan, spacing, make_command):
+    """A measured batch built by make_command(op, rows, cols) from an address near 0,
+    with an image of its own that is written just ahead of it. Returns the top of its
+    region."""
+    shared_image = memory.init
+    memory.init = {}
+    memory.next_free = rng.randrange(0, 64)
+    members = [make_command(op, rows, cols) for op, rows, cols in plan]
+    members[0].batch = (len(members), True, None)
+    members[0].label = label
+    members[0].spacing = spacing
+    members[0].image = memory.init
+    memory.init = shared_image
+    return memory.next_free
+
+
+def mixed_command(rng, add_command, op, rows, cols):
+    """One command of a mixed batch, in formats that op takes, with NaNs and other
+    special values in some."""
+    fmts = formats_for(rng, op)
+    kwargs = {"special": rng.choice([0.0, 0.02, 0.2])}
+    if op == "ADAMW":
+        kwargs["params"] = adamw_params(rng)
+        kwargs["values"] = optimizer_values(rng, op, rows, cols, fmts)
+    if op == "SGD":
+        kwargs["params"] = [float_bits(1e-4), float_bits(0.9), float_bits(-0.01)] + [0] * 5
+    if op == "QUANT":
+        kwargs["values"] = {"X": quant_values(rng, rows, cols, fmts["X"])}
+    return add_command(op, rows, cols, fmts=fmts, **kwargs)
 
 
 def alternate_command(rng, add_command, op, rows, cols=32):
@@ -840,6 +884,18 @@ def quant_peak_row(rng, cols, first, last, small, fmt):
     return row
 
 
+MIX_BATCHES = 200
+MIX_FOUND = [
+    [("SQRT", 3, 2), ("SQRT", 1, 3), ("SCALE", 3, 19), ("DEQUANT", 1, 17), ("SCALE", 1, 1),
+     ("ADAMW", 3, 32), ("ADAMW", 4, 32), ("ADAMW", 4, 32)],
+    [("SQRT", 3, 11), ("DIV", 1, 16), ("SCALE", 3, 19), ("DEQUANT", 1, 17), ("SCALE", 1, 1),
+     ("ADAMW", 3, 29), ("ADAMW", 4, 30), ("ADAMW", 4, 9)],
+    [("QUANT", 3, 27), ("SQRT", 8, 22), ("ADAMW", 1, 6), ("SQRT", 6, 123), ("ADAMW", 4, 13),
+     ("ADAMW", 2, 419), ("SQRT", 4, 5), ("ADAMW", 2, 29)],
+    [("SGD", 3, 1), ("SQRT", 8, 19), ("ADAMW", 1, 6), ("SQRT", 6, 123), ("QUANT", 2, 24),
+     ("ADAMW", 2, 508), ("SQRT", 2, 5), ("ADAMW", 4, 29)],
+]
+
 SUITES = ["ops", "random", "formats", "inplace", "quant", "nan", "abort", "reset", "perf", "b2b",
           "lanes", "walk"]
 
@@ -847,7 +903,8 @@ SUITES = ["ops", "random", "formats", "inplace", "quant", "nan", "abort", "reset
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--test", required=True,
-                        help="suites separated by commas, all standing for every suite but alternate")
+                        help="suites separated by commas, all standing for every suite but "
+                        "alternate and mix")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
