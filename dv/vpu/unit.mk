@@ -1,7 +1,8 @@
 # fnp_vpu: every operation and format, in-place outputs, quantization corners,
 # NaN reports, abort and reset in mid-command, the walk order of held commands,
 # and the cycle count of ADAMW and QUANT against their bound counts, at 32
-# lanes and at the 8 and 16 lanes whose beats take several passes
+# lanes and at the 8 and 16 lanes whose beats take several passes, and batches
+# of eight commands against the batch bound
 
 VPU_BUILD := $(BUILD)/vpu
 VPU_SEED  := 1
@@ -18,12 +19,14 @@ VPU_SLOW_ARGS := +stall=75 +lat_min=6 +lat_max=40 +max_overhead=150 +max_growth=
 VPU_VLT_BUILD_ARGS := -CFLAGS -O0
 
 TESTS += vpu_sim vpu_slow_sim vpu_vlt vpu_l8_sim vpu_l16_sim vpu_l8_vlt vpu_l16_vlt vpu_alt_sim
+TESTS += vpu_mix_sim vpu_l8_mix_sim vpu_l16_mix_sim
 
 # Port, command and load-side proofs of the vector unit (dv/vpu/formal)
 FORMAL += vpu_port vpu_load
 
-.PHONY: vpu-cases vpu-lane-cases vpu-alt-cases test-vpu_sim test-vpu_slow_sim test-vpu_vlt \
-  test-vpu_l8_sim test-vpu_l16_sim test-vpu_l8_vlt test-vpu_l16_vlt test-vpu_alt_sim
+.PHONY: vpu-cases vpu-lane-cases vpu-alt-cases vpu-mix-cases test-vpu_sim test-vpu_slow_sim \
+  test-vpu_vlt test-vpu_l8_sim test-vpu_l16_sim test-vpu_l8_vlt test-vpu_l16_vlt test-vpu_alt_sim \
+  test-vpu_mix_sim test-vpu_l8_mix_sim test-vpu_l16_mix_sim
 
 # Expected images come from the generator, written afresh on every run. The
 # batches of alternating operations run apart at 32 lanes.
@@ -38,6 +41,10 @@ vpu-lane-cases:
 vpu-alt-cases:
 	@mkdir -p $(VPU_BUILD)
 	$(PYTHON) $(VPU_GEN) --test alternate --seed $(VPU_SEED) --out $(VPU_BUILD)/cases_alt.txt
+
+vpu-mix-cases:
+	@mkdir -p $(VPU_BUILD)
+	$(PYTHON) $(VPU_GEN) --test mix --seed $(VPU_SEED) --out $(VPU_BUILD)/cases_mix.txt
 
 # Registers start from random two-state values, as in Verilator
 test-vpu_sim: vpu-cases
@@ -74,3 +81,24 @@ test-vpu_alt_sim: vpu-alt-cases
 	  +batch_unjudged $(VPU_ARGS) $(call sim_random_state,$(VPU_SEED),fnp_vpu))
 	@$(PYTHON) dv/vpu/batch_check.py vpu_alt_sim --log $(BUILD)/test/vpu_alt_sim/sim.log \
 	  --result $(BUILD)/results/vpu_alt_sim.result --fail-pattern '$(SIM_FAIL_PATTERN)'
+
+# Random mixed batches, the same ones at 32, 16 and 8 lanes
+vpu_mix_check = @$(PYTHON) dv/vpu/batch_check.py $(1) --log $(BUILD)/test/$(1)/sim.log \
+  --result $(BUILD)/results/$(1).result --fail-pattern '$(SIM_FAIL_PATTERN)'
+
+test-vpu_mix_sim: vpu-mix-cases
+	-$(call sim_test,vpu_mix_sim,$(VPU_TB_F),tb_fnp_vpu,$(VPU_SEED),+cases=$(VPU_BUILD)/cases_mix.txt \
+	  +batch_unjudged $(VPU_ARGS) $(call sim_random_state,$(VPU_SEED),fnp_vpu))
+	$(call vpu_mix_check,vpu_mix_sim)
+
+test-vpu_l16_mix_sim: vpu-mix-cases
+	-$(call sim_test,vpu_l16_mix_sim,$(VPU_TB_F),tb_fnp_vpu,$(VPU_SEED),-GLANES=16 \
+	  +cases=$(VPU_BUILD)/cases_mix.txt +batch_unjudged $(VPU_ARGS) \
+	  $(call sim_random_state,$(VPU_SEED),fnp_vpu))
+	$(call vpu_mix_check,vpu_l16_mix_sim)
+
+test-vpu_l8_mix_sim: vpu-mix-cases
+	-$(call sim_test,vpu_l8_mix_sim,$(VPU_TB_F),tb_fnp_vpu,$(VPU_SEED),-GLANES=8 \
+	  +cases=$(VPU_BUILD)/cases_mix.txt +batch_unjudged $(VPU_ARGS) \
+	  $(call sim_random_state,$(VPU_SEED),fnp_vpu))
+	$(call vpu_mix_check,vpu_l8_mix_sim)
