@@ -27,7 +27,10 @@ revision. The passes that take a beat through 8 or 16 vector lanes were
 reviewed before their RTL (rows 69 to 74), and so was the order in which the
 vector unit starts the commands it holds (rows 75 to 81). The condition on
 shorter programs in row 75 comes from the unit test of the first RTL of that
-order, and rows 78 to 81 from a second review of the revised rule. Each row below is a fault that was shown with a concrete
+order, and rows 78 to 81 from a second review of the revised rule. Row 82
+comes from random batches of the unit test, and the grid rule that mends it
+was reviewed in its first form, which followed only the last beat to enter,
+before its RTL (rows 83 to 87). Each row below is a fault that was shown with a concrete
 case, the fix now in the specification (for rows 27 to 37, in the plan of
 the architecture document's section "Engine tiling"), and
 the test or run that covers it. Tests that are not written yet are marked
@@ -448,3 +451,33 @@ listed in the known issues of the README.
      - low
      - The wait follows the command started before, and the eight-command bound counts changes in vector queue order whatever the start order.
      - ``vpu_l8_sim``, ``vpu_l16_sim`` (every alternating pair against that bound)
+   * - 82
+     - At 32 lanes the first beat of a command entered in any cycle that its mask allowed. After five short commands, ``ADAMW`` 3 x 32, 4 x 32 and 4 x 32 took 302 cycles against the eight-command rule's 300, because the port delivered the second ``ADAMW``'s first beat off the grid of the first, and its fourth beat then met the first command's FMA bookings and waited 28 cycles. A batch with ``ADAMW`` 2 x 419 among ``SQRT`` commands took 606 against 542.
+     - medium
+     - The first beat of a command of several beats whose operation keeps a lane unit busy every cycle keeps to the grid of the last beat of that operation while that beat is in the table and the command's later beats would otherwise meet a booking (architecture document, section "Commands in the unit").
+     - ``vpu_mix_sim``, ``vpu_l16_mix_sim``, ``vpu_l8_mix_sim``: 200 random batches of eight mixed commands and the four batches of least margin that a search of such batches found, against the eight-command rule
+   * - 83
+     - With the grid taken from the last beat to enter, ``ADAMW`` 4 x 32, a one-beat ``COPY``, then ``ADAMW`` 4 x 32 loses the grid at the ``COPY``, and the second ``ADAMW`` enters off the first one's grid and has its third beat held back about 50 cycles in a model of the plan's stages. Commands handed over spaced at 32 lanes reach this order.
+     - medium
+     - The unit keeps the grid of the last beat of each operation, so a first beat keeps to its own operation's grid whatever entered since.
+     - ``vpu_alt_sim`` batches handed over every 4 and every 12 cycles, ``vpu_mix_sim``
+   * - 84
+     - Behind the bookings of another operation the wait for the grid is not bounded by ``II - 1``: after ``ADAMW`` of 15 beats and ``COPY`` of 5 beats, a further ``COPY`` on its grid waits 5 cycles against ``II - 1 = 1``.
+     - low
+     - The bound is stated as ``II - 1`` behind bookings of the same operation only, and longer behind another operation's until they have passed. Only operations that keep a unit busy keep to the grid, and only where the later beats would meet a booking.
+     - Text only; the batch bounds of ``vpu_mix_sim`` and ``vpu_alt_sim`` hold
+   * - 85
+     - At 8 and 16 lanes the plan called both ``Lp`` and max(``P * Lp``, ``A``) the initiation interval, and read as the latter the grid rule would halve the rate of ``ADAMW`` at 16 lanes.
+     - low
+     - The grid is named once as a multiple of the program's modulo interval, ``II`` at 32 lanes and ``Lp`` with passes.
+     - ``vpu_l8_mix_sim``, ``vpu_l16_mix_sim``, ``vpu_l8_sim``, ``vpu_l16_sim``
+   * - 86
+     - The grid state (the phase and remaining lifetime of the last beat of an operation) was not listed among what abort drops and reset clears, so the first ``ADAMW`` after an abort could wait for the grid of a dropped beat.
+     - low
+     - Abort and reset clear the grid state.
+     - ``vpu_sim`` runs commands after its aborts and resets and checks them bit-exact; the cycle in which the first beat after an abort enters is not checked
+   * - 87
+     - The change also turned "at least ``P * II`` behind the previous beat" into "on its grid" for the later beats of a command, which the change did not say.
+     - low
+     - The text now states what the schedule does, a multiple of ``II`` and at least ``P * II`` behind the previous beat of its command.
+     - Text only
