@@ -1644,14 +1644,40 @@ built at elaboration from its program: a unit is booked in the stage its
 controls reach it, a read port in the stage of its read, and a result register
 or the group maximum from its write through the stage before the last read of
 its value. A beat enters when it is loaded, its records fit into the store
-buffer, it is at least ``P * II`` cycles behind the previous beat of its own
-command, and its mask meets no booked bit. Its mask is then ORed into the
-table, and the table shifts by one bit every cycle. Beats of one command never
-meet in the table when they enter ``P * II`` apart, because the modulo
-schedule already keeps them clear of each other, and a check at elaboration
-confirms it for every operation. The table therefore mostly delays the first
-beats of a newer command while the last beats of an older one are in flight.
-For example, behind ``ADAMW``, whose FMA is busy at every residue modulo 7, a
+buffer, it is on the grid of the previous beat of its own command, and its
+mask meets no booked bit. The grid is a multiple of the program's modulo
+interval (``II`` at 32 lanes and ``Lp`` with passes, both called ``II``
+below) after that beat, and at least ``P * II`` behind it. Its mask is then
+ORed into the table, and the table shifts by one bit every cycle. Beats of
+one operation never meet in the table when they enter on each other's grid,
+because the modulo schedule already keeps them clear of each other, and a
+check at elaboration confirms it for every operation.
+
+The first beat of a command enters in any cycle that its mask allows, with
+one exception. For a command of more than one beat whose operation keeps a
+lane unit busy in every cycle of its interval, the first beat keeps to the
+grid of the last beat of the same operation that entered, whatever entered
+since, while that beat's bookings are still in the table and the command's
+later beats, on its own grid from the cycle in question, would meet one of
+the bookings in the table. Off the grid such a command's later beats meet
+the earlier command's on the busy unit, and the table holds them back for
+most of the program. For example, an ``ADAMW`` whose first beat entered 3
+cycles off the grid of the ``ADAMW`` before it had its fourth beat held back
+28 cycles by that command's bookings. Keeping to the grid costs at most
+``II - 1`` cycles (6 for ``ADAMW``) when only bookings of that operation are
+in the way, and longer behind the bookings of another operation, until they
+have passed. The unit keeps the phase and the remaining lifetime of the last
+beat of each operation for this, and abort and reset clear them. The test of
+the later beats uses a second constant mask for each operation, the union of
+its mask delayed by every multiple of ``II`` from ``P * II`` to the end of
+the table, checked against the table beside the normal mask. Where the later
+beats would meet nothing, or the operation leaves gaps, the first beat
+enters as soon as its own mask allows, because waiting for the grid then
+only costs time.
+
+The table therefore mostly delays the first beats of a newer command of
+another operation while the last beats of an older one are in flight. For
+example, behind ``ADAMW``, whose FMA is busy at every residue modulo 7, a
 ``COPY`` beat enters once its FMA, result register and store cycles fall on
 cycles that the last ``ADAMW`` beats leave free, which takes a few cycles
 rather than the 105 stages of the ``ADAMW`` program. Beats enter in the
@@ -1697,10 +1723,21 @@ most of which alternate a pair of operations at 4 rows or 1 row, and every
 one meets its bound. The first three alternate ``QUANT`` and ``ADAMW`` at
 1 x 32, ``ADAMW`` and ``SGD`` at 1 x 32 and ``QUANT`` and ``ADAMW`` at 4 x
 32. They took 163, 156 and 261 cycles against bounds of 242, 250 and 368.
-The batch closest to its bound is ``QUANT`` and ``ADAMW`` 4 x 32 handed over
-every 12 cycles, which took 413 cycles against 445, a bound that includes
-the testbench's own allowance of 7 x 11 cycles for the spacing (the
-specification's rule covers commands handed over back to back only).
+The batches closest to their bounds alternate ``COPY``, ``SCALE`` or
+``SQRT`` with ``ADAMW`` at 1 x 32 and took 162 and 163 cycles against 237.
+``QUANT`` and ``ADAMW`` 4 x 32 handed over every 12 cycles took 363 cycles
+against 445, a bound that includes the testbench's own allowance of 7 x 11
+cycles for the spacing (the specification's rule covers commands handed
+over back to back only).
+
+``make test-vpu_mix_sim`` runs 200 random batches of eight commands of mixed
+operations, 1 to 4 rows by 1 to 32 columns with up to three larger ones of up
+to 8 rows by 512 columns, and four batches of least margin that a search over
+such batches found before the grid rule. Every batch meets its bound. The
+closest, ``SGD`` 3 x 1, ``SQRT`` 8 x 19, ``ADAMW`` 1 x 6, ``SQRT`` 6 x 123,
+``QUANT`` 2 x 24, ``ADAMW`` 2 x 508, ``SQRT`` 2 x 5 and ``ADAMW`` 4 x 29, took
+561 cycles against 565. The same batches run at 16 and 8 lanes in ``make
+test-vpu_l16_mix_sim`` and ``make test-vpu_l8_mix_sim``.
 
 NaN, completion and abort
 ~~~~~~~~~~~~~~~~~~~~~~~~~
