@@ -122,6 +122,24 @@ module fnp_vpu_sched
 
   localparam mask_table_t MASKS = build_masks();
 
+  // Bookings of every later beat of a command on its grid, at least P * II
+  // and a multiple of II cycles after a beat entering now
+  function automatic mask_table_t build_grid_masks();
+    mask_table_t result;
+    for (int op = 0; op < OPS; op++) begin
+      result[op] = '0;
+      for (int delay = PASSES * int'(IIS[op]); delay < TABLE_STAGES; delay += int'(IIS[op])) begin
+        for (int resource = 0; resource < TABLE_RESOURCES; resource++) begin
+          result[op][resource] |= MASKS[op][resource] << delay;
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  localparam mask_table_t GRID_MASKS = build_grid_masks();
+  localparam logic [OPS-1:0] KEEPS_UNIT_BUSY = build_keeps_unit_busy(PASSES);
+
   if (!PROGRAMS_OK || !MASKS_OK) begin : g_bad_program
     $error("fnp_vpu_sched: a program breaks the modulo, lifetime or booking rules");
   end
@@ -150,6 +168,10 @@ module fnp_vpu_sched
   logic beat_done;
   logic first_r;
   logic [2:0] phase_r;
+  logic [OPS-1:0][2:0] grid_phase_r;
+  logic [OPS-1:0][$clog2(TABLE_STAGES+1)-1:0] grid_left_r;
+  logic on_grid;
+  logic grid_collide;
   logic [STORE_COUNT_W-1:0] reserved_r;
   logic [STORE_COUNT_W-1:0] reserved_nxt;
   logic [STORE_COUNT_W-1:0] need;
@@ -232,14 +254,23 @@ module fnp_vpu_sched
   end
 
   always_comb begin
+    grid_collide = 1'b0;
+    for (int resource = 0; resource < TABLE_RESOURCES; resource++) begin
+      if ((GRID_MASKS[enter_op][resource] & reserve_r[resource]) != '0) grid_collide = 1'b1;
+    end
+  end
+
+  always_comb begin
     collide = 1'b0;
     for (int resource = 0; resource < TABLE_RESOURCES; resource++) begin
       if ((enter_mask[resource] & reserve_r[resource]) != '0) collide = 1'b1;
     end
   end
 
-  assign enter = order_valid_r[0] && i_loaded && (first_r || phase_r == '0) && room_r && !collide
-      && !i_flush && pass_r == '0;
+  assign on_grid = first_r ? (grid_left_r[enter_op] == '0 || grid_phase_r[enter_op] == '0
+      || !KEEPS_UNIT_BUSY[enter_op] || i_enter_last || !grid_collide) : phase_r == '0;
+  assign enter = order_valid_r[0] && i_loaded && on_grid && room_r && !collide && !i_flush
+      && pass_r == '0;
   assign token_valid = enter || pass_issue;
   assign beat_done = token_valid && last_pass;
   assign o_enter = beat_done;
@@ -266,11 +297,13 @@ module fnp_vpu_sched
     assign last_pass = 1'b1;
   end
 
-  // The first beat of a command enters in any cycle that its mask allows, and
-  // the later ones only on its grid, a multiple of II cycles after it. Beats
-  // of one command off each other's grid could meet on a unit, and with
-  // ADAMW's FMA busy at every residue the table would then hold them back for
-  // the length of the program.
+  // Later beats of a command enter only on its grid, a multiple of II cycles
+  // after the one before. Beats of one operation off each other's grid could
+  // meet on a unit, and with ADAMW's FMA busy at every residue the table would
+  // then hold them back for most of the program. So the first beat of a
+  // longer command of such an operation keeps to the grid of the last token of
+  // its operation while that token is in the table, unless its later beats
+  // would meet no booking off it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       first_r <= 1'b1;
@@ -281,6 +314,22 @@ module fnp_vpu_sched
         phase_r <= IIS[enter_op] - 3'd1;
       end else if (phase_r != '0) begin
         phase_r <= phase_r - 3'd1;
+      end
+    end
+  end
+
+  // Grid of the last token of each operation
+  always_ff @(posedge i_clk) begin
+    for (int op = 0; op < OPS; op++) begin
+      if (!i_rst_n || i_flush) begin
+        grid_phase_r[op] <= '0;
+        grid_left_r[op]  <= '0;
+      end else if (token_valid && int'(enter_op) == op) begin
+        grid_phase_r[op] <= IIS[op] - 3'd1;
+        grid_left_r[op]  <= ($bits(grid_left_r[op]))'(TABLE_STAGES);
+      end else if (grid_left_r[op] != '0) begin
+        grid_phase_r[op] <= (grid_phase_r[op] == '0) ? IIS[op] - 3'd1 : grid_phase_r[op] - 3'd1;
+        grid_left_r[op]  <= grid_left_r[op] - 1'b1;
       end
     end
   end
