@@ -894,6 +894,18 @@ MIX_FOUND = [
      ("ADAMW", 2, 419), ("SQRT", 4, 5), ("ADAMW", 2, 29)],
     [("SGD", 3, 1), ("SQRT", 8, 19), ("ADAMW", 1, 6), ("SQRT", 6, 123), ("QUANT", 2, 24),
      ("ADAMW", 2, 508), ("SQRT", 2, 5), ("ADAMW", 4, 29)],
+    [("QUANT", 2, 16), ("ADAMW", 2, 29), ("SQRT", 6, 121), ("ADAMW", 1, 12), ("COPY", 4, 13),
+     ("ADAMW", 2, 387), ("QUANT", 1, 74), ("ADAMW", 2, 27)],
+    [("QUANT", 2, 16), ("ADAMW", 2, 29), ("SQRT", 6, 121), ("ADAMW", 1, 12), ("COPY", 4, 13),
+     ("QUANT", 1, 74), ("ADAMW", 2, 387), ("ADAMW", 2, 27)],
+    [("QUANT", 2, 16), ("ADAMW", 2, 29), ("SQRT", 6, 121), ("ADAMW", 1, 12), ("SGD", 4, 11),
+     ("ADAMW", 2, 387), ("QUANT", 1, 74), ("ADAMW", 2, 27)],
+    [("SQRT", 3, 11), ("ADAMW", 2, 27), ("SQRT", 6, 121), ("ADAMW", 1, 7), ("COPY", 3, 1),
+     ("ADAMW", 2, 387), ("QUANT", 1, 74), ("ADAMW", 3, 29)],
+    [("DIV", 2, 16), ("ADAMW", 2, 29), ("SQRT", 6, 121), ("ADAMW", 1, 12), ("COPY", 4, 13),
+     ("ADAMW", 2, 387), ("QUANT", 1, 74), ("ADAMW", 2, 27)],
+    [("QUANT", 2, 16), ("ADAMW", 2, 29), ("SQRT", 6, 121), ("ADAMW", 1, 12), ("COPY", 1, 1),
+     ("ADAMW", 2, 387), ("COPY", 1, 1), ("ADAMW", 2, 27)],
 ]
 
 SUITES = ["ops", "random", "formats", "inplace", "quant", "nan", "abort", "reset", "perf", "b2b",
