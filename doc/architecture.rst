@@ -1732,12 +1732,19 @@ over back to back only).
 
 ``make test-vpu_mix_sim`` runs 200 random batches of eight commands of mixed
 operations, 1 to 4 rows by 1 to 32 columns with up to three larger ones of up
-to 8 rows by 512 columns, and four batches of least margin that a search over
-such batches found before the grid rule. Every batch meets its bound. The
-closest, ``SGD`` 3 x 1, ``SQRT`` 8 x 19, ``ADAMW`` 1 x 6, ``SQRT`` 6 x 123,
-``QUANT`` 2 x 24, ``ADAMW`` 2 x 508, ``SQRT`` 2 x 5 and ``ADAMW`` 4 x 29, took
-561 cycles against 565. The same batches run at 16 and 8 lanes in ``make
-test-vpu_l16_mix_sim`` and ``make test-vpu_l8_mix_sim``.
+to 8 rows by 512 columns, four batches of least margin that a search over
+such batches found before the grid rule, and six that a search found with
+it. The 200 random batches and the first four meet their bounds, the
+closest of them, ``SGD`` 3 x 1, ``SQRT`` 8 x 19, ``ADAMW`` 1 x 6, ``SQRT`` 6 x
+123, ``QUANT`` 2 x 24, ``ADAMW`` 2 x 508, ``SQRT`` 2 x 5 and ``ADAMW`` 4 x
+29, with 561 cycles against 565. The last six miss by 8 to 36 cycles. Each
+holds ``SQRT`` 6 x 121, ``ADAMW`` 2 x 387 and several short ``ADAMW``
+commands with an ``ADAMW`` last (``QUANT`` 2 x 16, ``ADAMW`` 2 x 29, ``SQRT``
+6 x 121, ``ADAMW`` 1 x 12, ``COPY`` 4 x 13, ``ADAMW`` 2 x 387, ``QUANT`` 1 x
+74 and ``ADAMW`` 2 x 27 take 536 cycles against 500), and the unit has no
+mend for them. The same batches run at 16 and 8 lanes in ``make
+test-vpu_l16_mix_sim`` and ``make test-vpu_l8_mix_sim``, where every one
+meets its bound.
 
 NaN, completion and abort
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -455,7 +455,7 @@ listed in the known issues of the README.
      - At 32 lanes the first beat of a command entered in any cycle that its mask allowed. After five short commands, ``ADAMW`` 3 x 32, 4 x 32 and 4 x 32 took 302 cycles against the eight-command rule's 300, because the port delivered the second ``ADAMW``'s first beat off the grid of the first, and its fourth beat then met the first command's FMA bookings and waited 28 cycles. A batch with ``ADAMW`` 2 x 419 among ``SQRT`` commands took 606 against 542.
      - medium
      - The first beat of a command of several beats whose operation keeps a lane unit busy every cycle keeps to the grid of the last beat of that operation while that beat is in the table and the command's later beats would otherwise meet a booking (architecture document, section "Commands in the unit").
-     - ``vpu_mix_sim``, ``vpu_l16_mix_sim``, ``vpu_l8_mix_sim``: 200 random batches of eight mixed commands and the four batches of least margin that a search of such batches found, against the eight-command rule
+     - ``vpu_mix_sim``, ``vpu_l16_mix_sim``, ``vpu_l8_mix_sim``: 200 random batches of eight mixed commands and the four batches of least margin that a search of such batches found, against the eight-command rule. Six further batches with ``SQRT`` 6 x 121 and ``ADAMW`` 2 x 387 among short ``ADAMW`` commands still miss at 32 lanes and are listed as known failures
    * - 83
      - With the grid taken from the last beat to enter, ``ADAMW`` 4 x 32, a one-beat ``COPY``, then ``ADAMW`` 4 x 32 loses the grid at the ``COPY``, and the second ``ADAMW`` enters off the first one's grid and has its third beat held back about 50 cycles in a model of the plan's stages. Commands handed over spaced at 32 lanes reach this order.
      - medium
