@@ -21,18 +21,21 @@ parallel=${EQCHECK_PARALLEL:-1}
 # Units proved from a reset (i_rst_n low for two cycles) rather than from any
 # power-up state, a weaker claim that the pass line states
 reset_units=" ${EQCHECK_RESET_UNITS:-} "
+# The synthesized netlist that a routed one was made from, for the reset units
+synth_netlist=${EQCHECK_SYNTH_NETLIST:-}
 platform=${FLOW_HOME:?FLOW_HOME must name the layout flow}/platforms/asap7
 libs=$(realpath "$platform/lib/NLDM")
 for tool in gatesyn eqcheck; do
   command -v $tool > /dev/null || { echo "eqcheck: $tool is not on PATH" >&2; exit 1; }
 done
-for input in "$filelist" "$netlist"; do
+for input in "$filelist" "$netlist" $synth_netlist; do
   [ -f "$input" ] || { echo "eqcheck: $input does not exist" >&2; exit 1; }
 done
 [ -d "$stages" ] || { echo "eqcheck: $stages does not exist" >&2; exit 1; }
 filelist=$(realpath "$filelist")
 netlist=$(realpath "$netlist")
 stages=$(realpath "$stages")
+[ -z "$synth_netlist" ] || synth_netlist=$(realpath "$synth_netlist")
 
 parameters=()
 while [ $# -gt 0 ]; do
@@ -80,21 +83,18 @@ reference() {
     | sed -e "s/^/eqcheck: $module reference finding: /" || true
 }
 
-# One job: prove JOB_FOLDER NAME REF_TOP NET_TOP. eqcheck refuses inputs in
-# its working folder and paths through links, so the inputs lie one folder
-# below a real working folder, and the stages are hard links.
-prove() {
-  local folder=$1 name=$2 ref_top=$3 net_top=$4 status=0 start seconds verdict
-  local claim="hints: ['in/stages']" equivalent="PASSED, equivalent"
-  if [[ $reset_units == *" $net_top "* ]]; then
-    claim=$'reset: {i_rst_n: 0}\nreset_cycles: 2'
-    equivalent="PASSED, equivalent from a reset of 2 cycles"
-  fi
-  cp -rl "$stages" "$folder/in/stages"
-  local quoted_libs quoted_clocks
-  quoted_libs=$(printf "'%s', " "${lib_files[@]}")
-  quoted_clocks=$(printf "'%s', " $clocks)
-  cat > "$folder/job.yaml" << EOF
+# Job files. eqcheck refuses inputs in its working folder and paths through
+# links, so the inputs lie one folder below a real working folder, and the
+# stages are hard links.
+quoted_libs=$(printf "'%s', " "${lib_files[@]}")
+quoted_clocks=$(printf "'%s', " $clocks)
+
+# RTL job: rtl_job JOB_FOLDER REF_TOP NET_TOP [KEY: VALUE ..]
+rtl_job() {
+  local folder=$1 ref_top=$2 net_top=$3
+  shift 3
+  {
+    cat << EOF
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
   - ['in/net.v', 'in/ref.v.boxes']
@@ -105,26 +105,112 @@ mode: replace
 golden_x: free
 coarse_cells: true
 clock: [${quoted_clocks%, }]
-$claim
+hints: ['in/stages']
+EOF
+    [ $# -eq 0 ] || printf '%s\n' "$@"
+    budgets
+  } > "$folder/job.yaml"
+}
+
+# Layout job: the routed module against the synthesized one, register by
+# register from any power-up state
+layout_job() {
+  local folder=$1 module=$2
+  {
+    cat << EOF
+input_paths:
+  - ['in/golden.v']
+  - ['in/net.v']
+verilog_design1_top: '$module'
+verilog_design2_top: '$module'
+liberty_files: [${quoted_libs%, }]
+registers: paired
+clock: [${quoted_clocks%, }]
+EOF
+    budgets
+  } > "$folder/job.yaml"
+}
+
+budgets() {
+  cat << EOF
 budget_wall_s: $budget_wall_s
 budget_rss_gb: $budget_rss_gb
 threads: $threads
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 EOF
+}
+
+# run_job JOB_FOLDER sets status and seconds
+run_job() {
+  local folder=$1 start
+  status=0
   start=$(date +%s)
   (cd "$folder" && timeout $((budget_wall_s + 300)) eqcheck --config job.yaml) > "$folder/eqcheck.out" 2>&1 || status=$?
   seconds=$(($(date +%s) - start))
   rm -rf "$folder/in/stages"
-  case $status in
-    0) verdict=$equivalent ;;
-    1) verdict="FAILED, not equivalent" ;;
-    2) verdict="FAILED, no answer within the budget" ;;
-    124) verdict="FAILED, stopped" ;;
-    *) verdict="FAILED, exit code $status" ;;
+}
+
+failure() {
+  case $1 in
+    1) echo "FAILED, not equivalent" ;;
+    2) echo "FAILED, no answer within the budget" ;;
+    124) echo "FAILED, stopped" ;;
+    *) echo "FAILED, exit code $1" ;;
   esac
-  echo "eqcheck: $name $verdict, in $seconds s (log $folder/eqcheck.out)"
-  printf '%-40s %-6s %6d s  %s\n' "$name" "$([ $status -eq 0 ] && echo PASS || echo FAIL)" "$seconds" "$verdict" >> "$summary"
+}
+
+# record NAME STATUS SECONDS VERDICT LOG
+record() {
+  echo "eqcheck: $1 $4, in $3 s (log $5)"
+  printf '%-40s %-6s %6d s  %s\n' "$1" "$([ "$2" -eq 0 ] && echo PASS || echo FAIL)" "$3" "$4" >> "$summary"
+}
+
+# One job from any power-up state: prove JOB_FOLDER NAME REF_TOP NET_TOP
+prove() {
+  local folder=$1 name=$2 ref_top=$3 net_top=$4 status seconds verdict
+  cp -rl "$stages" "$folder/in/stages"
+  rtl_job "$folder" "$ref_top" "$net_top"
+  run_job "$folder"
+  verdict="PASSED, equivalent under mode replace"
+  [ $status -eq 0 ] || verdict=$(failure $status)
+  record "$name" $status $seconds "$verdict" "$folder/eqcheck.out"
+  return $status
+}
+
+# A reset unit: prove_from_reset JOB_FOLDER NAME UNIT MODULE [-G NAME=VALUE ..]
+# The stages of the whole design have the top's ports, so eqcheck leaves them
+# out of a unit's job. We synthesize the unit alone for stages of its own,
+# which guide the search and are not believed. A routed module is proved
+# through the synthesized one, because the job from the reset found no
+# relation between the RTL and the routed registers within its budget.
+prove_from_reset() {
+  local folder=$1 name=$2 unit=$3 module=$4 status seconds verdict total
+  shift 4
+  if ! SYNTH_THREADS=$threads bash "$root/tools/synth.sh" "$root" "$folder/unit" "$unit" "$filelist" "$@" \
+      > "$folder/unit.log" 2>&1; then
+    record "$name" 1 0 "FAILED, no stages from the unit alone" "$folder/unit.log"
+    return 1
+  fi
+  cp -rl "$folder/unit/stages" "$folder/in/stages"
+  rtl_job "$folder" "$unit" "$module" "reset: {i_rst_n: 0}" "reset_cycles: 2"
+  run_job "$folder"
+  verdict="PASSED, equivalent from a reset of 2 cycles, under mode replace, reset and reset_cycles"
+  [ $status -eq 0 ] || verdict=$(failure $status)
+  if [ -z "$synth_netlist" ] || [ $status -ne 0 ]; then
+    record "$name" $status $seconds "$verdict" "$folder/eqcheck.out"
+    return $status
+  fi
+  total=$seconds
+  layout_job "$folder/layout" "$module"
+  run_job "$folder/layout"
+  total=$((total + seconds))
+  if [ $status -eq 0 ]; then
+    verdict="$verdict, for the synthesized netlist, and the routed one equal to it register by register"
+  else
+    verdict="$(failure $status) against the synthesized netlist"
+  fi
+  record "$name" $status $total "$verdict" "$folder/layout/eqcheck.out"
   return $status
 }
 
@@ -153,12 +239,12 @@ reference "$glue" "$top" "${parameters[@]}" "${boxes[@]}" --boxes-by-parameters
 
 # The netlist's top with its unit instances renamed to the reference's boxes,
 # and each unit module with the modules below it in a file of its own
-python3 - "$netlist" "$top" "$glue/in/ref.v" "$work" << 'EOF'
+python3 - "$netlist" "$top" "$glue/in/ref.v" "$work" "$synth_netlist" "$reset_units" << 'EOF'
 import os
 import re
 import sys
 
-netlist_path, top, reference_path, work = sys.argv[1:]
+netlist_path, top, reference_path, work, synth_path, reset_units = sys.argv[1:]
 boxes_path = reference_path + ".boxes"
 instance_line = re.compile(r"^\s*(\\\S+|[A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(", re.M)
 
@@ -212,11 +298,17 @@ def instances(name):
 
 
 def below(name, seen):
+    below_in(text, modules, name, seen)
+
+
+def below_in(source, found, name, seen):
     if name in seen:
         return
     seen.append(name)
-    for kind, _ in instances(name):
-        below(kind, seen)
+    start, end = found[name]
+    for kind, _ in instance_line.findall(source, start, end):
+        if kind in found:
+            below_in(source, found, kind, seen)
 
 
 # Top: every boxed instance of the reference must be a module instance here
@@ -253,7 +345,9 @@ with open(os.path.join(work, f"job_{top}_top", "in", "net.v"), "w") as handle:
         handle.write(text[start:end] + "\n")
 
 # One job for each unit module of the netlist, with its reference's module
-# and parameters
+# and parameters. A reset unit of a routed netlist takes the synthesized
+# module into its RTL job and the routed one into its layout job.
+synthesized = []
 jobs = {}
 for instance, box in sorted(reference_box.items()):
     jobs.setdefault(net_module[instance], set()).add(box)
@@ -266,10 +360,26 @@ with open(os.path.join(work, "units.txt"), "w") as listing:
         os.makedirs(os.path.join(folder, "in"), exist_ok=True)
         order = []
         below(module, order)
+        units_text = "".join(text[modules[name][0]:modules[name][1]] + "\n" for name in order)
+        if synth_path and module in reset_units.split():
+            if not synthesized:
+                with open(synth_path) as handle:
+                    synthesized.append(handle.read())
+            synth_text = synthesized[0]
+            synth_modules = modules_of(synth_text)
+            if module not in synth_modules:
+                sys.exit(f"eqcheck: the synthesized netlist has no module {module}")
+            synth_order = []
+            below_in(synth_text, synth_modules, module, synth_order)
+            os.makedirs(os.path.join(folder, "layout", "in"), exist_ok=True)
+            with open(os.path.join(folder, "layout", "in", "net.v"), "w") as handle:
+                handle.write(units_text)
+            units_text = "".join(synth_text[synth_modules[name][0]:synth_modules[name][1]] + "\n"
+                                 for name in synth_order)
+            with open(os.path.join(folder, "layout", "in", "golden.v"), "w") as handle:
+                handle.write(units_text)
         with open(os.path.join(folder, "in", "net.v"), "w") as handle:
-            for name in order:
-                start, end = modules[name]
-                handle.write(text[start:end] + "\n")
+            handle.write(units_text)
         listing.write(" ".join([folder, module, unit] + settings) + "\n")
 EOF
 
@@ -281,10 +391,12 @@ prove_unit() {
   for setting in $settings; do
     unit_parameters+=(-G "$setting")
   done
-  if reference "$folder" "$unit" "${unit_parameters[@]}"; then
-    prove "$folder" "$unit ($module)" "$unit" "$module" || true
-  else
+  if ! reference "$folder" "$unit" "${unit_parameters[@]}"; then
     printf '%-40s %-6s %6d s  %s\n' "$unit ($module)" FAIL 0 "no reference" >> "$summary"
+  elif [[ $reset_units == *" $module "* ]]; then
+    prove_from_reset "$folder" "$unit ($module)" "$unit" "$module" "${unit_parameters[@]}" || true
+  else
+    prove "$folder" "$unit ($module)" "$unit" "$module" || true
   fi
 }
 
