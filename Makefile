@@ -415,16 +415,18 @@ pnr-join:
 # level), all of them where it is empty.
 EQ_UNITS    := fnp_csr fnp_cmd fnp_dma fnp_umem fnp_dnet fnp_ce fnp_rnet fnp_acc fnp_vpu
 EQ_WALL_S   ?= 3600
-EQ_RSS_GB   ?= 6
+EQ_RSS_GB   ?= 10
 EQ_PARALLEL ?= 1
 EQ_NETLIST  ?= routed
 EQ_ONLY     ?=
 # The vector unit's and the sequencer's jobs find no relation between the
 # registers of the two designs from an arbitrary power-up state and end
 # without an answer, so they are checked from a reset instead, which covers
-# every run that starts with one.
+# every run that starts with one. Their routed modules are proved through the
+# synthesized netlist, which their jobs are then given as well.
 EQ_RESET_UNITS := fnp_vpu fnp_cmd
 EQ_NETLIST_FILE = $(if $(filter synth,$(EQ_NETLIST)),$(PNR_SYNTH)/fnp_top.hier.v,$(PNR_ROUTED))
+EQ_SYNTH_FILE = $(if $(filter synth,$(EQ_NETLIST)),,$(PNR_SYNTH)/fnp_top.hier.v)
 eqcheck:
 	@$(call require_tools,$(SYNTH) $(EQCHECK))
 	@list=$$(cat $(PNR_SYNTH)/filelist.txt 2>/dev/null); \
@@ -433,7 +435,7 @@ eqcheck:
 	[ ! $(PNR_SYNTH)/fnp_top.hier.v -nt $(EQ_NETLIST_FILE) ] || { echo "eqcheck: the routed netlist is older than synthesis"; exit 1; }; \
 	EQCHECK_UNITS="$(EQ_UNITS)" EQCHECK_WALL_S=$(EQ_WALL_S) EQCHECK_RSS_GB=$(EQ_RSS_GB) EQCHECK_THREADS=$(FLOW_JOBS) \
 	  EQCHECK_PARALLEL=$(EQ_PARALLEL) EQCHECK_ONLY="$(EQ_ONLY)" EQCHECK_RESET_UNITS="$(EQ_RESET_UNITS)" \
-	  bash $(EQCHECK_SCRIPT) $(ROOT) $(BUILD)/eqcheck/$(EQ_NETLIST) fnp_top $$list $(EQ_NETLIST_FILE) $(PNR_SYNTH)/stages \
+	  EQCHECK_SYNTH_NETLIST=$(EQ_SYNTH_FILE) bash $(EQCHECK_SCRIPT) $(ROOT) $(BUILD)/eqcheck/$(EQ_NETLIST) fnp_top $$list $(EQ_NETLIST_FILE) $(PNR_SYNTH)/stages \
 	  $(PNR_PARAMS)
 
 # One unit's routed netlist alone, after make pnr-unit-UNIT: the synthesized
@@ -448,7 +450,7 @@ $(addprefix eqcheck-unit-,$(PNR_UNITS)): eqcheck-unit-%:
 	[ ! $(PNR_SYNTH)/fnp_top.hier.v -nt $$routed ] || { echo "eqcheck: the routed netlist is older than synthesis"; exit 1; }; \
 	mkdir -p $(BUILD)/eqcheck/unit-$*; cat $(PNR_SYNTH)/fnp_top.hier.v $$routed > $(BUILD)/eqcheck/unit-$*.v; \
 	EQCHECK_UNITS="$(EQ_UNITS)" EQCHECK_ONLY=$* EQCHECK_RESET_UNITS="$(EQ_RESET_UNITS)" EQCHECK_WALL_S=$(EQ_WALL_S) EQCHECK_RSS_GB=$(EQ_RSS_GB) \
-	  EQCHECK_THREADS=$(FLOW_JOBS) EQCHECK_PARALLEL=1 \
+	  EQCHECK_THREADS=$(FLOW_JOBS) EQCHECK_PARALLEL=1 EQCHECK_SYNTH_NETLIST=$(PNR_SYNTH)/fnp_top.hier.v \
 	  bash $(EQCHECK_SCRIPT) $(ROOT) $(BUILD)/eqcheck/unit-$* fnp_top $$list $(BUILD)/eqcheck/unit-$*.v \
 	  $(PNR_SYNTH)/stages $(PNR_PARAMS)
 
