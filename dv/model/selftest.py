@@ -96,13 +96,23 @@ def check_contractions():
         print("  %s: worst normwise error %.3g" % (name, max(session.errors)))
 
 
+# Cases written for the laid-out build, which has four engines
+LAID_OUT_CASES = ("vector_walk_narrow",)
+
+
 def check_cases():
     """Every case except the slow reference layer builds without a model objection."""
     # A vector case imports the perf cases when it is built, which registers
     # more cases, so the loop runs over the cases registered before it starts
     for name, build in list(cases.CASES.items()):
-        if name != "ttlayer_r32":
+        if name == "ttlayer_r32":
+            continue
+        if name in LAID_OUT_CASES:
+            fm.BUILD_ENGINES = 4
+        try:
             build(1)
+        finally:
+            fm.BUILD_ENGINES = fm.NUM_ENGINES
 
 
 def refused(build):
