@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 """Run every row of the mutant table against a copy of the tree.
 
-A row is killed when its test fails after running. A build error, a row that
+A row is killed when its test fails after running, or misses a figure that its
+known-failure line does not excuse. A build error, a row that
 cannot be located and a wall-clock time-out are not kills. A testbench
 watchdog ends a run as a failure, so it counts as a kill.
 
@@ -122,7 +123,23 @@ def run_row(row, root, work, timeout):
         return "build error", number
     if outcome == "timeout":
         return "timeout", number
-    return ("killed" if result == "FAIL" else "survived"), number
+    return ("killed" if result == "FAIL" or missed_unlisted(root, row["test"], result)
+            else "survived"), number
+
+
+def missed_unlisted(root, test, result):
+    """True where a MISS result names a figure that the test's known-failure line
+    does not excuse, which make test counts as a failure."""
+    words = result.split()
+    if len(words) < 2 or words[0] != "MISS":
+        return False
+    sys.path.insert(0, str(root / "dv"))
+    try:
+        import summarize
+    finally:
+        sys.path.pop(0)
+    excused, _ = summarize.read_known(root / "dv" / "known_failures.txt").get(test, (set(), ""))
+    return excused != "FAIL" and any(figure not in excused for figure in words[1:])
 
 
 def check(rows, root, table=None):
