@@ -44,7 +44,9 @@ Everything runs on one clock, 360 MHz in the ASAP7 reference flow.
   SGD with momentum and AdamW in one command, each step rounded once. Every
   lane has an FMA and a divide/square-root digit recurrence. Up to eight
   `VECTOR` commands are in the unit at once, so the next one loads while the
-  one before drains.
+  one before drains. The unit may start the commands it holds out of queue
+  order, to run commands of one operation together (`ADAMW` and `QUANT` at
+  32 lanes), and retires them in order.
 - 4-D strided, unaligned DMA with 16 reads and 8 writes outstanding,
   out-of-order read return, SLVERR and DECERR reporting, and abort. Bursts
   run on across rows that follow each other in DRAM, up to 32 rows, the
@@ -93,7 +95,7 @@ are built with coverage counters, so `make coverage` reads their data
 instead of building them again. `make coverage` fails below 90% of the RTL's
 lines or branches, on a cover point that no test hits and on a Verilator
 test that left no coverage data; its exclusions are listed with their
-reasons in `dv/cover/README.rst`. `make mutants` applies each of the 39
+reasons in `dv/cover/README.rst`. `make mutants` applies each of the 45
 deliberate one-line faults of `dv/mutants/mutants.tsv` to a copy of the tree
 and runs the test that must catch it. A row is found by its text when other
 edits have moved its line, and `make mutants-check` lists the rows that
@@ -123,9 +125,8 @@ nine units and the top's own cells, and each part is laid out flat in a run
 of its own from `syn/config.mk` and `syn/fnp_top.sdc`, two at a time. A unit
 with several instances is laid out once. We lay the build out this way
 because one hierarchical run of the whole build reached only global
-placement after hours, while each unit alone takes at most 14 minutes
-(the unified memory, 77,087 cells after layout; the vector unit, 191,095
-cells, 12 minutes). Every unit port has a minimum and a
+placement after hours, while each unit alone takes minutes (the layout row
+of the results table gives the largest). Every unit port has a minimum and a
 maximum delay, given in the SDC as a share of the 2.78 ns period. The wiring
 between units is budgeted there but not laid out. Hold is shared at each cut
 in the same way. A unit keeps its outputs to other units steady until 0.01 of
@@ -183,49 +184,53 @@ figures.
 | AdamW, 5,376 port accesses, issue to retirement | 5,503 cycles, 1.024 of the port-bound count | 1.05 times the count plus 200 | `make test-top_perf_vector_adamw` |
 | INT8 quantization, 4,608 port accesses, issue to retirement | 4,660 cycles, 1.011 of the port-bound count | 1.05 times the count plus 200 | `make test-top_perf_vector_quant` |
 | Eight independent vector commands of mixed operations back to back, 1,476 port accesses | 1,600 cycles, 1.084 of the count | 1.05 times the count plus 200 (1,749.8) | `make test-top_perf_vector_b2b` |
+| Eight vector commands alternating two operations at the top level, memory latency 2 cycles: `QUANT` and `ADAMW` 4 x 32 (160 accesses), `ADAMW` and `SGD` 4 x 32, `SQRT` and `ADAMW` 4 x 32, `QUANT` and `ADAMW` 1 x 32 | 261, 252, 258 and 158 cycles | 1.05 times the count plus 200 (368, 401.6, 351.2, 242) | `make test-top_perf_vector_alt` |
+| The same in the vector unit alone at 32 lanes: every pair of the 15 operations at 4 rows and at 1 row, the long programs in both orders, a long `ADAMW` among `QUANT` commands, and commands handed over every 4 and every 12 cycles (249 batches) | every batch within its bound, the least margin 74 cycles (`COPY` and `ADAMW` 1 x 32, 163 against 237); `QUANT` and `ADAMW` 4 x 32 back to back 261 cycles against 368, every 12 cycles 363 against 445 | 1.05 times the count plus 200; batches handed over every 4 or 12 cycles, which the specification's rule does not cover, get the testbench's own allowance of 7 times the spacing less one | `make test-vpu_alt_sim` |
+| Eight vector commands of random mixed operations in the vector unit alone, 1 to 4 rows by 1 to 32 columns with up to three larger ones, back to back: 200 random batches and the four of least margin that a search found, at 32, 16 and 8 lanes | at 32 lanes the 200 random batches and the first four found within their bounds, least margin 4 cycles (561 against 565), and six more batches found by a search miss by 8 to 36 cycles (536 against 500 at worst); at 16 and 8 lanes every batch within its bound, least margin 141 and 152 | 1.05 times the count plus 200, with the waits per change of operation at 16 and 8 lanes | `make test-vpu_mix_sim`, `test-vpu_l16_mix_sim`, `test-vpu_l8_mix_sim` |
 | DMA read and write bandwidth at 250-cycle latency (from each address handshake to the first read beat or to the write response), concurrent | long rows 29.6 and 31.9 B a cycle; contiguous 512-byte rows 28.8 and 31.9; contiguous 512-byte rows from byte 5 29.5 and 30.0; 512-byte rows at a 1 KiB pitch 28.8 and 16.2; contiguous 32-byte rows 3.5 and 27.0 | 30.8 and 32 B a cycle (plan budget) | `make test-dma_bandwidth_sim` |
 | DMA-caused compute stalls, 1.125 MiB streamed through ping-pong halves, 250-cycle latency with random backpressure | 4.23% | at most 5% | `make test-top_perf_stream` |
 | Abort with 16 reads and 8 writes outstanding until quiet | 375 cycles, 435 with joined bursts in flight | within 2,000 | `make test-dma_abort_sim`, `test-dma_merge_abort_sim` |
 | Abort at the top level, written once at least 8 read and 2 write bursts are outstanding (16 and 5 at the write), with a 128 KiB load, a contraction and a store queued | 541 cycles to a quiet AXI port, 780 from the CYCLES read before the abort write to the ABORT_DONE read | within 2,000 | `make test-top_perf_abort` |
 | Full-size synthesis in one run at 2.78 ns, slow corner, units kept apart (the tree before the vector-lane, error-record and reset-check mends) | 4,639,392 cells, 944 s, 16.2 GB; on the path report worst setup -36.6 ps in the unified memory (the vector buffer's head fields through the write ports' bank requests and the bank arbitration into the writeback port's granted flags; 9 of the 1,000 listed endpoints miss, all there); every other unit meets: vector unit +15.3 ps, engine +24.2 (the MAC's normalizing shift into its sum), accumulation memory +65.3, sequencer +179.7, DMA +194.6, reduction network +258.2, networks +721.9, register block +1,033.0. On the layout estimate 21 paths miss, worst -28.9 ps, all from a unit register to a unit port or across the top between two units' ports: the unified memory's DMA-write ready (-28.9) and done (-9.4), the sequencer's failing-command index (-11.8), the reduction network's lanes (-8.5), a network's block input into its staging RAM (-7.7), the vector port's read data across the top (-4.9), and the accumulation memory's NaN tag (-2.8). The quiet path no longer misses. Before this tree the same target gave -72.9 ps and 23 misses on the estimate, worst -69.6 ps | no negative slack | `make synth` |
 | Units synthesized alone, each against its own port budgets (the tree before the vector-lane, error-record and reset-check mends, whose synthesized logic in these units is the same) | unified memory 663,158 cells, -294.8 ps on the path report (the writeback buffer's read slot into the vector read port's arrival flags; 268 of the 1,000 listed endpoints miss), -191 ps on the layout estimate (the fetch stage's reuse shift into the fetch-block output); accumulation memory 366,269 cells, +42.4 ps, -8 ps on the estimate (abort in to writeback credit out); reduction network 535,362 cells, +82.5 ps (+76 ps); engine 68,606 cells, +140.8 ps (+316 ps); one distribution network 63,501 cells, +555.1 ps (+537 ps). On this tree: DMA 63,640 cells, -15.3 ps (the abort input into the load splitter's beat count; +14 ps on the estimate); sequencer 118,821 cells, +115.2 ps (+5 ps). The vector unit was not synthesized alone with its own budgets | no negative slack | `make synth SYNTH_TOPS=fnp_umem`, `fnp_acc`, `fnp_rnet`, `fnp_ce`, `fnp_dnet`, `fnp_dma`, `fnp_cmd` |
-| Layout of the four-engine, four-bank build with eight vector lanes, unit by unit, with matched minimum port delays (this tree; 837,732 cells from one synthesis run, whose engine and distribution-network netlists were byte for byte those of an earlier run of the same RTL, so those two parts were laid out from it) | every net routed, 0 router DRC violations and WC and BC setup and hold met in all ten parts (setup/hold at WC, then at BC): register block +45.7/+32.1 and +117.5/+15.6 ps, sequencer +30.9/+41.3 and +102.8/+12.5, DMA +118.3/+42.6 and +179.5/+14.6, unified memory +470.6/+0.7 and +579.5/+4.1, networks +757.5/+39.2 and +845.4/+13.1, engine +742.2/+25.7 and +839.9/+13.5, reduction network +744.6/+31.4 and +837.3/+12.2, accumulation memory +84.8/+20.9 and +173.2/+14.3, vector unit +16.9/+29.4 and +141.4/+24.0, top cells +94.0/+57.8 and +135.8/+24.5. The vector unit (271,077 cells, 715 s) keeps 40 ps of hold margin in its repair and the unified memory 25 ps, after runs with 15 and 25 ps (vector unit, -2.2 and -0.8 ps of WC hold on its scale-word register) and with 15 ps (unified memory, -1.6 ps on its vector buffer) | every net routed, no DRC, no negative slack, within three hours | `make pnr`, `make pnr-unit-UNIT` |
-| Four-engine synthesis of this tree, path report before layout | worst setup -561.7 ps in the vector unit (its input buffer's format register into the maximum tree), -30.3 ps in the engine; unified memory +8.4 ps, accumulation memory +178.5, sequencer +224.9, DMA +310.7, reduction network +321.6, register block +989.0, networks +1,466.7; the layout estimate misses the clock by 130 ps on the same vector-unit path. The same target gave -146.5 ps in the vector unit on a run of the same vector-unit RTL an hour earlier on a loaded machine | no negative slack | `make synth-engines` (the first step of `make pnr`) |
-| Equivalence of each routed part of the layout above with its RTL | top level with the units as black boxes (1 s), register block (1 s), DMA (35 s), unified memory (139 s), networks (3 s), engine (73 s), reduction network (26 s) and accumulation memory (17 s) equivalent from any power-up state; vector unit equivalent from a reset of two cycles (399 s); no answer for the sequencer from a reset of two cycles within a budget of 900 s | every job equivalent | `make eqcheck`, `make eqcheck-unit-UNIT` |
+| Layout of the four-engine, four-bank build with eight vector lanes, unit by unit, with matched minimum port delays (this tree; one `make pnr` from synthesis to the checks, 838,939 cells, 924 s of layout with two parts at a time while other jobs ran) | every net routed, 0 router DRC violations and WC and BC setup and hold met in all ten parts (setup/hold at WC, then at BC): register block +53.7/+33.5 and +117.8/+15.0 ps, sequencer +12.9/+31.3 and +92.1/+11.7, DMA +118.3/+42.6 and +179.5/+14.6, unified memory +490.2/+65.7 and +616.4/+19.4, networks +757.5/+39.2 and +845.4/+13.1, engine +742.2/+25.7 and +839.9/+13.5, reduction network +744.6/+31.4 and +837.3/+12.2, accumulation memory +84.8/+20.9 and +173.2/+14.3, vector unit (273,496 cells, 511 s) +14.3/+13.2 and +133.7/+20.4, top cells +94.0/+57.8 and +135.8/+24.5 | every net routed, no DRC, no negative slack, within three hours | `make pnr`, `make pnr-unit-UNIT` |
+| Four-engine synthesis of this tree, path report before layout | worst setup -221.5 ps in the vector unit (the schedule's column count for the maximum tree into the tree's partial maxima), -30.3 ps in the engine; unified memory +9.4 ps, accumulation memory +178.5, sequencer +217.8, DMA +310.7, reduction network +321.6, register block +895.1, networks +1,466.7; the layout estimate meets the clock with 59 ps to spare | no negative slack | `make synth-engines` (the first step of `make pnr`) |
+| Equivalence of each routed part of the layout above with its RTL | top level with the units as black boxes (1 s), register block (1 s), DMA (39 s), unified memory (76 s), networks (4 s), engine (83 s), reduction network (36 s) and accumulation memory (25 s) equivalent from any power-up state under mode replace; sequencer (1,040 s) and vector unit (3,010 s) equivalent from a reset of two cycles, each as its synthesized module against the RTL and its routed module against the synthesized one register by register | every job equivalent | `make eqcheck`, `make eqcheck-unit-UNIT` |
 | Gate-level tests of this tree's four-engine netlist with eight vector lanes (the synthesized netlist that the layout above was made from) | DMA smoke case bit-exact (1,668 DRAM bytes in 900 cycles); one VECTOR COPY of a 32-column FP32 beat bit-exact (192 DRAM bytes in 955 cycles, every column); from X, 8 control outputs known from reset for 212 cycles | pass | `make gate` |
-| Line and branch coverage over the Verilator tests (unit builds and the four-engine top), and the test plan's cover points (the tree before the vector-lane, error-record and reset-check mends) | 99.0% of lines (4,400 of 4,445), 99.5% of branches (3,105 of 3,120), 101 of 101 cover points, no exclusions, over 68 Verilator tests | 90% each, every cover point | `make coverage` (with `make test` in one run) |
+| Line and branch coverage over the Verilator tests (unit builds and the four-engine top), and the test plan's cover points | 98.6% of lines (4,655 of 4,722), 98.7% of branches (3,698 of 3,748), 101 of 101 cover points, no exclusions | 90% each, every cover point | `make coverage` (with `make test` in one run) |
 | Aborts with bursts and accumulations in flight, each started from a state seen at the ports (AXI bursts outstanding, MAC_BUSY growing) and checked at the abort write, every word a cut command may write checked as old or new, the registers defined after an abort, and a run afterwards, also the same contraction again without a reset; abort with a compute and a preload in flight; ABORT cleared at once while a fetch loses banks | pass | pass | `make test-top_abort_bursts`, `_accumulate`, `_rerun`, `_traffic`, `test-top_preload_abort`, `test-top_abort_conflict`, and the `top_vlt_` variants |
+| Vector batches that the unit starts out of queue order, at the top level: NaN reports of commands that start late and early, conflicts with an older command, an abort with two commands started ahead of an older one, barriers, and at 8 lanes commands of every operation gathered | `NAN_INDEX`, done order, barrier registers and every stored byte as the reference model gives, every start at the position the walk rule gives, every word of a dropped command old or new | pass | `make test-top_vector_walk_nan`, `_shapes`, `_depend`, `_abort`, `_barrier`, `test-top_pnr_vector_walk_narrow` |
 | Counters of known command streams | MAC_BUSY equal to the compute steps in OS, WS and IS windows, CONFLICT 0 on held blocks, DMA_STALL 0 with operands resident, CYCLES grows by exactly the cycles between two reads | exact | `make test-top_counters_exact` |
-| Random soak: legal streams of contractions (OS, WS, IS, K-last and M-last A and B), strided and unaligned DMA, vector operations with quantization and optimizer steps, barriers, LOOP, PARAM and CONFIG, with dependencies through shared regions and the memory's latency, backpressure and reordering drawn from the seed | 39 seeds (1, 106 to 142 and 144), 887,249 cycles in all, on the tree before the unified memory's last timing changes and the registered quiet flags; seed 143 was not among them and, run alone later on the tree before the vector-lane, error-record and reset-check mends, passed in 49,241 cycles (on this tree, seed 1 in the CI run): every stored DRAM byte as the reference model gives, BARRIER_INDEX, BARRIER_COUNT, ERR_CODE, RING_TAIL, PREC and MAC_BUSY after each batch and NAN_INDEX, IRQ_STATUS and STATUS at the end as the model gives, no hang | no data corruption or hang | `make test-top_soak`, `make soak` |
-| Proofs (the tree before the vector-lane, error-record and reset-check mends; on this tree `fifo`, `rr_arb`, `dma_read_ids`, `dma_read_return`, `acc_requests`, `rnet_lanes`, `dnet_route` and `vpu_load` were proved again) | every proof passes, see below | every proof decided | `make formal` |
+| Random soak: legal streams of contractions (OS, WS, IS, K-last and M-last A and B), strided and unaligned DMA, vector operations with quantization and optimizer steps, barriers, LOOP, PARAM and CONFIG, with dependencies through shared regions and the memory's latency, backpressure and reordering drawn from the seed | 38 seeds (106 to 143), 896,087 cycles in all, on the tree before the vector unit's abort-free walk pick and entry grid (`make soak SOAK_FIRST=106 SOAK_SEEDS=38`), and seed 1 on this tree in the CI run: every stored DRAM byte as the reference model gives, BARRIER_INDEX, BARRIER_COUNT, ERR_CODE, RING_TAIL, PREC and MAC_BUSY after each batch and NAN_INDEX, IRQ_STATUS and STATUS at the end as the model gives, no hang | no data corruption or hang | `make test-top_soak`, `make soak` |
+| Proofs | every proof passes, see below | every proof decided | `make formal` |
 
-The proofs, from the CI run of the tree before the vector-lane, error-record and reset-check mends, in which the proofs ran beside the
-tests and the longest took 909 s:
+The proofs, from the CI run of this tree, in which the proofs ran beside the
+tests:
 
 | Proof | Kind | Time |
 |---|---|---|
-| `fifo`, `rr_arb` | unbounded | 3 s and 2 s |
-| `dma_read_ids` | unbounded, full size | 7 s |
-| `dma_read_return` | unbounded, 4 IDs and 8 landing slots | 58 s |
-| `dnet_route` | unbounded, 16 lanes, every pattern including band and grid | 212 s |
-| `rnet_lanes` | bounded, 20 cycles, every legal group position and PAIR | 138 s |
-| `acc_requests` | bounded, 19 cycles | 92 s |
-| `umem_requests` | every port's wait bound unbounded: the banks' and the write ports' by property-directed search, each read port's by induction at full size, the fetch port's in four layered tasks (pointers, word places, queue order, the grant counters with the bound); the request accounting bounded at 23 cycles, two banks | 909 s |
-| `vpu_port` | the read path (load side with the request register) and the request register's write wait bound unbounded, the two harnesses on one environment module; the whole unit bounded at 21 cycles, 8 lanes | 161 s |
-| `vpu_load` | bounded, 11 cycles, 4 slots | 63 s |
+| `fifo`, `rr_arb` | unbounded | 0 s and 1 s |
+| `dma_read_ids` | unbounded, full size | 3 s |
+| `dma_read_return` | unbounded, 4 IDs and 8 landing slots | 23 s |
+| `dnet_route` | unbounded, 16 lanes, every pattern including band and grid | 126 s |
+| `rnet_lanes` | bounded, 20 cycles, every legal group position and PAIR | 100 s |
+| `acc_requests` | bounded, 19 cycles | 59 s |
+| `umem_requests` | every port's wait bound unbounded: the banks' and the write ports' by property-directed search, each read port's by induction at full size, the fetch port's in four layered tasks (pointers, word places, queue order, the grant counters with the bound); the request accounting bounded at 23 cycles, two banks | 678 s |
+| `vpu_port` | the read path (load side with the request register) and the request register's write wait bound unbounded, the two harnesses on one environment module; the whole unit bounded at 21 cycles, 8 lanes, with the walker's start order against its rule | 452 s |
+| `vpu_load` | bounded, 11 cycles, 4 slots | 20 s |
 
 ## Known issues
 
 Tests that fail for a known reason are listed with their cause in
 `dv/known_failures.txt`, each with the figures that it may miss. They are:
 
-- `vpu_alt_sim`: at 32 lanes, eight commands that alternate `QUANT` 4 x 32
-  and `ADAMW` 4 x 32 take 408 cycles against the specification's 368 (1.05
-  times 160 port accesses plus 200). The first beat of each command waits
-  until the beats before it have left the reservation table on the units it
-  needs, and the last `ADAMW` drains for 127 cycles. The design review of the
-  8- and 16-lane passes found it (design review, row 70). Every result is
-  bit-exact.
+- `vpu_mix_sim`: at 32 lanes, six batches of eight commands that hold
+  `SQRT` 6 x 121, a large `ADAMW` (2 x 387) and several short `ADAMW`
+  commands, with an `ADAMW` last, take 8 to 36 cycles more than the
+  eight-command rule allows (536 cycles against 500 at worst). Replacing any
+  one of those `ADAMW` commands or the `SQRT` with a one-element `COPY`
+  brings a batch within its bound. The same batches pass at 16 and 8 lanes,
+  and every result is bit-exact.
 
 - `top_perf_b2b_ws`, `top_perf_b2b_is`: back-to-back WS and IS preload and
   compute pairs leave 67 and 18 idle cycles for 512 compute steps, against
@@ -284,19 +289,19 @@ Tests that fail for a known reason are listed with their cause in
 
 Other open points:
 
-- This tree is not release 1.0. Its layout and gate-level tests pass and
-  every routed part but the sequencer is proved equal to its RTL, but the
-  sequencer's equivalence has no answer, the CI goals were not run to the
-  end on it (see CI below), and the timing of the full-size `make synth`
-  and of the unified memory alone misses the clock (below).
-- Equivalence: every routed part is proved equal to its RTL from any
-  power-up state, but the vector unit, which is proved from a reset of two
-  cycles, and the sequencer, whose job from a reset of two cycles gave no
-  answer within the 900 s it was given on this tree (the tree before the
-  registered quiet flags proved it from any power-up state in 267 s). The
-  eight unit jobs and the top
-  level ran as `make eqcheck-unit-UNIT` and `make eqcheck EQ_ONLY`, one or
-  two at a time, not as one `make eqcheck`.
+- This tree is not release 1.0. Its layout, gate-level tests and
+  equivalence checks pass and CI passes, but the timing of the full-size
+  `make synth` and of the unified memory alone misses the clock (below), and
+  the known issues above remain.
+- Equivalence: the ten jobs of `make eqcheck` on this tree's layout ran in
+  two calls while CI used the same machine, `make eqcheck EQ_ONLY="fnp_top
+  fnp_csr fnp_dma fnp_umem fnp_dnet fnp_ce fnp_rnet fnp_acc"` before the
+  script's change for the reset units, which leaves those jobs as they were,
+  and `make eqcheck EQ_ONLY="fnp_vpu fnp_cmd" EQ_PARALLEL=2` after it. The
+  vector unit and the sequencer are proved from a reset only, through their
+  synthesized modules (`tools/README.rst`), because from any power-up state,
+  or from the reset against the routed module directly, their jobs gave no
+  answer.
 - Timing: the full-size `make synth`, run on the tree before the
   vector-lane, error-record and reset-check mends, misses the clock by
   36.6 ps on the path report, only in the unified memory, and by up to
@@ -317,12 +322,11 @@ Other open points:
   check on each buffer slot from its own registers (full-size -36.6 ps).
   Loading the vector read port's allocation pointer from a precomputed
   increment and taking the late accept off the assembly's row enables were
-  not tried. The four-engine synthesis of this tree misses by 561.7 ps
-  before layout in the vector unit's new 32-column maximum tree, which reads
-  a whole beat in every pass at 8 lanes; the layout meets the clock there.
-  Synthesis results move by up to several hundred picoseconds between runs
-  of the same target on a loaded machine (-146.5 and -561.7 ps for the same
-  vector-unit RTL), so margins are single samples.
+  not tried. The four-engine synthesis misses before layout in the vector
+  unit's 32-column maximum tree, which reads a whole beat in every pass at 8
+  lanes (results table), and the layout meets the clock there. Synthesis
+  results move by up to several hundred picoseconds between runs of the same
+  target, so margins are single samples.
 - The unified memory is 663,158 cells when synthesized alone, above the aim
   of well under 500,000. About a third are the multiplexers that bring a
   bank's word to an assembly lane, and the changes that would cut them each
@@ -330,12 +334,15 @@ Other open points:
   added about 27,000 cells, a second copy of the address compare for the
   other buffer slot.
 - Layout: every part of the four-engine build meets setup and hold at WC and
-  BC with the committed SDC and layout configuration. The parts were laid
-  out one at a time with `make pnr-unit-UNIT` from one synthesis run, not in
-  one `make pnr` from start to end, and the hold margins of the vector unit
-  and the unified memory were raised between runs. The unified memory's worst
-  hold at WC, on its vector-buffer inputs, is 0.7 ps, so another synthesis
-  run may need a larger margin. The matched minimum port delays cost the register block setup,
+  BC with the committed SDC and layout configuration, in one `make pnr` on
+  this tree. Synthesis draws the cells of every unit anew when any part of
+  the RTL changes, so a unit's netlist and its margins move between trees
+  even where its own RTL is the same. The margins above are single samples.
+  The sequencer is the most exposed: its path from the abort input to the
+  fetch-valid outputs, two gates behind a buffer chain that the repair
+  builds for the abort's fan-out, met by 12.9 ps here, but `make pnr` on a
+  tree between this one and the last layout gave a sequencer netlist of the
+  same RTL that missed it by 46.0 ps at WC. The matched minimum port delays cost the register block setup,
   because hold buffers pad its APB-to-abort path, which runs from a top port
   (minimum 0) to a unit output that must hold for 0.01 of the period. The
   wires between units and the skew between unit clock trees are budgeted in
@@ -378,24 +385,12 @@ Other open points:
   vector unit took eight command contexts. That proof no longer closes by
   induction, and the property-directed search reached a store action in the
   first cycle after reset, which the store's environment never gives.
-- CI: `.ci/run` was started in a fresh clone of this tree before its last
-  commits (the layout's hold margins, the gate-level file list, this
-  README) and stopped unfinished, because the layout and the synthesis ran
-  beside it on the same eight cores and its full-size lint ran out of
-  memory there. What was run on this tree instead, each goal alone: `make
-  elab` (clean on every build), the 23 mutants in the units whose logic
-  changed (22 killed, M036 survives and stays waived), the new and changed
-  directed cases of the vector unit, the error records under abort, the
-  accumulation row order and the short resets in the simulator, the
-  laid-out build's Verilator cases, and the proofs `fifo`, `rr_arb`,
-  `dma_read_ids`, `dma_read_return`, `acc_requests`, `rnet_lanes`,
-  `dnet_route` and `vpu_load` (all passed), and the Verilator cases
-  `top_vlt_abort_error_short`, `top_vlt_acc_row_order` and
-  `top_vlt_reset_short_pair` (passed). `top_vlt_acc_row_order_variants`,
-  `umem_requests`, `vpu_port`, coverage and the other tests and mutants were
-  not run on this tree. The coverage and
-  proof figures in the results table and the proof table are of the CI run
-  of the tree before the vector-lane, error-record and reset-check mends.
+- CI: `.ci/run` ran to the end in a fresh clone of this tree before its
+  README changes, with an empty HOME, and passed in 2,293 s: lint and `make elab` clean, 284 tests passed
+  with 9 known failures, 42 of the 45 mutants killed (M027 proved
+  equivalent, M036 and M045 waived), all 10 proofs passed, and the coverage
+  above. The layout, equivalence checks and gate-level tests ran beside it
+  on the same machine.
 - The simulator slows down on a heavily loaded machine: it reported
   internal faults and started runs anew, and some top-level cases then ran
   past their wall-clock limit (`top_vector_abort_pair`, `top_tiling_os_grid`,
@@ -412,8 +407,15 @@ Other open points:
   an eighth of the row length a cycle (3.5 B a cycle at 32-byte rows).
   Scoreboard entries are freed in order. A vector command whose program
   keeps the FMA busy every cycle (`ADAMW`, `QUANT`) enters the lanes only
-  when the tail of the one before has left the FMA, and a command alone
-  still pays 50 to 127 cycles of fill and drain (`make test-vpu_sim`).
+  when the tail of the one before has left the FMA. The unit gathers such
+  commands only when they are in the unit at once, so commands handed over
+  more slowly than the unit walks them keep their changes of operation
+  (`make test-vpu_alt_sim`). A command alone still pays 50 to 127 cycles of fill and drain
+  (`make test-vpu_sim`).
+  The random soak seldom holds several independent `ADAMW` or `QUANT`
+  commands in the vector unit at once, so the unit's out-of-order start is
+  covered by the directed `vector_walk_` cases and the unit tests rather than
+  by the soak.
   Fetch-block reuse in the unified memory stops after any write. Operand
   extents decide `VECTOR` overlap, so interleaved disjoint operands are
   refused. A vector read that is not the port's oldest can be passed by as
