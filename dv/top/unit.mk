@@ -172,38 +172,27 @@ TOP_WATCH_CASES := vector_b2b_mix vector_chain vector_nan_pair vector_abort_pair
                    dma_merge_abort dma_merge_two_errors
 TOP_WATCH_VLT_CASES := dma_merge dma_merge_slverr dma_merge_abort dma_merge_two_errors
 
+# top_watch_rules CASE NAME GENERATOR_OPTIONS PARAMETER_VARIABLE
 define top_watch_rules
-TESTS += top_$(1)
-.PHONY: test-top_$(1)
-test-top_$(1): filelists
+TESTS += top_$(2)
+.PHONY: test-top_$(2)
+test-top_$(2): filelists
 	@mkdir -p $$(TOP_BUILD) $$(BUILD)/results
-	@$$(call TOP_RANDOM_STATE_CHECK,top_$(1))
-	$$(PYTHON) dv/model/gen_case.py $(1) $$(TOP_BUILD)/$(1)
-	-$$(call sim_test,top_$(1),$$(TOP_WATCH_FILES),$$(TOP_TB),$$(TOP_SEED),+case=$$(TOP_BUILD)/$(1) $$(TOP_PARAMS) $$(top_random_state))
-	@$$(PYTHON) $$(TOP_WATCH_CHECK) top_$(1) --case $$(TOP_BUILD)/$(1) --log $$(BUILD)/test/top_$(1)/sim.log \
-	  --result $$(BUILD)/results/top_$(1).result
+	@$$(call TOP_RANDOM_STATE_CHECK,top_$(2))
+	$$(PYTHON) dv/model/gen_case.py $(1) $$(TOP_BUILD)/$(2) $(3)
+	-$$(call sim_test,top_$(2),$$(TOP_WATCH_FILES),$$(TOP_TB),$$(TOP_SEED),+case=$$(TOP_BUILD)/$(2) $$($(4)) $$(top_random_state))
+	@$$(PYTHON) $$(TOP_WATCH_CHECK) top_$(2) --case $$(TOP_BUILD)/$(2) --log $$(BUILD)/test/top_$(2)/sim.log \
+	  --result $$(BUILD)/results/top_$(2).result
 endef
 
-$(foreach case,$(TOP_WATCH_CASES),$(eval $(call top_watch_rules,$(case))))
+$(foreach case,$(TOP_WATCH_CASES),$(eval $(call top_watch_rules,$(case),$(case),,TOP_PARAMS)))
 $(foreach case,$(TOP_WATCH_VLT_CASES),$(eval $(call top_vlt_case_rules,$(case))))
 
 # Vector batches started out of queue order on the laid-out build, whose 8 lanes make
 # every operation gather its commands, with the same monitors
 TOP_WATCH_PNR_CASES := vector_walk_narrow
 
-define top_watch_pnr_rules
-TESTS += top_pnr_$(1)
-.PHONY: test-top_pnr_$(1)
-test-top_pnr_$(1): filelists
-	@mkdir -p $$(TOP_BUILD) $$(BUILD)/results
-	@$$(call TOP_RANDOM_STATE_CHECK,top_pnr_$(1))
-	$$(PYTHON) dv/model/gen_case.py $(1) $$(TOP_BUILD)/pnr_$(1) --engines $$(PNR_ENGINES)
-	-$$(call sim_test,top_pnr_$(1),$$(TOP_WATCH_FILES),$$(TOP_TB),$$(TOP_SEED),+case=$$(TOP_BUILD)/pnr_$(1) $$(TOP_PNR_PARAMS) $$(top_random_state))
-	@$$(PYTHON) $$(TOP_WATCH_CHECK) top_pnr_$(1) --case $$(TOP_BUILD)/pnr_$(1) --log $$(BUILD)/test/top_pnr_$(1)/sim.log \
-	  --result $$(BUILD)/results/top_pnr_$(1).result
-endef
-
-$(foreach case,$(TOP_WATCH_PNR_CASES),$(eval $(call top_watch_pnr_rules,$(case))))
+$(foreach case,$(TOP_WATCH_PNR_CASES),$(eval $(call top_watch_rules,$(case),pnr_$(case),--engines $(PNR_ENGINES),TOP_PNR_PARAMS)))
 
 # Eight VECTOR commands back to back, judged by dv/top/perf_check_vector.py against
 # 1.05 times the sum of their port-bound counts plus 200 cycles. perf_vector_alt
