@@ -1593,11 +1593,12 @@ is busy.
 
 The walker does not always take the oldest waiting command. When it starts a
 command, it takes the oldest command in the unit if that one is still
-waiting, else the oldest waiting command whose operation is the same as that
-of the command it started last, if that operation keeps a lane unit busy in
-every cycle of its interval and no older waiting command has a longer
-program, and else the oldest waiting command. A change of operation is
-what costs time in the lanes (see the reservation table below), because at
+waiting and its operation keeps a lane unit busy in every cycle of its
+interval, else the oldest waiting command whose operation is the same as
+that of the command it started last, if that operation keeps a lane unit
+busy in every cycle of its interval and no older waiting command has a
+longer program, and else the oldest waiting command. A change of operation
+is what costs time in the lanes (see the reservation table below), because at
 32 lanes ``ADAMW`` keeps the FMA busy at every residue modulo 7 and
 ``QUANT`` at every residue modulo 2, so the first beats of one wait for the
 last beats of the other to leave the FMA. The commands held in the unit
@@ -1608,17 +1609,35 @@ ran early waits to report until every older one has. The walker looks only at
 the commands that are in the unit when it starts the next one, and never
 waits for a command to arrive.
 
-The oldest command is never passed over, because every newer command waits
-for its report. Nor is a command passed over for one with a shorter program,
-because a long program started late drains with nothing beside it and sets
-the end of the run. The length of a program is its last stage (at 32 lanes
-105 for ``ADAMW``, 42 for ``QUANT``, 32 for ``DIV`` and ``SQRT``, 23 for
-``SGD``, 9 for the operations of one FMA and 3 for ``MIN`` and ``MAX``). So
-eight commands alternating ``QUANT`` and ``ADAMW`` run as ``QUANT``, then the
+The oldest command is not passed over if its operation keeps a unit busy,
+because every newer command waits for its report, and its beats could enter
+only once the commands walked ahead of it had drained from that unit. An
+oldest command whose operation leaves gaps is passed over like any other.
+Its beats then enter between the bookings of the commands walked ahead of
+it while they drain, which costs little, whereas taking it first would split
+the commands of the last operation and leave those walked after it behind a
+change of operation. For example, at 32 lanes, with ``QUANT`` 2 x 16,
+``ADAMW`` 2 x 29, ``SQRT`` 6 x 121, ``ADAMW`` 1 x 12, ``COPY`` 4 x 13,
+``ADAMW`` 2 x 387, ``QUANT`` 1 x 74 and ``ADAMW`` 2 x 27 in the unit, the
+``SQRT`` has become the oldest command by the time ``ADAMW`` 2 x 387 is
+walked. Taking it then would leave ``ADAMW`` 2 x 27 behind the ``SQRT``, the
+``COPY`` and the ``QUANT``, whose ``FMA`` bookings it must wait for, and
+then to drain alone, so the batch would take 536 cycles against the 500 of
+the eight-command rule. Passing it over walks the four ``ADAMW`` commands
+together, and the batch takes 452 cycles. At 8 and 16 lanes every operation
+keeps a unit busy, so there the oldest command always goes first.
+
+Nor is a command passed over for one with a shorter program, because a long
+program started late drains with nothing beside it and sets the end of the
+run. The length of a program is its last stage (at 32 lanes 105 for
+``ADAMW``, 42 for ``QUANT``, 32 for ``DIV`` and ``SQRT``, 23 for ``SGD``, 9
+for the operations of one FMA and 3 for ``MIN`` and ``MAX``). So eight
+commands alternating ``QUANT`` and ``ADAMW`` run as ``QUANT``, then the
 four ``ADAMW`` commands, then the other three ``QUANT`` commands, with two
-changes, and an ``ADAMW`` never starts later than in queue order. A
-command is thus passed over only while an older command is still in the
-unit, and at most until every older one has reported.
+changes, and an ``ADAMW`` never starts later than in queue order. Passing
+over is bounded, because once a passed-over command is the oldest, no
+context is freed until it has reported, so it is walked at the latest after
+the commands of the seven other contexts.
 
 Only an operation that keeps a unit busy in every cycle of its interval
 (``II`` at 32 lanes, ``Lp`` with passes) gathers the commands of its kind.

@@ -3,11 +3,12 @@
 // Each command takes a context that holds its scalars, formats and output
 // walkers until it reports done, in the order the commands came. The load
 // side walks one command at a time in beats of up to 32 columns, the oldest
-// first if it still waits and otherwise keeping to the operation it walked
-// last where that pays. The schedule lets each loaded beat into the lanes in
-// walk order once its program's resources are free, and the store side
-// gathers, packs and writes the output beats. Abort drops everything except
-// the count of accesses the port still owes.
+// first if it still waits and its operation keeps a lane unit busy, and
+// otherwise keeping to the operation it walked last where that pays. The
+// schedule lets each loaded beat into the lanes in walk order once its
+// program's resources are free, and the store side gathers, packs and writes
+// the output beats. Abort drops everything except the count of accesses the
+// port still owes.
 module fnp_vpu
   import fnp_pkg::*;
   import fnp_vpu_program_pkg::OPS;
@@ -243,20 +244,24 @@ module fnp_vpu
   // next cycle, so that the load side's command registers load from a flop.
   // A context that finishes has been walked, so ring order from done_r stays
   // right for the cycle after it, and only the oldest-first test looks one
-  // context on. Abort stays off this logic, because it arrives late and
-  // clears every register the logic feeds.
+  // context on. The oldest goes first only if its operation keeps a lane
+  // unit busy; one that leaves gaps is passed over like any other, and its
+  // beats then enter beside the drain of the commands walked ahead of it.
+  // Abort stays off this logic, because it arrives late and clears every
+  // register the logic feeds.
   localparam logic [OPS-1:0] KEEPS_UNIT_BUSY = build_keeps_unit_busy(PASSES);
   localparam logic [OPS-1:0][OPS-1:0] LONGER = build_longer(PASSES);
 
   logic [VPU_CONTEXTS-1:0] same_op_nxt;
   logic [VPU_CONTEXTS-1:0] longer_nxt;
+  logic [VPU_CONTEXTS-1:0] keeps_busy_nxt;
   vec_op_e last_op_nxt;
   vpu_context_t oldest_waiting;
   vpu_context_t oldest_same;
   logic any_waiting;
   logic any_same;
   logic passed_longer;
-  logic oldest_in_unit_waits;
+  logic oldest_first;
 
   assign walk_taken  = pick_valid_r && load_ready;
   assign last_op_nxt = walk_taken ? op_r[pick_r] : last_op_r;
@@ -264,11 +269,13 @@ module fnp_vpu
   always_comb begin
     for (int entry = 0; entry < VPU_CONTEXTS; entry++) begin
       if (start && int'(take_r) == entry) begin
-        same_op_nxt[entry] = i_cmd.op == last_op_nxt;
-        longer_nxt[entry]  = LONGER[i_cmd.op][last_op_nxt];
+        same_op_nxt[entry]    = i_cmd.op == last_op_nxt;
+        longer_nxt[entry]     = LONGER[i_cmd.op][last_op_nxt];
+        keeps_busy_nxt[entry] = KEEPS_UNIT_BUSY[i_cmd.op];
       end else begin
-        same_op_nxt[entry] = op_r[entry] == last_op_nxt;
-        longer_nxt[entry]  = LONGER[op_r[entry]][last_op_nxt];
+        same_op_nxt[entry]    = op_r[entry] == last_op_nxt;
+        longer_nxt[entry]     = LONGER[op_r[entry]][last_op_nxt];
+        keeps_busy_nxt[entry] = KEEPS_UNIT_BUSY[op_r[entry]];
       end
     end
   end
@@ -295,8 +302,9 @@ module fnp_vpu
     end
   end
 
-  assign oldest_in_unit_waits = load_wait_nxt[done_r]
-      || (finish && load_wait_nxt[done_r+VPU_CONTEXT_W'(1)]);
+  assign oldest_first = (load_wait_nxt[done_r] && keeps_busy_nxt[done_r])
+      || (finish && load_wait_nxt[done_r+VPU_CONTEXT_W'(1)]
+          && keeps_busy_nxt[done_r+VPU_CONTEXT_W'(1)]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
@@ -304,7 +312,7 @@ module fnp_vpu
       pick_valid_r <= 1'b0;
       last_op_r <= VOP_COPY;
     end else begin
-      pick_r <= (any_same && KEEPS_UNIT_BUSY[last_op_nxt] && !oldest_in_unit_waits)
+      pick_r <= (any_same && KEEPS_UNIT_BUSY[last_op_nxt] && !oldest_first)
           ? oldest_same : oldest_waiting;
       pick_valid_r <= any_waiting;
       last_op_r <= last_op_nxt;
@@ -763,7 +771,7 @@ module fnp_vpu
         have_longer = 1'b1;
       end
     end
-    if (load_wait_r[done_r]) begin
+    if (load_wait_r[done_r] && KEEPS_UNIT_BUSY[op_r[done_r]]) begin
       rule_pick = done_r;
     end else if (walked_any && have_same && KEEPS_UNIT_BUSY[walked_op]) begin
       rule_pick = first_same;
@@ -791,8 +799,12 @@ module fnp_vpu
 
   a_walk_oldest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      load_start && load_wait_r[done_r] |-> pick_r == done_r)
-  else $error("fnp_vpu: walker passed over the oldest command, context %0d", $sampled(done_r));
+      load_start && load_wait_r[done_r] && KEEPS_UNIT_BUSY[op_r[done_r]] |-> pick_r == done_r)
+  else
+    $error(
+        "fnp_vpu: walker passed over the oldest command, context %0d, whose operation keeps a unit busy",
+        $sampled(done_r)
+    );
 
   a_walk_rule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load_start |-> pick_r == rule_pick)
