@@ -1211,19 +1211,36 @@ def perf_vector_b2b(seed):
     return finish_nan(s)
 
 
-# Eight short commands of two operations in turn, four batches in one case. Each batch
-# is (label, first operation, second operation, rows, formats of each), 32 columns wide,
-# and each is judged against its own sum of port-bound counts.
+# Measured batches of eight commands, each judged against its own sum of port-bound
+# counts. An alternating batch is (label, first operation, second operation, rows, formats
+# of each), 32 columns wide.
 ALT_COLS, ALT_PAIRS = 32, 4
 ALT_QUANT = (fv.QUANT, dict(x=BF16, z=INT8))
 ALT_ADAMW = (fv.ADAMW, dict(x=FP32, y=FP32, u=FP32, v=FP32, z=FP32, z2=FP32, z3=FP32))
 ALT_SGD = (fv.SGD, dict(x=FP32, y=FP32, u=FP32, z=FP32, z2=FP32))
 ALT_SQRT = (fv.SQRT, dict(x=FP32, out=FP32))
+ALT_COPY = (fv.COPY, dict(x=FP32, out=FP32))
 ALT_BATCHES = (
     ("quant_adamw_4", ALT_QUANT, ALT_ADAMW, 4),
     ("adamw_sgd_4", ALT_ADAMW, ALT_SGD, 4),
     ("sqrt_adamw_4", ALT_SQRT, ALT_ADAMW, 4),
     ("quant_adamw_1", ALT_QUANT, ALT_ADAMW, 1),
+)
+# A mixed batch is a label and eight (operation and formats, rows, columns), here 286
+# accesses. Its SQRT becomes the oldest command in the unit while the ADAMW commands are
+# still being walked, and a walker that takes it then leaves the last ADAMW behind the
+# SQRT, the COPY and the QUANT.
+ALT_MIXED = (
+    ("mixed_sqrt_adamw", (
+        (ALT_QUANT, 2, 16),
+        (ALT_ADAMW, 2, 29),
+        (ALT_SQRT, 6, 121),
+        (ALT_ADAMW, 1, 12),
+        (ALT_COPY, 4, 13),
+        (ALT_ADAMW, 2, 387),
+        (ALT_QUANT, 1, 74),
+        (ALT_ADAMW, 2, 27),
+    )),
 )
 # The memory latency of the case. With 250 cycles the fetcher brings about one command
 # every 31 cycles (architecture document, "Where planned contractions wait"), slower
@@ -1231,24 +1248,25 @@ ALT_BATCHES = (
 ALT_LATENCY = 2
 
 
-def alt_command(s, arena, op, rows, formats):
-    """One command of an alternating batch on new tensors, its outputs apart from its
+def alt_command(s, arena, op, rows, formats, cols=ALT_COLS):
+    """One command of a measured batch on new tensors, its outputs apart from its
     inputs. SQRT gets inputs of positive sign."""
     inputs = None
     if op == fv.SQRT:
-        values = positive(random_values(s.rng, FP32, (rows, ALT_COLS), 1.5, 0.02), FP32)
-        inputs = dict(x=arena.tensor(rows, ALT_COLS, FP32, values=values))
-    words, _ = b2b_command(s, arena, op, rows, ALT_COLS, formats, inputs=inputs)
+        values = positive(random_values(s.rng, FP32, (rows, cols), 1.5, 0.02), FP32)
+        inputs = dict(x=arena.tensor(rows, cols, FP32, values=values))
+    words, _ = b2b_command(s, arena, op, rows, cols, formats, inputs=inputs)
     return words
 
 
 @case
 def perf_vector_alt(seed):
-    """Eight independent VECTOR commands back to back that alternate two operations,
-    four such batches, each against the sum of its port-bound counts: QUANT and ADAMW
+    """Eight independent VECTOR commands back to back, five such batches, each against
+    the sum of its port-bound counts. Four alternate two operations: QUANT and ADAMW
     of 4 x 32, ADAMW and SGD of 4 x 32, SQRT and ADAMW of 4 x 32, QUANT and ADAMW of
-    1 x 32. QUANT takes BF16 and writes INT8 codes and FP32 scales, every other operand
-    is FP32."""
+    1 x 32. The fifth mixes QUANT 2 x 16, ADAMW 2 x 29, SQRT 6 x 121, ADAMW 1 x 12,
+    COPY 4 x 13, ADAMW 2 x 387, QUANT 1 x 74 and ADAMW 2 x 27. QUANT takes BF16 and
+    writes INT8 codes and FP32 scales, every other operand is FP32."""
     from perf_cases import resident_session, vector_window
     s = resident_session("perf_vector_alt", seed, latency=ALT_LATENCY)
     lay = fp.Layout(s, 0x0100_0000)
@@ -1259,6 +1277,10 @@ def perf_vector_alt(seed):
         for _ in range(ALT_PAIRS):
             for op, formats in (first, second):
                 commands.append(alt_command(s, arena, op, rows, formats))
+        batches.append((label, commands))
+    for label, plan in ALT_MIXED:
+        commands = [alt_command(s, arena, op, rows, formats, cols)
+                    for (op, formats), rows, cols in plan]
         batches.append((label, commands))
     start(s)
     s.mark("perf_vector_alt operands")

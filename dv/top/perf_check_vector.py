@@ -34,8 +34,10 @@ def check_vector_b2b(judge):
                   "%d (%.4f of the count, bound %s)" % (cycles, cycles / accesses, bound))
 
 
-# Batches of perf_vector_alt, each of eight commands that alternate two operations
-ALT_BATCHES = ("quant_adamw_4", "adamw_sgd_4", "sqrt_adamw_4", "quant_adamw_1")
+# Batches of perf_vector_alt, each of eight commands in which no two neighbours share an
+# operation: four that alternate two operations and one of four operations
+ALT_BATCHES = ("quant_adamw_4", "adamw_sgd_4", "sqrt_adamw_4", "quant_adamw_1",
+               "mixed_sqrt_adamw")
 
 
 def check_vector_alt(judge):
