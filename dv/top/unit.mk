@@ -196,8 +196,9 @@ $(foreach case,$(TOP_WATCH_PNR_CASES),$(eval $(call top_watch_rules,$(case),pnr_
 
 # Eight VECTOR commands back to back, judged by dv/top/perf_check_vector.py against
 # 1.05 times the sum of their port-bound counts plus 200 cycles. perf_vector_alt
-# measures four batches of eight short commands that alternate two operations, at a
-# memory latency of 2 cycles, each batch against its own sum.
+# measures five batches of eight commands at a memory latency of 2 cycles, each against
+# its own sum: four of short commands that alternate two operations, and one that mixes
+# QUANT, ADAMW, SQRT and COPY with a SQRT that becomes the oldest command in the unit.
 TOP_VECTOR_PERF_CASES := perf_vector_b2b perf_vector_alt
 
 define top_vector_perf_rules
