@@ -769,7 +769,9 @@ def suite(rng, test, memory, first_tag):
                                lambda op, rows, cols: mixed_command(rng, add_command, op,
                                                                     rows, cols))
             region_top = max(region_top, top)
-        # The mixes of least margin that a search over such batches found
+        # The mixes of least margin that a search over such batches found, then
+        # variants in which an older command of another operation waits while
+        # the last ADAMW commands of a group are still to be walked
         for number, plan in enumerate(MIX_FOUND):
             top = region_batch(rng, memory, f"batch_mix_found_{number}", plan, 0,
                                lambda op, rows, cols: mixed_command(rng, add_command, op,
@@ -906,6 +908,16 @@ MIX_FOUND = [
      ("ADAMW", 2, 387), ("QUANT", 1, 74), ("ADAMW", 2, 27)],
     [("QUANT", 2, 16), ("ADAMW", 2, 29), ("SQRT", 6, 121), ("ADAMW", 1, 12), ("COPY", 1, 1),
      ("ADAMW", 2, 387), ("COPY", 1, 1), ("ADAMW", 2, 27)],
+    [("QUANT", 2, 16), ("ADAMW", 2, 29), ("QUANT", 6, 121), ("ADAMW", 1, 12), ("COPY", 4, 13),
+     ("ADAMW", 2, 387), ("QUANT", 1, 74), ("ADAMW", 2, 27)],
+    [("QUANT", 2, 16), ("ADAMW", 2, 29), ("QUANT", 1, 74), ("ADAMW", 1, 12), ("COPY", 4, 13),
+     ("ADAMW", 2, 387), ("SQRT", 6, 121), ("ADAMW", 2, 27)],
+    [("QUANT", 2, 16), ("ADAMW", 2, 29), ("SQRT", 6, 121), ("ADAMW", 1, 12), ("ADAMW", 2, 387),
+     ("QUANT", 1, 74), ("ADAMW", 2, 27), ("ADAMW", 1, 20)],
+    [("QUANT", 2, 16), ("ADAMW", 2, 29), ("SQRT", 6, 121), ("ADAMW", 1, 12), ("COPY", 4, 13),
+     ("ADAMW", 2, 387), ("QUANT", 1, 74), ("ADAMW", 2, 200)],
+    [("QUANT", 2, 16), ("ADAMW", 2, 29), ("QUANT", 6, 121), ("ADAMW", 1, 12), ("COPY", 4, 13),
+     ("ADAMW", 2, 387), ("SQRT", 1, 74), ("ADAMW", 2, 200)],
 ]
 
 SUITES = ["ops", "random", "formats", "inplace", "quant", "nan", "abort", "reset", "perf", "b2b",

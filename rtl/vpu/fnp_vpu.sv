@@ -2,13 +2,12 @@
 //
 // Each command takes a context that holds its scalars, formats and output
 // walkers until it reports done, in the order the commands came. The load
-// side walks one command at a time in beats of up to 32 columns, the oldest
-// first if it still waits and its operation keeps a lane unit busy, and
-// otherwise keeping to the operation it walked last where that pays. The
-// schedule lets each loaded beat into the lanes in walk order once its
-// program's resources are free, and the store side gathers, packs and writes
-// the output beats. Abort drops everything except the count of accesses the
-// port still owes.
+// side walks one command at a time in beats of up to 32 columns, keeping to
+// the operation it walked last where that pays and otherwise taking the
+// oldest waiting command. The schedule lets each loaded beat into the lanes
+// in walk order once its program's resources are free, and the store side
+// gathers, packs and writes the output beats. Abort drops everything except
+// the count of accesses the port still owes.
 module fnp_vpu
   import fnp_pkg::*;
   import fnp_vpu_program_pkg::OPS;
@@ -243,25 +242,19 @@ module fnp_vpu
   // The next command to walk is picked a cycle ahead from the state of the
   // next cycle, so that the load side's command registers load from a flop.
   // A context that finishes has been walked, so ring order from done_r stays
-  // right for the cycle after it, and only the oldest-first test looks one
-  // context on. The oldest goes first only if its operation keeps a lane
-  // unit busy; one that leaves gaps is passed over like any other, and its
-  // beats then enter beside the drain of the commands walked ahead of it.
-  // Abort stays off this logic, because it arrives late and clears every
-  // register the logic feeds.
+  // right for the cycle after it. Abort stays off this logic, because it
+  // arrives late and clears every register the logic feeds.
   localparam logic [OPS-1:0] KEEPS_UNIT_BUSY = build_keeps_unit_busy(PASSES);
   localparam logic [OPS-1:0][OPS-1:0] LONGER = build_longer(PASSES);
 
   logic [VPU_CONTEXTS-1:0] same_op_nxt;
   logic [VPU_CONTEXTS-1:0] longer_nxt;
-  logic [VPU_CONTEXTS-1:0] keeps_busy_nxt;
   vec_op_e last_op_nxt;
   vpu_context_t oldest_waiting;
   vpu_context_t oldest_same;
   logic any_waiting;
   logic any_same;
   logic passed_longer;
-  logic oldest_first;
 
   assign walk_taken  = pick_valid_r && load_ready;
   assign last_op_nxt = walk_taken ? op_r[pick_r] : last_op_r;
@@ -269,13 +262,11 @@ module fnp_vpu
   always_comb begin
     for (int entry = 0; entry < VPU_CONTEXTS; entry++) begin
       if (start && int'(take_r) == entry) begin
-        same_op_nxt[entry]    = i_cmd.op == last_op_nxt;
-        longer_nxt[entry]     = LONGER[i_cmd.op][last_op_nxt];
-        keeps_busy_nxt[entry] = KEEPS_UNIT_BUSY[i_cmd.op];
+        same_op_nxt[entry] = i_cmd.op == last_op_nxt;
+        longer_nxt[entry]  = LONGER[i_cmd.op][last_op_nxt];
       end else begin
-        same_op_nxt[entry]    = op_r[entry] == last_op_nxt;
-        longer_nxt[entry]     = LONGER[op_r[entry]][last_op_nxt];
-        keeps_busy_nxt[entry] = KEEPS_UNIT_BUSY[op_r[entry]];
+        same_op_nxt[entry] = op_r[entry] == last_op_nxt;
+        longer_nxt[entry]  = LONGER[op_r[entry]][last_op_nxt];
       end
     end
   end
@@ -302,18 +293,13 @@ module fnp_vpu
     end
   end
 
-  assign oldest_first = (load_wait_nxt[done_r] && keeps_busy_nxt[done_r])
-      || (finish && load_wait_nxt[done_r+VPU_CONTEXT_W'(1)]
-          && keeps_busy_nxt[done_r+VPU_CONTEXT_W'(1)]);
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
       pick_r <= '0;
       pick_valid_r <= 1'b0;
       last_op_r <= VOP_COPY;
     end else begin
-      pick_r <= (any_same && KEEPS_UNIT_BUSY[last_op_nxt] && !oldest_first)
-          ? oldest_same : oldest_waiting;
+      pick_r <= (any_same && KEEPS_UNIT_BUSY[last_op_nxt]) ? oldest_same : oldest_waiting;
       pick_valid_r <= any_waiting;
       last_op_r <= last_op_nxt;
     end
@@ -771,9 +757,7 @@ module fnp_vpu
         have_longer = 1'b1;
       end
     end
-    if (load_wait_r[done_r] && KEEPS_UNIT_BUSY[op_r[done_r]]) begin
-      rule_pick = done_r;
-    end else if (walked_any && have_same && KEEPS_UNIT_BUSY[walked_op]) begin
+    if (walked_any && have_same && KEEPS_UNIT_BUSY[walked_op]) begin
       rule_pick = first_same;
     end else begin
       rule_pick = first_waiting;
@@ -797,14 +781,28 @@ module fnp_vpu
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load_start |-> load_wait_r[pick_r])
   else $error("fnp_vpu: walker started context %0d, which was not waiting", $sampled(pick_r));
 
-  a_walk_oldest :
+  // A waiting command is passed over only for younger ones, and no context
+  // taken after it is freed before it reports, so at most once for each of
+  // the other contexts
+  int passed[VPU_CONTEXTS];
+
+  always_ff @(posedge i_clk) begin
+    for (int entry = 0; entry < VPU_CONTEXTS; entry++) begin
+      if (!i_rst_n || i_abort || (start && int'(take_r) == entry)) begin
+        passed[entry] <= 0;
+      end else if (load_start && load_wait_r[entry]
+                   && vpu_context_t'(pick_r - done_r) > vpu_context_t'(entry - done_r)) begin
+        passed[entry] <= passed[entry] + 1;
+      end
+    end
+  end
+
+  a_walk_passed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      load_start && load_wait_r[done_r] && KEEPS_UNIT_BUSY[op_r[done_r]] |-> pick_r == done_r)
+      load_start |-> passed[pick_r] < VPU_CONTEXTS)
   else
-    $error(
-        "fnp_vpu: walker passed over the oldest command, context %0d, whose operation keeps a unit busy",
-        $sampled(done_r)
-    );
+    $error("fnp_vpu: walker passed over context %0d %0d times", $sampled(pick_r),
+           $sampled(passed[pick_r]));
 
   a_walk_rule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load_start |-> pick_r == rule_pick)

@@ -288,9 +288,7 @@ module fnp_vpu_formal
         have_longer = 1'b1;
       end
     end
-    // The oldest goes first while it waits, if its operation keeps a unit busy
-    if ((u_vpu.load_wait_r[u_vpu.done_r] && KEEPS_UNIT_BUSY[u_vpu.op_r[u_vpu.done_r]])
-        || !have_same || !KEEPS_UNIT_BUSY[walked_op_r]) begin
+    if (!have_same || !KEEPS_UNIT_BUSY[walked_op_r]) begin
       rule_pick = first_waiting;
     end else begin
       rule_pick = first_same;
