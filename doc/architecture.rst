@@ -1592,52 +1592,64 @@ slots at different stages. The walker waits while the next slot of the ring
 is busy.
 
 The walker does not always take the oldest waiting command. When it starts a
-command, it takes the oldest command in the unit if that one is still
-waiting and its operation keeps a lane unit busy in every cycle of its
-interval, else the oldest waiting command whose operation is the same as
-that of the command it started last, if that operation keeps a lane unit
-busy in every cycle of its interval and no older waiting command has a
-longer program, and else the oldest waiting command. A change of operation
-is what costs time in the lanes (see the reservation table below), because at
-32 lanes ``ADAMW`` keeps the FMA busy at every residue modulo 7 and
-``QUANT`` at every residue modulo 2, so the first beats of one wait for the
-last beats of the other to leave the FMA. The commands held in the unit
-never touch a word that another of them writes, because the scoreboard issues a ``VECTOR`` only when its regions do
-not conflict with those of the vector commands before it, so the order in
-which they run is free. They still report in ring order, so a command that
-ran early waits to report until every older one has. The walker looks only at
-the commands that are in the unit when it starts the next one, and never
-waits for a command to arrive.
+command, it takes
 
-The oldest command is not passed over if its operation keeps a unit busy,
-because every newer command waits for its report, and its beats could enter
-only once the commands walked ahead of it had drained from that unit. An
-oldest command whose operation leaves gaps is passed over like any other.
-Its beats then enter between the bookings of the commands walked ahead of
-it while they drain, which costs little, whereas taking it first would split
-the commands of the last operation and leave those walked after it behind a
-change of operation. For example, at 32 lanes, with ``QUANT`` 2 x 16,
-``ADAMW`` 2 x 29, ``SQRT`` 6 x 121, ``ADAMW`` 1 x 12, ``COPY`` 4 x 13,
-``ADAMW`` 2 x 387, ``QUANT`` 1 x 74 and ``ADAMW`` 2 x 27 in the unit, the
-``SQRT`` has become the oldest command by the time ``ADAMW`` 2 x 387 is
-walked. Taking it then would leave ``ADAMW`` 2 x 27 behind the ``SQRT``, the
-``COPY`` and the ``QUANT``, whose ``FMA`` bookings it must wait for, and
-then to drain alone, so the batch would take 536 cycles against the 500 of
-the eight-command rule. Passing it over walks the four ``ADAMW`` commands
-together, and the batch takes 452 cycles. At 8 and 16 lanes every operation
-keeps a unit busy, so there the oldest command always goes first.
+1. the oldest waiting command of the operation of the command it started
+   last, if that operation keeps a lane unit busy in every cycle of its
+   interval and no older waiting command has a longer program,
+2. and otherwise the oldest waiting command.
 
-Nor is a command passed over for one with a shorter program, because a long
+A change of operation is what costs time in the lanes (see the reservation
+table below), because at 32 lanes ``ADAMW`` keeps the FMA busy at every
+residue modulo 7 and ``QUANT`` at every residue modulo 2, so the first beats
+of one wait for the last beats of the other to leave the FMA. The commands
+held in the unit never touch a word that another of them writes, because the
+scoreboard issues a ``VECTOR`` only when its regions do not conflict with
+those of the vector commands before it, so the order in which they run is
+free. They still report in ring order, so a command that ran early waits to
+report until every older one has. The walker looks only at the commands that
+are in the unit when it starts the next one, and never waits for a command
+to arrive.
+
+The oldest command in the unit gets no preference of its own, because
+another command often becomes the oldest while a group is walked, and
+taking it then would split the group. For example, at 32 lanes, with
+``QUANT`` 2 x 16, ``ADAMW`` 2 x 29, ``SQRT`` 6 x 121, ``ADAMW`` 1 x 12,
+``COPY`` 4 x 13, ``ADAMW`` 2 x 387, ``QUANT`` 1 x 74 and ``ADAMW`` 2 x 27,
+the first two commands have reported by the time the walk of ``ADAMW`` 2 x
+387 ends, and the ``SQRT`` is then the oldest command. Taking it would make
+the ``COPY`` and ``QUANT`` 1 x 74 follow as the oldest waiting commands, and
+``ADAMW`` 2 x 27 would wait for the ``QUANT``'s FMA bookings and then drain
+alone, which takes 536 cycles against the 500 of the eight-command rule. The
+walker takes ``ADAMW`` 2 x 27 with the other three instead, and the batch
+takes 452 cycles. A ``QUANT`` 6 x 121 in place of the ``SQRT`` is passed
+over in the same way. The beats of a passed-over command enter between the
+bookings of the group walked ahead of it while that group drains, and they
+wait longest when the group keeps a unit busy that they need, as the FMA for
+a ``QUANT`` behind ``ADAMW`` commands.
+
+A command is not passed over for one with a shorter program, because a long
 program started late drains with nothing beside it and sets the end of the
 run. The length of a program is its last stage (at 32 lanes 105 for
 ``ADAMW``, 42 for ``QUANT``, 32 for ``DIV`` and ``SQRT``, 23 for ``SGD``, 9
-for the operations of one FMA and 3 for ``MIN`` and ``MAX``). So eight
-commands alternating ``QUANT`` and ``ADAMW`` run as ``QUANT``, then the
-four ``ADAMW`` commands, then the other three ``QUANT`` commands, with two
-changes, and an ``ADAMW`` never starts later than in queue order. Passing
-over is bounded, because once a passed-over command is the oldest, no
-context is freed until it has reported, so it is walked at the latest after
-the commands of the seven other contexts.
+for the operations of one FMA and 3 for ``MIN`` and ``MAX``), so an
+``ADAMW`` is never passed over for a ``QUANT`` and never starts later than in
+queue order. When every command of a batch is in the unit before the second
+walk, eight commands alternating ``QUANT`` and ``ADAMW`` run as ``QUANT``,
+then the four ``ADAMW`` commands, then the other three ``QUANT`` commands,
+with two changes.
+
+A passed-over command holds its own report and every newer one, so their
+contexts stay taken and their scoreboard entries stay busy, and a command
+that depends on it waits longer at the scoreboard. The wait is bounded. A
+command is passed over only for newer ones, and no context taken after it is
+freed before it reports, so it is walked at the latest after the commands of
+the seven other contexts, which the unit asserts. For example, with
+``ADAMW`` 1 x 32, ``SQRT`` 1 x 32, five ``ADAMW`` 4 x 256 and ``COPY`` 1 x 1
+in the unit at 32 lanes, the ``SQRT`` starts after the five large ``ADAMW``
+commands and reports 1,188 cycles after the first command was taken, where
+the oldest command taken first would have reported after 292 cycles. The
+batch as a whole ends 14 cycles sooner, after 1,255 cycles.
 
 Only an operation that keeps a unit busy in every cycle of its interval
 (``II`` at 32 lanes, ``Lp`` with passes) gathers the commands of its kind.
@@ -1751,19 +1763,15 @@ over back to back only).
 
 ``make test-vpu_mix_sim`` runs 200 random batches of eight commands of mixed
 operations, 1 to 4 rows by 1 to 32 columns with up to three larger ones of up
-to 8 rows by 512 columns, four batches of least margin that a search over
-such batches found before the grid rule, and six that a search found with
-it. The 200 random batches and the first four meet their bounds, the
-closest of them, ``SGD`` 3 x 1, ``SQRT`` 8 x 19, ``ADAMW`` 1 x 6, ``SQRT`` 6 x
-123, ``QUANT`` 2 x 24, ``ADAMW`` 2 x 508, ``SQRT`` 2 x 5 and ``ADAMW`` 4 x
-29, with 561 cycles against 565. The last six miss by 8 to 36 cycles. Each
-holds ``SQRT`` 6 x 121, ``ADAMW`` 2 x 387 and several short ``ADAMW``
-commands with an ``ADAMW`` last (``QUANT`` 2 x 16, ``ADAMW`` 2 x 29, ``SQRT``
-6 x 121, ``ADAMW`` 1 x 12, ``COPY`` 4 x 13, ``ADAMW`` 2 x 387, ``QUANT`` 1 x
-74 and ``ADAMW`` 2 x 27 take 536 cycles against 500), and the unit has no
-mend for them. The same batches run at 16 and 8 lanes in ``make
-test-vpu_l16_mix_sim`` and ``make test-vpu_l8_mix_sim``, where every one
-meets its bound.
+to 8 rows by 512 columns, then 15 batches of least margin that searches over
+such batches found or that vary them, and one batch whose short ``SQRT`` is
+passed over for five large ``ADAMW`` commands. Every batch meets its bound at
+32 lanes. The closest is ``QUANT`` 2 x 16, ``ADAMW`` 2 x 29, ``SQRT`` 6 x
+121, ``ADAMW`` 1 x 12, ``COPY`` 4 x 13, ``QUANT`` 1 x 74, ``ADAMW`` 2 x 387
+and ``ADAMW`` 2 x 27, with 453 cycles against 500. The same batches run at 16
+and 8 lanes in ``make test-vpu_l16_mix_sim`` and ``make
+test-vpu_l8_mix_sim``, where every one meets its bound with 141 and 152
+cycles or more to spare.
 
 NaN, completion and abort
 ~~~~~~~~~~~~~~~~~~~~~~~~~

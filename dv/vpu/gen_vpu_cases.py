@@ -673,7 +673,8 @@ def suite(rng, test, memory, first_tag):
         # QUANT keeps the FMA busy every cycle and its program is longer than
         # that of ADD, so the walker passes over the ADD for the large QUANT.
         # The small QUANT reports while the large one is still walked, so the
-        # ADD is then the oldest command and goes ahead of the last QUANT.
+        # ADD is then the oldest command, and it is passed over again for the
+        # last QUANT.
         quant_formats = {"X": BF16, "Z": INT8, "Z2": FP32}
         members = []
         for op, rows, cols in (("QUANT", 1, 8), ("ADD", 1, 8), ("QUANT", 16, 256),
@@ -777,6 +778,11 @@ def suite(rng, test, memory, first_tag):
                                lambda op, rows, cols: mixed_command(rng, add_command, op,
                                                                     rows, cols))
             region_top = max(region_top, top)
+        # A short SQRT that the walker passes over for five large ADAMW
+        # commands, so that its report waits for theirs
+        top = region_batch(rng, memory, "batch_mix_held", MIX_HELD, 0,
+                           lambda op, rows, cols: mixed_command(rng, add_command, op, rows, cols))
+        region_top = max(region_top, top)
         memory.next_free = region_top
     else:
         raise SystemExit(f"unknown test {test}")
@@ -919,6 +925,8 @@ MIX_FOUND = [
     [("QUANT", 2, 16), ("ADAMW", 2, 29), ("QUANT", 6, 121), ("ADAMW", 1, 12), ("COPY", 4, 13),
      ("ADAMW", 2, 387), ("SQRT", 1, 74), ("ADAMW", 2, 200)],
 ]
+
+MIX_HELD = [("ADAMW", 1, 32), ("SQRT", 1, 32)] + [("ADAMW", 4, 256)] * 5 + [("COPY", 1, 1)]
 
 SUITES = ["ops", "random", "formats", "inplace", "quant", "nan", "abort", "reset", "perf", "b2b",
           "lanes", "walk"]

@@ -169,9 +169,10 @@ module tb_fnp_vpu
   sb_tag_t last_done_tag;
   sb_tag_t last_nan_tag;
 
-  // Tags that a batch expects to see done, in order
+  // Tags that a batch expects to see done, in order, and when each was
   sb_tag_t batch_tags[$];
   bit batch_nan[sb_tag_t];
+  longint batch_done_cycles[$];
 
   always @(posedge clk) begin
     if (rst_n && done) begin
@@ -183,6 +184,7 @@ module tb_fnp_vpu
           errors++;
         end
         void'(batch_tags.pop_front());
+        batch_done_cycles.push_back(cycle);
         if (nan) batch_nan[done_tag] = 1'b1;
       end
     end
@@ -393,6 +395,7 @@ module tb_fnp_vpu
     done_before = done_count;
     batch_nan.delete();
     batch_tags.delete();
+    batch_done_cycles.delete();
     sum = 0;
     batch_words.delete();
     foreach (members[index]) begin
@@ -498,6 +501,10 @@ module tb_fnp_vpu
                batch_label, members.size(), spacing, taken, sum, bound);
       $display("METRIC %s_cycles %0d", batch_label, taken);
       $display("METRIC %s_bound %0d", batch_label, bound);
+      foreach (batch_done_cycles[index]) begin
+        $display("perf: %s, command %0d done after %0d cycles", batch_label, index,
+                 batch_done_cycles[index] - first_taken);
+      end
       if (taken > bound && !batch_unjudged) begin
         $error("%s took %0d cycles, bound %0d", batch_label, taken, bound);
         errors++;
