@@ -99,6 +99,7 @@ module fnp_vpu
   logic pick_valid_r;
   logic walk_taken;
   vec_op_e last_op_r;
+  logic last_op_valid_r;
   logic load_start;
   logic load_ready;
   logic read_valid;
@@ -250,6 +251,7 @@ module fnp_vpu
   logic [VPU_CONTEXTS-1:0] same_op_nxt;
   logic [VPU_CONTEXTS-1:0] longer_nxt;
   vec_op_e last_op_nxt;
+  logic last_op_valid_nxt;
   vpu_context_t oldest_waiting;
   vpu_context_t oldest_same;
   logic any_waiting;
@@ -258,6 +260,8 @@ module fnp_vpu
 
   assign walk_taken  = pick_valid_r && load_ready;
   assign last_op_nxt = walk_taken ? op_r[pick_r] : last_op_r;
+  // No operation has been walked last until the first walk after reset or abort
+  assign last_op_valid_nxt = walk_taken || last_op_valid_r;
 
   always_comb begin
     for (int entry = 0; entry < VPU_CONTEXTS; entry++) begin
@@ -298,10 +302,13 @@ module fnp_vpu
       pick_r <= '0;
       pick_valid_r <= 1'b0;
       last_op_r <= VOP_COPY;
+      last_op_valid_r <= 1'b0;
     end else begin
-      pick_r <= (any_same && KEEPS_UNIT_BUSY[last_op_nxt]) ? oldest_same : oldest_waiting;
+      pick_r <= (any_same && last_op_valid_nxt && KEEPS_UNIT_BUSY[last_op_nxt])
+          ? oldest_same : oldest_waiting;
       pick_valid_r <= any_waiting;
       last_op_r <= last_op_nxt;
+      last_op_valid_r <= last_op_valid_nxt;
     end
   end
 
