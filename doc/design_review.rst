@@ -30,7 +30,11 @@ shorter programs in row 75 comes from the unit test of the first RTL of that
 order, and rows 78 to 81 from a second review of the revised rule. Row 82
 comes from random batches of the unit test, and the grid rule that mends it
 was reviewed in its first form, which followed only the last beat to enter,
-before its RTL (rows 83 to 87). Each row below is a fault that was shown with a concrete
+before its RTL (rows 83 to 87). Row 88 comes from a search over such
+batches. The first form of its mend, which still took the oldest command
+first where its operation kept a lane unit busy, was reviewed before its RTL
+was taken in (rows 89 to 95), and row 96 from a reading of the revised
+RTL. Each row below is a fault that was shown with a concrete
 case, the fix now in the specification (for rows 27 to 37, in the plan of
 the architecture document's section "Engine tiling"), and
 the test or run that covers it. Tests that are not written yet are marked
@@ -419,7 +423,7 @@ listed in the known issues of the README.
    * - 75
      - With the walker picking commands of the last operation first, a long ``ADAMW`` (4 x 256) between a ``QUANT`` and six more ``QUANT`` commands would start last and drain its 127 cycles alone, and a single ``ADAMW`` passed over in a stream of ``QUANT`` commands holds every newer report, so no context is freed and the lanes and the port fall idle.
      - medium
-     - The oldest command in the unit is never passed over, nor is a command passed over for one with a shorter program, and only an operation that keeps a lane unit busy every cycle of its interval gathers its commands.
+     - A command is never passed over for one with a shorter program, so neither the long ``ADAMW`` nor a single ``ADAMW`` among ``QUANT`` commands is passed over, and only an operation that keeps a lane unit busy every cycle of its interval gathers its commands.
      - The walk-order check of the ``vpu_port`` proof and the unit's walk assertions, which every vector-unit test runs; ``vpu_alt_sim`` batches ``batch_quant_then_adamw_4x256``, ``batch_quant_with_adamw_1_at_2`` and ``batch_quant_with_adamw_1_at_2_6`` against the eight-command rule. No test hands more than eight commands to the unit in one batch, so a report held up by a passed-over command is covered by the proof and the assertions alone
    * - 76
      - The interface text stated the walker's rule, which a testbench cannot observe (whether a command is in the unit when the walker picks depends on port latency and backpressure), and it contradicted the statements that each queue executes in order and that the 8 and 16 lane waits follow the command before.
@@ -455,7 +459,7 @@ listed in the known issues of the README.
      - At 32 lanes the first beat of a command entered in any cycle that its mask allowed. After five short commands, ``ADAMW`` 3 x 32, 4 x 32 and 4 x 32 took 302 cycles against the eight-command rule's 300, because the port delivered the second ``ADAMW``'s first beat off the grid of the first, and its fourth beat then met the first command's FMA bookings and waited 28 cycles. A batch with ``ADAMW`` 2 x 419 among ``SQRT`` commands took 606 against 542.
      - medium
      - The first beat of a command of several beats whose operation keeps a lane unit busy every cycle keeps to the grid of the last beat of that operation while that beat is in the table and the command's later beats would otherwise meet a booking (architecture document, section "Commands in the unit").
-     - ``vpu_mix_sim``, ``vpu_l16_mix_sim``, ``vpu_l8_mix_sim``: 200 random batches of eight mixed commands and the four batches of least margin that a search of such batches found, against the eight-command rule. Six further batches with ``SQRT`` 6 x 121 and ``ADAMW`` 2 x 387 among short ``ADAMW`` commands still miss at 32 lanes and are listed as known failures
+     - ``vpu_mix_sim``, ``vpu_l16_mix_sim``, ``vpu_l8_mix_sim``: 200 random batches of eight mixed commands and the 15 batches of least margin that searches of such batches found or that vary them, against the eight-command rule
    * - 83
      - With the grid taken from the last beat to enter, ``ADAMW`` 4 x 32, a one-beat ``COPY``, then ``ADAMW`` 4 x 32 loses the grid at the ``COPY``, and the second ``ADAMW`` enters off the first one's grid and has its third beat held back about 50 cycles in a model of the plan's stages. Commands handed over spaced at 32 lanes reach this order.
      - medium
@@ -481,3 +485,48 @@ listed in the known issues of the README.
      - low
      - The text now states what the schedule does, a multiple of ``II`` and at least ``P * II`` behind the previous beat of its command.
      - Text only
+   * - 88
+     - At 32 lanes, with the oldest command in the unit taken first while it waited, ``QUANT`` 2 x 16, ``ADAMW`` 2 x 29, ``SQRT`` 6 x 121, ``ADAMW`` 1 x 12, ``COPY`` 4 x 13, ``ADAMW`` 2 x 387, ``QUANT`` 1 x 74 and ``ADAMW`` 2 x 27 took 536 cycles against the eight-command rule's 500. The ``SQRT``, the oldest command when the walk of ``ADAMW`` 2 x 387 ended, went next, the ``COPY`` and the ``QUANT`` followed as the oldest waiting commands, and the last ``ADAMW`` waited for the ``QUANT``'s FMA bookings and drained alone. Five more batches of this kind missed by 8 to 35 cycles.
+     - medium
+     - The oldest command gets no preference of its own (architecture document, section "Commands in the unit"), so the last ``ADAMW`` is walked with the other three and the batch takes 452 cycles.
+     - ``vpu_mix_sim`` batches ``batch_mix_found_4`` to ``batch_mix_found_9`` (451 to 461 cycles against 488 to 512); ``top_perf_vector_alt`` batch ``mixed_sqrt_adamw`` (452 cycles against 500.3)
+   * - 89
+     - The first form of the mend still took the oldest command first when its operation kept a lane unit busy. With ``QUANT`` 6 x 121 in place of the ``SQRT`` of row 88 the ``QUANT`` became the oldest during the walk of the ``ADAMW`` group and went first, and the batch took 509 cycles against 506; with ``SQRT`` 6 x 121 and ``QUANT`` 1 x 74 exchanged it took 510 against 500.
+     - high
+     - The oldest-first step is gone at every lane count. A command is still not passed over for one with a shorter program, so an ``ADAMW`` is never passed over for a ``QUANT``.
+     - ``vpu_mix_sim`` batches ``batch_mix_found_10`` to ``batch_mix_found_14``, these two and three more with two short or one larger ``ADAMW`` after the group (422 to 536 cycles against 499 to 593); the unit's suites at 8 and 16 lanes give the same cycles as with the oldest-first step
+   * - 90
+     - A passed-over command holds its own report and every newer one, so their contexts and scoreboard entries stay taken, and a command that depends on it waits at the scoreboard. With ``ADAMW`` 1 x 32, ``SQRT`` 1 x 32 and five ``ADAMW`` 4 x 256 the ``SQRT`` reports 896 cycles later than with the oldest command first, and the plan gave no bound in cycles.
+     - medium
+     - The plan states the cost with that example and the bound in commands: a command is passed over only for newer ones, and no context taken after it is freed before it reports, so it is walked at the latest after the commands of the seven other contexts. The unit asserts that bound. No bound in cycles is set.
+     - The unit's walk assertions in every vector-unit test; ``vpu_mix_sim`` batch ``batch_mix_held``, whose log gives each command's report (the ``SQRT`` after 1,188 cycles). No test hands more than eight commands to the unit in one batch, so a stream whose passed-over commands hold the unit's contexts is not measured (README, known issues)
+   * - 91
+     - The new branch of the first form could be reached only at 32 lanes, but the ``vpu_port`` proof checks the walk order at 8 lanes.
+     - medium
+     - With the oldest-first step gone, the rule is the same at every lane count, and the proof's walk check at 8 lanes covers the same-operation step and the longer-program test within its bound. A passed-over command that has become the oldest is reached only in the unit tests, whose walk assertions check every pick at 8, 16 and 32 lanes.
+     - ``vpu_port``; the unit's walk assertions in ``vpu_sim`` (batch of the ``walk`` suite), ``vpu_mix_sim``, ``vpu_l16_mix_sim`` and ``vpu_l8_mix_sim``
+   * - 92
+     - The documents still listed the six batches as misses, row 75 still said that the oldest command is never passed over, and the change had no row here.
+     - medium
+     - The architecture document, this table and the README state the measured results.
+     - Text only
+   * - 93
+     - The reason given for taking a busy oldest command first held just as well for the commands that were passed over, and overstated how long a ``QUANT`` waits behind draining ``ADAMW`` commands.
+     - low
+     - The reason for the rule is now the split of a group, set against the held report of row 90.
+     - Text only
+   * - 94
+     - The example of the plan left open whether the ``SQRT`` became the oldest at the start or the end of the walk of ``ADAMW`` 2 x 387, and did not say why the ``COPY`` and the ``QUANT`` followed it.
+     - low
+     - The example names the end of that walk and the step that takes the ``COPY`` and the ``QUANT``.
+     - Text only
+   * - 95
+     - The rule was one sentence of three nested cases, and the example of eight alternating ``QUANT`` and ``ADAMW`` commands with two changes holds only while no ``ADAMW`` reports during the walk of the group (``QUANT`` 1 x 32 alternating with ``ADAMW`` 4 x 256 gives four changes in a model of the plan).
+     - low
+     - The rule is a numbered list of two steps, and the example says that every command of the batch is in the unit before the second walk.
+     - Text only
+   * - 96
+     - The register of the last walked operation resets to ``COPY``, which keeps a unit busy at 8 and 16 lanes. Without the oldest-first step, a first pick after reset or abort made while the load side was not ready could pass over the oldest command for a newer ``COPY``, which the rule does not allow, because no command has been walked.
+     - low
+     - A flag, cleared with the walk registers, keeps the same-operation step off until the first walk after reset or abort.
+     - ``vpu_port`` (abort at any time, 8 lanes) and the unit's walk assertions, whose model follows the same flag
