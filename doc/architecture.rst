@@ -1596,7 +1596,8 @@ command, it takes
 
 1. the oldest waiting command of the operation of the command it started
    last, if that operation keeps a lane unit busy in every cycle of its
-   interval and no older waiting command has a longer program,
+   interval and no waiting command older than that one has a longer program
+   (an equal one does not count),
 2. and otherwise the oldest waiting command.
 
 A change of operation is what costs time in the lanes (see the reservation
@@ -1620,36 +1621,52 @@ the first two commands have reported by the time the walk of ``ADAMW`` 2 x
 387 ends, and the ``SQRT`` is then the oldest command. Taking it would make
 the ``COPY`` and ``QUANT`` 1 x 74 follow as the oldest waiting commands, and
 ``ADAMW`` 2 x 27 would wait for the ``QUANT``'s FMA bookings and then drain
-alone, which takes 536 cycles against the 500 of the eight-command rule. The
+alone. A walker that took the oldest command first took 536 cycles for this
+batch against the 500 of the eight-command rule. The
 walker takes ``ADAMW`` 2 x 27 with the other three instead, and the batch
-takes 452 cycles. A ``QUANT`` 6 x 121 in place of the ``SQRT`` is passed
-over in the same way. The beats of a passed-over command enter between the
+takes 452 cycles. With ``QUANT`` 6 x 121 in place of the ``SQRT``, the
+``QUANT`` is passed over in the same way, and the batch takes 422 cycles
+against 506. The beats of a passed-over command enter between the
 bookings of the group walked ahead of it while that group drains, and they
 wait longest when the group keeps a unit busy that they need, as the FMA for
 a ``QUANT`` behind ``ADAMW`` commands.
 
 A command is not passed over for one with a shorter program, because a long
 program started late drains with nothing beside it and sets the end of the
-run. The length of a program is its last stage (at 32 lanes 105 for
+run. The walker compares the programs' last stages (at 32 lanes 105 for
 ``ADAMW``, 42 for ``QUANT``, 32 for ``DIV`` and ``SQRT``, 23 for ``SGD``, 9
 for the operations of one FMA and 3 for ``MIN`` and ``MAX``), so an
-``ADAMW`` is never passed over for a ``QUANT`` and never starts later than in
-queue order. When every command of a batch is in the unit before the second
+``ADAMW`` is never passed over for a ``QUANT`` and is never walked after a
+newer command. When every command of a batch is in the unit before the second
 walk, eight commands alternating ``QUANT`` and ``ADAMW`` run as ``QUANT``,
 then the four ``ADAMW`` commands, then the other three ``QUANT`` commands,
 with two changes.
 
 A passed-over command holds its own report and every newer one, so their
-contexts stay taken and their scoreboard entries stay busy, and a command
-that depends on it waits longer at the scoreboard. The wait is bounded. A
+contexts stay taken and their scoreboard entries stay busy. While it is the
+oldest, it and the newer vector commands can take all eight entries, so no
+command of any queue enters the scoreboard until it reports, and a command
+that depends on it waits at the head. The wait is bounded in commands. A
 command is passed over only for newer ones, and no context taken after it is
-freed before it reports, so it is walked at the latest after the commands of
-the seven other contexts, which the unit asserts. For example, with
+freed before it reports, so at most seven newer commands are walked ahead of
+it, which the unit asserts. Counting the older commands that were waiting
+when it was taken, at most 13 walks start before its own. No bound in
+cycles is set, because each of those commands can be as large as a
+``VECTOR`` allows. For example, with
 ``ADAMW`` 1 x 32, ``SQRT`` 1 x 32, five ``ADAMW`` 4 x 256 and ``COPY`` 1 x 1
 in the unit at 32 lanes, the ``SQRT`` starts after the five large ``ADAMW``
 commands and reports 1,188 cycles after the first command was taken, where
 the oldest command taken first would have reported after 292 cycles. The
-batch as a whole ends 14 cycles sooner, after 1,255 cycles.
+batch as a whole ends 14 cycles sooner, after 1,255 cycles. A cap on the
+passes, such as taking the oldest command first once it has waited through
+one whole walk as the oldest, would shorten that wait but split the group
+again where two commands of it are still to be walked, as in ``QUANT`` 2 x
+16, ``ADAMW`` 2 x 29, ``SQRT`` 6 x 121, ``ADAMW`` 1 x 12, ``ADAMW`` 2 x 387,
+``QUANT`` 1 x 74, ``ADAMW`` 2 x 27 and ``ADAMW`` 1 x 20, which misses the
+eight-command rule with the oldest taken first (510 cycles against 499) and
+takes 433 without, so the unit has none. In a stream of more than eight
+commands the contexts fill behind a passed-over command, and the walker can
+run dry until it reports.
 
 Only an operation that keeps a unit busy in every cycle of its interval
 (``II`` at 32 lanes, ``Lp`` with passes) gathers the commands of its kind.

@@ -33,8 +33,9 @@ was reviewed in its first form, which followed only the last beat to enter,
 before its RTL (rows 83 to 87). Row 88 comes from a search over such
 batches. The first form of its mend, which still took the oldest command
 first where its operation kept a lane unit busy, was reviewed before its RTL
-was taken in (rows 89 to 95), and row 96 from a reading of the revised
-RTL. Each row below is a fault that was shown with a concrete
+was taken in (rows 89 to 95), row 96 from a reading of the revised RTL,
+and rows 97 to 103 from a review of the revised rule before its RTL was
+taken in. Each row below is a fault that was shown with a concrete
 case, the fix now in the specification (for rows 27 to 37, in the plan of
 the architecture document's section "Engine tiling"), and
 the test or run that covers it. Tests that are not written yet are marked
@@ -530,3 +531,38 @@ listed in the known issues of the README.
      - low
      - A flag, cleared with the walk registers, keeps the same-operation step off until the first walk after reset or abort.
      - ``vpu_port`` (abort at any time, 8 lanes) and the unit's walk assertions, whose model follows the same flag
+   * - 97
+     - The plan said that a passed-over command is walked at the latest after the commands of the seven other contexts. That bounds only the newer commands walked ahead of it; the older ones waiting when it arrived are walked first too, and their contexts refill with newer commands, so up to 13 walks start before its own, and none of this is bounded in cycles.
+     - medium
+     - The plan states both counts and that no bound in cycles is set, and what the unit asserts (at most seven newer commands walked ahead of a command).
+     - The unit's walk assertions in every vector-unit test
+   * - 98
+     - While a passed-over command is the oldest, it and the newer vector commands can take every scoreboard entry, so the whole block waits, not only the vector reports. With ``ADAMW`` 1 x 32, ``SQRT`` 1 x 32, five ``ADAMW`` 4 x 256 and ``COPY`` 1 x 1 followed by an independent ``DMA_LOAD`` and ``CONTRACT``, the ``CONTRACT`` enters about 900 cycles later than with the oldest command first. The review proposed a cap on the passes of the oldest command.
+     - medium
+     - No cap. A cap that takes the oldest first after one whole walk would split the group where two of its commands are still to be walked, as in ``batch_mix_found_12``, which misses the eight-command rule with the oldest taken first (510 cycles against 499) and takes 433 without. The plan and the interface specification state the wait, and the README lists it with its measured figure.
+     - ``vpu_mix_sim`` batches ``batch_mix_held`` (the ``SQRT`` reports after 1,188 cycles) and ``batch_mix_found_12``. No top-level case measures when the commands behind a held one issue
+   * - 99
+     - The README and the architecture document still gave the figures of the tree before the change for the mixed batches, and the earlier least-margin batch (561 cycles against 565) walks in another order now.
+     - medium
+     - Every figure of the vector unit's throughput was measured again on this tree.
+     - ``vpu_sim``, ``vpu_alt_sim``, ``vpu_mix_sim``, ``vpu_l16_mix_sim``, ``vpu_l8_mix_sim``, ``top_perf_vector_b2b``, ``top_perf_vector_alt``
+   * - 100
+     - The register table defined ``NAN_INDEX`` as the first command that wrote a NaN, while a ``VECTOR`` reports at retirement. A ``VECTOR`` that stored a NaN but waits behind a passed-over one loses to a later ``CONTRACT`` that drains a NaN and retires first, and the change widens that window.
+     - low
+     - The register table defines ``NAN_INDEX`` as the first command that reported a NaN, as the vector unit's section already said.
+     - Text only; no top-level case orders a ``CONTRACT`` NaN against a held ``VECTOR`` NaN
+   * - 101
+     - In a stream of more than eight commands the contexts fill behind a passed-over command, the walker has nothing to start once the group is walked, and no new command enters until the held one reports (estimated at about 2% of the port's cycles for a stream of ``SQRT`` 1 x 32 and seven ``ADAMW`` 4 x 256).
+     - low
+     - Stated in the plan and listed in the README. No figure of the specification covers such a stream.
+     - None; no test hands the unit more than eight commands in one batch
+   * - 102
+     - The eight-command rule of the interface specification does not say how many larger commands "a few" are, how large they are, or how far apart the commands are handed over, so which batches it covers cannot be checked exactly.
+     - low
+     - None in the specification, which keeps the requirement's words. The tests draw up to three larger commands of up to 8 rows by 512 columns handed over back to back, and ``batch_mix_held`` holds five.
+     - ``vpu_mix_sim``, ``vpu_alt_sim``
+   * - 103
+     - The rule's "no older waiting command" did not say older than which command, the plan called the last stage the program length where the interface specification's wait table gives one more, "never starts later than in queue order" is not a statement about cycles, and the variant with ``QUANT`` 6 x 121 had no result.
+     - low
+     - Reworded: older than the command that step 1 takes, with an equal length not counting; the walker compares last stages; an ``ADAMW`` is never walked after a newer command; the variant takes 422 cycles against 506.
+     - Text only

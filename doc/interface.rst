@@ -177,8 +177,8 @@ Offset Name              Access Reset        Contents
 0x044  ``ERR_INDEX``     RO     0            Index of the failing command.
 0x048  ``ERR_NEXT``      RO     0            Index of the first command that did not
                                              issue.
-0x04C  ``NAN_INDEX``     RO     0            Index of the first command that wrote a
-                                             NaN.
+0x04C  ``NAN_INDEX``     RO     0            Index of the first command that
+                                             reported a NaN.
 0x050  ``BARRIER_INDEX`` RO     0            Index of the last completed barrier.
 0x054  ``BARRIER_COUNT`` RO     0            Barriers completed since reset.
 0x080  ``CYCLES_LO``     RO     0            Cycle counter, bits [31:0].
@@ -928,7 +928,10 @@ Vector unit
 The vector unit takes the commands of the vector queue in order and
 holds up to eight of them, as many as the scoreboard can issue, so the next
 command starts while the previous ones drain. The order in which it starts
-the commands it holds is free, and it retires them in vector queue order. It works on tensors of ``rows`` x ``columns`` elements. Each
+the commands it holds is free, and it retires them in vector queue order, so
+a command started late can wait to retire for the work of up to seven later
+``VECTOR`` commands, whose scoreboard entries stay taken until it has. It
+works on tensors of ``rows`` x ``columns`` elements. Each
 operand has its own base and row pitch, so a ``VECTOR`` can work in place on
 the drained output of a ``CONTRACT`` or on a gradient tile inside a larger
 tensor.

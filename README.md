@@ -224,14 +224,6 @@ tests:
 Tests that fail for a known reason are listed with their cause in
 `dv/known_failures.txt`, each with the figures that it may miss. They are:
 
-- `vpu_mix_sim`: at 32 lanes, six batches of eight commands that hold
-  `SQRT` 6 x 121, a large `ADAMW` (2 x 387) and several short `ADAMW`
-  commands, with an `ADAMW` last, take 8 to 36 cycles more than the
-  eight-command rule allows (536 cycles against 500 at worst). Replacing any
-  one of those `ADAMW` commands or the `SQRT` with a one-element `COPY`
-  brings a batch within its bound. The same batches pass at 16 and 8 lanes,
-  and every result is bit-exact.
-
 - `top_perf_b2b_ws`, `top_perf_b2b_is`: back-to-back WS and IS preload and
   compute pairs leave 67 and 18 idle cycles for 512 compute steps, against
   none. Every preload now runs beside the compute before it, and every idle
@@ -410,8 +402,17 @@ Other open points:
   when the tail of the one before has left the FMA. The unit gathers such
   commands only when they are in the unit at once, so commands handed over
   more slowly than the unit walks them keep their changes of operation
-  (`make test-vpu_alt_sim`). A command alone still pays 50 to 127 cycles of fill and drain
-  (`make test-vpu_sim`).
+  (`make test-vpu_alt_sim`). A command alone still pays 50 to 127 cycles of
+  fill and drain (`make test-vpu_sim`). To keep such commands together the
+  walker passes over older commands, the oldest in the unit included, and a
+  passed-over command holds its own report and every newer one until it has
+  run, at most behind the commands of the seven other contexts. A command
+  that depends on it waits that long at the scoreboard: a `SQRT` 1 x 32
+  passed over for five `ADAMW` 4 x 256 reports after 1,188 cycles, 896 later
+  than with the oldest command first (`make test-vpu_mix_sim`, batch
+  `batch_mix_held`). No test hands the unit more than eight commands in one
+  batch, so a stream in which passed-over commands hold the contexts is not
+  measured.
   The random soak seldom holds several independent `ADAMW` or `QUANT`
   commands in the vector unit at once, so the unit's out-of-order start is
   covered by the directed `vector_walk_` cases and the unit tests rather than
