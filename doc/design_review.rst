@@ -495,7 +495,7 @@ listed in the known issues of the README.
      - The first form of the mend still took the oldest command first when its operation kept a lane unit busy. With ``QUANT`` 6 x 121 in place of the ``SQRT`` of row 88 the ``QUANT`` became the oldest during the walk of the ``ADAMW`` group and went first, and the batch took 509 cycles against 506; with ``SQRT`` 6 x 121 and ``QUANT`` 1 x 74 exchanged it took 510 against 500.
      - high
      - The oldest-first step is gone at every lane count. A command is still not passed over for one with a shorter program, so an ``ADAMW`` is never passed over for a ``QUANT``.
-     - ``vpu_mix_sim`` batches ``batch_mix_found_10`` to ``batch_mix_found_14``, these two and three more with two short or one larger ``ADAMW`` after the group (422 to 536 cycles against 499 to 593); the unit's suites at 8 and 16 lanes give the same cycles as with the oldest-first step
+     - ``vpu_mix_sim`` batches ``batch_mix_found_10`` to ``batch_mix_found_14``, these two and three more with two short or one larger ``ADAMW`` after the group (422 to 536 cycles against 499 to 593); at 8 and 16 lanes no batch of the unit's suites is slower than with the oldest-first step, and ``batch_mix_163`` of ``vpu_l16_mix_sim`` and ``vpu_l8_mix_sim`` is faster (410 cycles against 422 and 549 against 568)
    * - 90
      - A passed-over command holds its own report and every newer one, so their contexts and scoreboard entries stay taken, and a command that depends on it waits at the scoreboard. With ``ADAMW`` 1 x 32, ``SQRT`` 1 x 32 and five ``ADAMW`` 4 x 256 the ``SQRT`` reports 896 cycles later than with the oldest command first, and the plan gave no bound in cycles.
      - medium
