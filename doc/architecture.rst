@@ -1780,7 +1780,7 @@ over back to back only).
 
 ``make test-vpu_mix_sim`` runs 200 random batches of eight commands of mixed
 operations, 1 to 4 rows by 1 to 32 columns with up to three larger ones of up
-to 8 rows by 512 columns, then 15 batches of least margin that searches over
+to 8 rows by 512 columns, then 21 batches of least margin that searches over
 such batches found or that vary them, and one batch whose short ``SQRT`` is
 passed over for five large ``ADAMW`` commands. Every batch meets its bound at
 32 lanes. The closest is ``QUANT`` 2 x 16, ``ADAMW`` 2 x 29, ``SQRT`` 6 x

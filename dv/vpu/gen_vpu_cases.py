@@ -924,6 +924,18 @@ MIX_FOUND = [
      ("ADAMW", 2, 387), ("QUANT", 1, 74), ("ADAMW", 2, 200)],
     [("QUANT", 2, 16), ("ADAMW", 2, 29), ("QUANT", 6, 121), ("ADAMW", 1, 12), ("COPY", 4, 13),
      ("ADAMW", 2, 387), ("SQRT", 1, 74), ("ADAMW", 2, 200)],
+    [("QUANT", 2, 6), ("ADAMW", 2, 27), ("QUANT", 5, 116), ("ADAMW", 1, 12), ("SGD", 4, 11),
+     ("ADAMW", 2, 387), ("SQRT", 6, 121), ("ADAMW", 2, 29)],
+    [("QUANT", 2, 16), ("ADAMW", 2, 29), ("QUANT", 1, 74), ("COPY", 4, 13), ("ADAMW", 1, 12),
+     ("SQRT", 6, 121), ("ADAMW", 2, 387), ("ADAMW", 2, 27)],
+    [("QUANT", 2, 16), ("ADAMW", 2, 32), ("QUANT", 1, 74), ("ADAMW", 1, 12), ("ADAMW", 4, 13),
+     ("QUANT", 6, 121), ("ADAMW", 2, 387), ("ADAMW", 2, 27)],
+    [("QUANT", 2, 16), ("ADAMW", 2, 27), ("QUANT", 2, 306), ("SGD", 4, 11), ("ADAMW", 1, 12),
+     ("ADAMW", 2, 387), ("MAX", 6, 121), ("ADAMW", 2, 29)],
+    [("QUANT", 2, 12), ("ADAMW", 2, 27), ("QUANT", 1, 74), ("ADAMW", 1, 12), ("ADAMW", 2, 387),
+     ("SGD", 4, 11), ("SQRT", 5, 52), ("ADAMW", 2, 29)],
+    [("SCALE", 2, 19), ("ADD", 4, 7), ("QUANT", 1, 26), ("MAX", 3, 12), ("SUB", 1, 31),
+     ("QUANT", 6, 512), ("QUANT", 4, 2), ("ADAMW", 1, 27)],
 ]
 
 MIX_HELD = [("ADAMW", 1, 32), ("SQRT", 1, 32)] + [("ADAMW", 4, 256)] * 5 + [("COPY", 1, 1)]
