@@ -21,8 +21,8 @@ VPU_VLT_BUILD_ARGS := -CFLAGS -O0
 TESTS += vpu_sim vpu_slow_sim vpu_vlt vpu_l8_sim vpu_l16_sim vpu_l8_vlt vpu_l16_vlt vpu_alt_sim
 TESTS += vpu_mix_sim vpu_l8_mix_sim vpu_l16_mix_sim
 
-# Port, command and load-side proofs of the vector unit (dv/vpu/formal)
-FORMAL += vpu_port vpu_load
+# Port, command, load-side and walk-order proofs of the vector unit (dv/vpu/formal)
+FORMAL += vpu_port vpu_load vpu_walk
 
 .PHONY: vpu-cases vpu-lane-cases vpu-alt-cases vpu-mix-cases test-vpu_sim test-vpu_slow_sim \
   test-vpu_vlt test-vpu_l8_sim test-vpu_l16_sim test-vpu_l8_vlt test-vpu_l16_vlt test-vpu_alt_sim \

@@ -130,17 +130,17 @@ module fnp_vpu_formal
 
   always_comb begin
     if (i_vp_data_valid) begin
-      assume (u_vpu.u_vpu_check.reads_owed_r != '0);
+      port_data_owed : assume (u_vpu.u_vpu_check.reads_owed_r != '0);
     end
     if (i_vp_done) begin
-      assume (u_vpu.u_vpu_check.writes_owed_r != '0);
+      port_done_owed : assume (u_vpu.u_vpu_check.writes_owed_r != '0);
     end
     if (vp_valid && vp_write && int'(u_vpu.u_vpu_check.writes_owed_r) >= WRITES_MAX) begin
-      assume (!i_vp_ready);
+      port_writes_held : assume (!i_vp_ready);
     end
     if (vp_valid && int'(port_wait_r) == PORT_WAIT && int'(u_vpu.u_vpu_check.writes_owed_r) <
         WRITES_MAX) begin
-      assume (i_vp_ready);
+      port_takes : assume (i_vp_ready);
     end
   end
 
@@ -247,6 +247,10 @@ module fnp_vpu_formal
   logic walked_r;
   vec_op_e walked_op_r;
   vpu_context_t rule_pick;
+  logic rule_same;
+  vpu_context_t rule_first_same;
+  logic finished_r;
+  logic ring_ok;
 
   assign walk = u_vpu.load_start;
   assign walk_context = u_vpu.pick_r;
@@ -258,6 +262,10 @@ module fnp_vpu_formal
       walked_r <= 1'b1;
       walked_op_r <= u_vpu.op_r[walk_context];
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    finished_r <= i_rst_n && !i_abort && u_vpu.finish;
   end
 
   always_comb begin
@@ -288,10 +296,24 @@ module fnp_vpu_formal
         have_longer = 1'b1;
       end
     end
-    if (!have_same || !KEEPS_UNIT_BUSY[walked_op_r]) begin
+    rule_same = have_same && KEEPS_UNIT_BUSY[walked_op_r];
+    rule_first_same = first_same;
+    if (!rule_same) begin
       rule_pick = first_waiting;
     end else begin
       rule_pick = first_same;
+    end
+  end
+
+  // Contexts from done_r to take_r are held, all eight when the ring is full
+  always_comb begin
+    ring_ok = 1'b1;
+    for (int age = 0; age < VPU_CONTEXTS; age++) begin
+      if (u_vpu.held_r[u_vpu.done_r+VPU_CONTEXT_W'(age)] !=
+          (age < int'(VPU_CONTEXT_W'(u_vpu.take_r - u_vpu.done_r)) ||
+           (u_vpu.take_r == u_vpu.done_r && u_vpu.held_r[u_vpu.done_r]))) begin
+        ring_ok = 1'b0;
+      end
     end
   end
 
@@ -317,9 +339,27 @@ module fnp_vpu_formal
   always_ff @(posedge i_clk) begin
     if (started_r && i_rst_n) begin
       // The walker starts only a waiting command, the one the rule picks
-      assert (!walk || u_vpu.load_wait_r[walk_context]);
-      assert (!walk || walk_context == rule_pick);
-      assert (!(u_vpu.load_wait_r != '0 && u_vpu.load_ready && !i_abort) || walk);
+      walk_waiting : assert (!walk || u_vpu.load_wait_r[walk_context]);
+      walk_rule : assert (!walk || walk_context == rule_pick);
+      walk_ready : assert (!(u_vpu.load_wait_r != '0 && u_vpu.load_ready && !i_abort) || walk);
+
+      // Walk state that makes the rule inductive
+      walk_held_ring : assert (ring_ok);
+      walk_only_held : assert ((u_vpu.load_wait_r & ~u_vpu.held_r) == '0);
+      walk_pick_valid : assert (u_vpu.pick_valid_r == (u_vpu.load_wait_r != '0));
+      walk_last_op : assert (u_vpu.last_op_r == (walked_r ? walked_op_r : VOP_COPY));
+      walk_last_valid : assert (u_vpu.last_op_valid_r == walked_r);
+
+      // Only a walked command reports. vpu_walk cuts finish free and assumes this
+      // instead.
+      finish_walked : assert (!u_vpu.finish ||
+          (u_vpu.held_r[u_vpu.done_r] && !u_vpu.load_wait_r[u_vpu.done_r]));
+
+      // The oldest passed over, also in the cycle after a report
+      walk_oldest_passed : cover (walk && u_vpu.load_wait_r[u_vpu.done_r] &&
+          walk_context != u_vpu.done_r);
+      walk_oldest_passed_on_report : cover (walk && finished_r &&
+          u_vpu.load_wait_r[u_vpu.done_r] && walk_context != u_vpu.done_r);
 
       // Beats enter in walk order, and the walk order never overflows
       assert (!u_vpu.enter || walk_index_r[u_vpu.enter_context] == entered_r);
