@@ -95,12 +95,12 @@ are built with coverage counters, so `make coverage` reads their data
 instead of building them again. `make coverage` fails below 90% of the RTL's
 lines or branches, on a cover point that no test hits and on a Verilator
 test that left no coverage data; its exclusions are listed with their
-reasons in `dv/cover/README.rst`. `make mutants` applies each of the 45
+reasons in `dv/cover/README.rst`. `make mutants` applies each of the 46
 deliberate one-line faults of `dv/mutants/mutants.tsv` to a copy of the tree
 and runs the test that must catch it. A row is found by its text when other
 edits have moved its line, and `make mutants-check` lists the rows that
-moved. The three survivors are listed with their reasons in
-`dv/mutants/equivalent.tsv`: one is proved equivalent by eqy and two are
+moved. The four survivors are listed with their reasons in
+`dv/mutants/equivalent.tsv`: one is proved equivalent by eqy and three are
 waived. `make formal` runs the
 SymbiYosys proofs beside the tests. A proof that is not decided within its
 time limit fails.
@@ -372,8 +372,11 @@ Other open points:
   store side holding its head record, which only that bounded task and the
   simulation check (`dv/umem/formal/README.rst`,
   `dv/vpu/formal/README.rst`).
-- Mutants: of the three survivors, M027 is proved equivalent by eqy and
-  M045 and M036 are waived. M036 was proved by a sequential proof before the
+- Mutants: of the four survivors, M027 is proved equivalent by eqy and
+  M045, M036 and M053 are waived. M053 forces the valid flag of the vector
+  unit's last walked operation; it fails the 8-lane task of the `vpu_walk`
+  proof, but no simulation reaches the first pick after reset or abort
+  while the load side is busy, and the mutant runner runs simulations only. M036 was proved by a sequential proof before the
   vector unit took eight command contexts. That proof no longer closes by
   induction, and the property-directed search reached a store action in the
   first cycle after reset, which the store's environment never gives.
