@@ -1780,14 +1780,15 @@ over back to back only).
 
 ``make test-vpu_mix_sim`` runs 200 random batches of eight commands of mixed
 operations, 1 to 4 rows by 1 to 32 columns with up to three larger ones of up
-to 8 rows by 512 columns, then 21 batches of least margin that searches over
+to 8 rows by 512 columns, then 22 batches of least margin that searches over
 such batches found or that vary them, and one batch whose short ``SQRT`` is
 passed over for five large ``ADAMW`` commands. Every batch meets its bound at
-32 lanes. The closest is ``QUANT`` 2 x 16, ``ADAMW`` 2 x 29, ``SQRT`` 6 x
-121, ``ADAMW`` 1 x 12, ``COPY`` 4 x 13, ``QUANT`` 1 x 74, ``ADAMW`` 2 x 387
-and ``ADAMW`` 2 x 27, with 453 cycles against 500. The same batches run at 16
+32 lanes. The closest is ``SQRT`` 3 x 2, ``SQRT`` 1 x 3, ``SCALE`` 3 x 19,
+``DEQUANT`` 1 x 17, ``SCALE`` 1 x 1, ``ADAMW`` 3 x 32, ``ADAMW`` 1 x 21 and
+``ADAMW`` 4 x 32, with 262 cycles against 278, where the three ``ADAMW``
+commands come last and their drain sets the end. The same batches run at 16
 and 8 lanes in ``make test-vpu_l16_mix_sim`` and ``make
-test-vpu_l8_mix_sim``, where every one meets its bound with 141 and 152
+test-vpu_l8_mix_sim``, where every one meets its bound with 138 and 148
 cycles or more to spare.
 
 NaN, completion and abort

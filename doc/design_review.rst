@@ -460,7 +460,7 @@ listed in the known issues of the README.
      - At 32 lanes the first beat of a command entered in any cycle that its mask allowed. After five short commands, ``ADAMW`` 3 x 32, 4 x 32 and 4 x 32 took 302 cycles against the eight-command rule's 300, because the port delivered the second ``ADAMW``'s first beat off the grid of the first, and its fourth beat then met the first command's FMA bookings and waited 28 cycles. A batch with ``ADAMW`` 2 x 419 among ``SQRT`` commands took 606 against 542.
      - medium
      - The first beat of a command of several beats whose operation keeps a lane unit busy every cycle keeps to the grid of the last beat of that operation while that beat is in the table and the command's later beats would otherwise meet a booking (architecture document, section "Commands in the unit").
-     - ``vpu_mix_sim``, ``vpu_l16_mix_sim``, ``vpu_l8_mix_sim``: 200 random batches of eight mixed commands and the 21 batches of least margin that searches of such batches found or that vary them, against the eight-command rule
+     - ``vpu_mix_sim``, ``vpu_l16_mix_sim``, ``vpu_l8_mix_sim``: 200 random batches of eight mixed commands and the 22 batches of least margin that searches of such batches found or that vary them, against the eight-command rule
    * - 83
      - With the grid taken from the last beat to enter, ``ADAMW`` 4 x 32, a one-beat ``COPY``, then ``ADAMW`` 4 x 32 loses the grid at the ``COPY``, and the second ``ADAMW`` enters off the first one's grid and has its third beat held back about 50 cycles in a model of the plan's stages. Commands handed over spaced at 32 lanes reach this order.
      - medium
@@ -569,5 +569,5 @@ listed in the known issues of the README.
    * - 104
      - A search of 14,530 batches of the mixed suite's shape at 32 lanes (8,000 random and 6,530 aimed at the walk rule) found 197 distinct batches that miss the eight-command rule with the oldest command taken first, all ending in ``ADAMW``, the worst ``QUANT`` 2 x 6, ``ADAMW`` 2 x 27, ``QUANT`` 5 x 116, ``ADAMW`` 1 x 12, ``SGD`` 4 x 11, ``ADAMW`` 2 x 387, ``SQRT`` 6 x 121, ``ADAMW`` 2 x 29 (580 cycles against 552), and 393 batches of one shape (short commands, a short, a large and a short ``QUANT``, ``ADAMW`` last) that take up to 11 cycles longer without the oldest-first step.
      - medium
-     - None further. Without the oldest-first step every one of the 197 meets its bound (least margin 60 cycles, the worst above 491 cycles), and the 393 keep 63 cycles or more; the slower shape is listed in the README.
-     - ``vpu_mix_sim`` batches ``batch_mix_found_15`` to ``batch_mix_found_20`` (the worst miss, the found batch reordered, one of ``ADAMW`` and ``QUANT`` alone, one without a divider operation, the one of least bound, and the slower shape at its largest slowdown)
+     - None further. Without the oldest-first step all 14,530 batches meet their bound, the 197 with 60 cycles or more (the worst above in 491 cycles), the 393 with 63 or more, and the closest of all with 16 (``SQRT`` 3 x 2, ``SQRT`` 1 x 3, ``SCALE`` 3 x 19, ``DEQUANT`` 1 x 17, ``SCALE`` 1 x 1, ``ADAMW`` 3 x 32, 1 x 21 and 4 x 32, 262 cycles against 278, the same with the oldest first); the slower shape is listed in the README.
+     - ``vpu_mix_sim`` batches ``batch_mix_found_15`` to ``batch_mix_found_21`` (the worst miss, the found batch reordered, one of ``ADAMW`` and ``QUANT`` alone, one without a divider operation, the one of least bound, the slower shape at its largest slowdown, and the closest batch of the search)

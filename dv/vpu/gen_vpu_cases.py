@@ -936,6 +936,8 @@ MIX_FOUND = [
      ("SGD", 4, 11), ("SQRT", 5, 52), ("ADAMW", 2, 29)],
     [("SCALE", 2, 19), ("ADD", 4, 7), ("QUANT", 1, 26), ("MAX", 3, 12), ("SUB", 1, 31),
      ("QUANT", 6, 512), ("QUANT", 4, 2), ("ADAMW", 1, 27)],
+    [("SQRT", 3, 2), ("SQRT", 1, 3), ("SCALE", 3, 19), ("DEQUANT", 1, 17), ("SCALE", 1, 1),
+     ("ADAMW", 3, 32), ("ADAMW", 1, 21), ("ADAMW", 4, 32)],
 ]
 
 MIX_HELD = [("ADAMW", 1, 32), ("SQRT", 1, 32)] + [("ADAMW", 4, 256)] * 5 + [("COPY", 1, 1)]

@@ -186,7 +186,7 @@ figures.
 | Eight independent vector commands of mixed operations back to back, 1,476 port accesses | 1,600 cycles, 1.084 of the count | 1.05 times the count plus 200 (1,749.8) | `make test-top_perf_vector_b2b` |
 | Eight vector commands back to back at the top level, memory latency 2 cycles, alternating two operations: `QUANT` and `ADAMW` 4 x 32 (160 accesses), `ADAMW` and `SGD` 4 x 32, `SQRT` and `ADAMW` 4 x 32, `QUANT` and `ADAMW` 1 x 32; and mixed: `QUANT` 2 x 16, `ADAMW` 2 x 29, `SQRT` 6 x 121, `ADAMW` 1 x 12, `COPY` 4 x 13, `ADAMW` 2 x 387, `QUANT` 1 x 74, `ADAMW` 2 x 27 (286 accesses) | 261, 252, 258, 158 and 452 cycles | 1.05 times the count plus 200 (368, 401.6, 351.2, 242, 500.3) | `make test-top_perf_vector_alt` |
 | The same in the vector unit alone at 32 lanes: every pair of the 15 operations at 4 rows and at 1 row, the long programs in both orders, a long `ADAMW` among `QUANT` commands, and commands handed over every 4 and every 12 cycles (249 batches) | every batch within its bound, the least margin 74 cycles (`COPY` and `ADAMW` 1 x 32, 163 against 237); `QUANT` and `ADAMW` 4 x 32 back to back 261 cycles against 368, every 12 cycles 363 against 445 | 1.05 times the count plus 200; batches handed over every 4 or 12 cycles, which the specification's rule does not cover, get the testbench's own allowance of 7 times the spacing less one | `make test-vpu_alt_sim` |
-| Eight vector commands of random mixed operations in the vector unit alone, 1 to 4 rows by 1 to 32 columns with up to three larger ones, back to back: 200 random batches, 21 of least margin that searches found or that vary them, and one whose short `SQRT` is passed over for five `ADAMW` 4 x 256, at 32, 16 and 8 lanes | every batch within its bound; least margin 47 cycles at 32 lanes (453 against 500), 141 at 16 lanes and 152 at 8 lanes | 1.05 times the count plus 200, with the waits per change of operation at 16 and 8 lanes | `make test-vpu_mix_sim`, `test-vpu_l16_mix_sim`, `test-vpu_l8_mix_sim` |
+| Eight vector commands of random mixed operations in the vector unit alone, 1 to 4 rows by 1 to 32 columns with up to three larger ones, back to back: 200 random batches, 22 of least margin that searches found or that vary them, and one whose short `SQRT` is passed over for five `ADAMW` 4 x 256, at 32, 16 and 8 lanes | every batch within its bound; least margin 16 cycles at 32 lanes (262 against 278), 138 at 16 lanes and 148 at 8 lanes | 1.05 times the count plus 200, with the waits per change of operation at 16 and 8 lanes | `make test-vpu_mix_sim`, `test-vpu_l16_mix_sim`, `test-vpu_l8_mix_sim` |
 | DMA read and write bandwidth at 250-cycle latency (from each address handshake to the first read beat or to the write response), concurrent | long rows 29.6 and 31.9 B a cycle; contiguous 512-byte rows 28.8 and 31.9; contiguous 512-byte rows from byte 5 29.5 and 30.0; 512-byte rows at a 1 KiB pitch 28.8 and 16.2; contiguous 32-byte rows 3.5 and 27.0 | 30.8 and 32 B a cycle (plan budget) | `make test-dma_bandwidth_sim` |
 | DMA-caused compute stalls, 1.125 MiB streamed through ping-pong halves, 250-cycle latency with random backpressure | 4.23% | at most 5% | `make test-top_perf_stream` |
 | Abort with 16 reads and 8 writes outstanding until quiet | 375 cycles, 435 with joined bursts in flight | within 2,000 | `make test-dma_abort_sim`, `test-dma_merge_abort_sim` |
