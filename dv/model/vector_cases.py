@@ -1589,8 +1589,7 @@ def vector_abort_pair(seed):
 
 WALK_BATCH, WALK_ROWS, WALK_COLS = 8, 4, 32
 # Last stage of each program at 32 lanes. Of the operations used here both keep a lane
-# unit busy every cycle, so the walker gathers the commands of each and takes the oldest
-# command in the unit first while it waits.
+# unit busy every cycle, so the walker gathers the commands of each.
 WALK_LENGTH = {fv.QUANT: 42, fv.ADAMW: 105}
 WALK_LANES = 32
 # A NaN sits in the last column of the row that equals the command's batch position
@@ -1609,18 +1608,11 @@ def walk_session(name, seed):
 
 def walk_order(ops, lengths=WALK_LENGTH):
     """Start position of each command by the walk rule, when all of them are in the
-    unit. The walker takes the oldest command in the unit if it is still waiting and its
-    operation keeps a lane unit busy. Else it takes the oldest waiting command of the
-    operation it started last, if that operation keeps a unit busy and no older waiting
-    command has a longer program, and else the oldest waiting one. lengths holds the
-    program lengths of the operations that keep a unit busy, and only these gather or go
-    first as the oldest command. The first command starts first whatever its operation.
-
-    An oldest command of an operation missing from lengths is passed over like any
-    other, so the model needs no report times for it. For the others we assume that the
-    oldest command in the unit has already started whenever the rule would take it
-    ahead of another, which holds in a batch of 4 x 32 because the first ADAMW drains
-    for longer than the other three take to walk."""
+    unit. The first command starts first. After that the walker takes the oldest waiting
+    command of the operation it started last, if that operation keeps a lane unit busy
+    and no older waiting command has a longer program, and else the oldest waiting one,
+    whether or not that is the oldest in the unit. lengths holds the program lengths of
+    the operations that keep a unit busy, and only these gather."""
     waiting = list(range(len(ops)))
     order = []
     while waiting:
