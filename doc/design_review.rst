@@ -504,8 +504,8 @@ listed in the known issues of the README.
    * - 91
      - The new branch of the first form could be reached only at 32 lanes, but the ``vpu_port`` proof checks the walk order at 8 lanes.
      - medium
-     - With the oldest-first step gone, the rule is the same at every lane count, and the proof's walk check at 8 lanes covers the same-operation step and the longer-program test within its bound. A passed-over command that has become the oldest is reached only in the unit tests, whose walk assertions check every pick at 8, 16 and 32 lanes.
-     - ``vpu_port``; the unit's walk assertions in ``vpu_sim`` (batch of the ``walk`` suite), ``vpu_mix_sim``, ``vpu_l16_mix_sim`` and ``vpu_l8_mix_sim``
+     - A proof of the walk order at 32 and 8 lanes, ``vpu_walk``, cuts the reports and the load side's readiness free, so that every case of the rule is reached within a few cycles, and closes by induction. The unit's walk assertions check every pick in the unit tests at 8, 16 and 32 lanes.
+     - ``vpu_walk`` (the rule unbounded at 32 and 8 lanes, with reports and the load side's readiness free, and a cover of a passed-over oldest command), ``vpu_port``; the unit's walk assertions in ``vpu_sim`` (batch of the ``walk`` suite), ``vpu_mix_sim``, ``vpu_l16_mix_sim`` and ``vpu_l8_mix_sim``
    * - 92
      - The documents still listed the six batches as misses, row 75 still said that the oldest command is never passed over, and the change had no row here.
      - medium
@@ -530,7 +530,7 @@ listed in the known issues of the README.
      - The register of the last walked operation resets to ``COPY``, which keeps a unit busy at 8 and 16 lanes. Without the oldest-first step, a first pick after reset or abort made while the load side was not ready could pass over the oldest command for a newer ``COPY``, which the rule does not allow, because no command has been walked.
      - low
      - A flag, cleared with the walk registers, keeps the same-operation step off until the first walk after reset or abort.
-     - ``vpu_port`` (abort at any time, 8 lanes) and the unit's walk assertions, whose model follows the same flag
+     - ``vpu_walk`` (its 8-lane task, with the load side's readiness free, fails with the flag forced high), ``vpu_port`` (abort at any time, 8 lanes) and the unit's walk assertions, whose model follows the same flag; mutant M053 is waived, because no simulation reaches the case
    * - 97
      - The plan said that a passed-over command is walked at the latest after the commands of the seven other contexts. That bounds only the newer commands walked ahead of it; the older ones waiting when it arrived are walked first too, and their contexts refill with newer commands, so up to 13 walks start before its own, and none of this is bounded in cycles.
      - medium
