@@ -798,7 +798,7 @@ module fnp_vpu
       if (!i_rst_n || i_abort || (start && int'(take_r) == entry)) begin
         passed[entry] <= 0;
       end else if (load_start && load_wait_r[entry]
-                   && vpu_context_t'(pick_r - done_r) > vpu_context_t'(entry - done_r)) begin
+                   && vpu_context_t'(pick_r - done_r) > vpu_context_t'(VPU_CONTEXT_W'(entry) - done_r)) begin
         passed[entry] <= passed[entry] + 1;
       end
     end
