@@ -193,8 +193,8 @@ figures.
 | Abort at the top level, written once at least 8 read and 2 write bursts are outstanding (16 and 5 at the write), with a 128 KiB load, a contraction and a store queued | 541 cycles to a quiet AXI port, 780 from the CYCLES read before the abort write to the ABORT_DONE read | within 2,000 | `make test-top_perf_abort` |
 | Full-size synthesis in one run at 2.78 ns, slow corner, units kept apart (the tree before the vector-lane, error-record and reset-check mends) | 4,639,392 cells, 944 s, 16.2 GB; on the path report worst setup -36.6 ps in the unified memory (the vector buffer's head fields through the write ports' bank requests and the bank arbitration into the writeback port's granted flags; 9 of the 1,000 listed endpoints miss, all there); every other unit meets: vector unit +15.3 ps, engine +24.2 (the MAC's normalizing shift into its sum), accumulation memory +65.3, sequencer +179.7, DMA +194.6, reduction network +258.2, networks +721.9, register block +1,033.0. On the layout estimate 21 paths miss, worst -28.9 ps, all from a unit register to a unit port or across the top between two units' ports: the unified memory's DMA-write ready (-28.9) and done (-9.4), the sequencer's failing-command index (-11.8), the reduction network's lanes (-8.5), a network's block input into its staging RAM (-7.7), the vector port's read data across the top (-4.9), and the accumulation memory's NaN tag (-2.8). The quiet path no longer misses. Before this tree the same target gave -72.9 ps and 23 misses on the estimate, worst -69.6 ps | no negative slack | `make synth` |
 | Units synthesized alone, each against its own port budgets (the tree before the vector-lane, error-record and reset-check mends, whose synthesized logic in these units is the same) | unified memory 663,158 cells, -294.8 ps on the path report (the writeback buffer's read slot into the vector read port's arrival flags; 268 of the 1,000 listed endpoints miss), -191 ps on the layout estimate (the fetch stage's reuse shift into the fetch-block output); accumulation memory 366,269 cells, +42.4 ps, -8 ps on the estimate (abort in to writeback credit out); reduction network 535,362 cells, +82.5 ps (+76 ps); engine 68,606 cells, +140.8 ps (+316 ps); one distribution network 63,501 cells, +555.1 ps (+537 ps). On this tree: DMA 63,640 cells, -15.3 ps (the abort input into the load splitter's beat count; +14 ps on the estimate); sequencer 118,821 cells, +115.2 ps (+5 ps). The vector unit was not synthesized alone with its own budgets | no negative slack | `make synth SYNTH_TOPS=fnp_umem`, `fnp_acc`, `fnp_rnet`, `fnp_ce`, `fnp_dnet`, `fnp_dma`, `fnp_cmd` |
-| Layout of the four-engine, four-bank build with eight vector lanes, unit by unit, with matched minimum port delays (this tree; one `make pnr` from synthesis to the checks, 838,939 cells, 924 s of layout with two parts at a time while other jobs ran) | every net routed, 0 router DRC violations and WC and BC setup and hold met in all ten parts (setup/hold at WC, then at BC): register block +53.7/+33.5 and +117.8/+15.0 ps, sequencer +12.9/+31.3 and +92.1/+11.7, DMA +118.3/+42.6 and +179.5/+14.6, unified memory +490.2/+65.7 and +616.4/+19.4, networks +757.5/+39.2 and +845.4/+13.1, engine +742.2/+25.7 and +839.9/+13.5, reduction network +744.6/+31.4 and +837.3/+12.2, accumulation memory +84.8/+20.9 and +173.2/+14.3, vector unit (273,496 cells, 511 s) +14.3/+13.2 and +133.7/+20.4, top cells +94.0/+57.8 and +135.8/+24.5 | every net routed, no DRC, no negative slack, within three hours | `make pnr`, `make pnr-unit-UNIT` |
-| Four-engine synthesis of this tree, path report before layout | worst setup -221.5 ps in the vector unit (the schedule's column count for the maximum tree into the tree's partial maxima), -30.3 ps in the engine; unified memory +9.4 ps, accumulation memory +178.5, sequencer +217.8, DMA +310.7, reduction network +321.6, register block +895.1, networks +1,466.7; the layout estimate meets the clock with 59 ps to spare | no negative slack | `make synth-engines` (the first step of `make pnr`) |
+| Layout of the four-engine, four-bank build with eight vector lanes, unit by unit, with matched minimum port delays (this tree's RTL; one `make pnr` from synthesis to the checks, 838,541 cells, 1,147 s of layout with two parts at a time while other jobs ran) | every net routed, 0 router DRC violations and WC and BC setup and hold met in all ten parts (setup/hold at WC, then at BC): register block +57.2/+27.0 and +119.2/+14.5 ps, sequencer +9.3/+34.8 and +93.9/+15.0, DMA +118.3/+42.6 and +179.5/+14.6, unified memory +490.2/+65.7 and +616.4/+19.4, networks +757.5/+39.2 and +845.4/+13.1, engine +742.2/+25.7 and +839.9/+13.5, reduction network +744.6/+31.4 and +837.3/+12.2, accumulation memory +84.8/+20.9 and +173.2/+14.3, vector unit (274,553 cells, 647 s) +51.4/+23.8 and +150.4/+28.5, top cells +94.0/+57.8 and +135.8/+24.5 | every net routed, no DRC, no negative slack, within three hours | `make pnr`, `make pnr-unit-UNIT` |
+| Four-engine synthesis of this tree's RTL, path report before layout | worst setup -373.9 ps in the vector unit (the input buffer's read row into the maximum tree's partial maxima), -30.3 ps in the engine; unified memory +9.4 ps, sequencer +152.8, accumulation memory +178.5, DMA +293.2, reduction network +321.6, register block +894.6, networks +1,466.7; the layout estimate misses the clock by 174 ps on the same vector-unit path, which the layout above meets | no negative slack | `make synth-engines` (the first step of `make pnr`) |
 | Equivalence of each routed part of the layout above with its RTL | top level with the units as black boxes (1 s), register block (1 s), DMA (39 s), unified memory (76 s), networks (4 s), engine (83 s), reduction network (36 s) and accumulation memory (25 s) equivalent from any power-up state under mode replace; sequencer (1,040 s) and vector unit (3,010 s) equivalent from a reset of two cycles, each as its synthesized module against the RTL and its routed module against the synthesized one register by register | every job equivalent | `make eqcheck`, `make eqcheck-unit-UNIT` |
 | Gate-level tests of this tree's four-engine netlist with eight vector lanes (the synthesized netlist that the layout above was made from) | DMA smoke case bit-exact (1,668 DRAM bytes in 900 cycles); one VECTOR COPY of a 32-column FP32 beat bit-exact (192 DRAM bytes in 955 cycles, every column); from X, 8 control outputs known from reset for 212 cycles | pass | `make gate` |
 | Line and branch coverage over the Verilator tests (unit builds and the four-engine top), and the test plan's cover points | 98.6% of lines (4,655 of 4,722), 98.7% of branches (3,698 of 3,748), 101 of 101 cover points, no exclusions | 90% each, every cover point | `make coverage` (with `make test` in one run) |
@@ -332,7 +332,7 @@ Other open points:
   even where its own RTL is the same. The margins above are single samples.
   The sequencer is the most exposed: its path from the abort input to the
   fetch-valid outputs, two gates behind a buffer chain that the repair
-  builds for the abort's fan-out, met by 12.9 ps here, but `make pnr` on a
+  builds for the abort's fan-out, met by 9.3 ps here, but `make pnr` on a
   tree between this one and the last layout gave a sequencer netlist of the
   same RTL that missed it by 46.0 ps at WC. The matched minimum port delays cost the register block setup,
   because hold buffers pad its APB-to-abort path, which runs from a top port
