@@ -169,7 +169,7 @@ module tb_fnp_vpu
   sb_tag_t last_done_tag;
   sb_tag_t last_nan_tag;
 
-  // Tags that a batch expects to see done, in order, and when each was
+  // Tags that a batch expects to see done, in order, and the cycle of each
   sb_tag_t batch_tags[$];
   bit batch_nan[sb_tag_t];
   longint batch_done_cycles[$];

@@ -797,8 +797,8 @@ module fnp_vpu
     for (int entry = 0; entry < VPU_CONTEXTS; entry++) begin
       if (!i_rst_n || i_abort || (start && int'(take_r) == entry)) begin
         passed[entry] <= 0;
-      end else if (load_start && load_wait_r[entry]
-                   && vpu_context_t'(pick_r - done_r) > vpu_context_t'(VPU_CONTEXT_W'(entry) - done_r)) begin
+      end else if (load_start && load_wait_r[entry] && vpu_context_t'(pick_r - done_r)
+                   > vpu_context_t'(VPU_CONTEXT_W'(entry) - done_r)) begin
         passed[entry] <= passed[entry] + 1;
       end
     end

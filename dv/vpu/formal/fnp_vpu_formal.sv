@@ -248,7 +248,6 @@ module fnp_vpu_formal
   vec_op_e walked_op_r;
   vpu_context_t rule_pick;
   logic rule_same;
-  vpu_context_t rule_first_same;
   logic finished_r;
   logic ring_ok;
 
@@ -297,7 +296,6 @@ module fnp_vpu_formal
       end
     end
     rule_same = have_same && KEEPS_UNIT_BUSY[walked_op_r];
-    rule_first_same = first_same;
     if (!rule_same) begin
       rule_pick = first_waiting;
     end else begin
