@@ -197,7 +197,7 @@ figures.
 | Four-engine synthesis of this tree's RTL, path report before layout | worst setup -373.9 ps in the vector unit (the input buffer's read row into the maximum tree's partial maxima), -30.3 ps in the engine; unified memory +9.4 ps, sequencer +152.8, accumulation memory +178.5, DMA +293.2, reduction network +321.6, register block +894.6, networks +1,466.7; the layout estimate misses the clock by 174 ps on the same vector-unit path, which the layout above meets | no negative slack | `make synth-engines` (the first step of `make pnr`) |
 | Equivalence of each routed part of the layout above with its RTL | top level with the units as black boxes (0 s), register block (1 s), DMA (16 s), unified memory (53 s), networks (1 s), engine (55 s), reduction network (17 s) and accumulation memory (16 s) equivalent from any power-up state under mode replace; vector unit (3,078 s) equivalent from a reset of two cycles, as its synthesized module against the RTL and its routed module against the synthesized one register by register; the sequencer gave no answer, in 3,600 s beside the vector unit's job and in a second run stopped after 3,860 s beside CI | every job equivalent | `make eqcheck`, `make eqcheck-unit-UNIT` |
 | Gate-level tests of this tree's four-engine netlist with eight vector lanes (the synthesized netlist that the layout above was made from) | DMA smoke case bit-exact (1,668 DRAM bytes in 900 cycles); one VECTOR COPY of a 32-column FP32 beat bit-exact (192 DRAM bytes in 955 cycles, every column); from X, 8 control outputs known from reset for 212 cycles | pass | `make gate` |
-| Line and branch coverage over the Verilator tests (unit builds and the four-engine top), and the test plan's cover points | 98.6% of lines (4,655 of 4,722), 98.7% of branches (3,698 of 3,748), 101 of 101 cover points, no exclusions | 90% each, every cover point | `make coverage` (with `make test` in one run) |
+| Line and branch coverage over the Verilator tests (unit builds and the four-engine top), and the test plan's cover points | 98.6% of lines (4,662 of 4,729), 98.7% of branches (3,706 of 3,756), 101 of 101 cover points, no exclusions | 90% each, every cover point | `make coverage` (with `make test` in one run) |
 | Aborts with bursts and accumulations in flight, each started from a state seen at the ports (AXI bursts outstanding, MAC_BUSY growing) and checked at the abort write, every word a cut command may write checked as old or new, the registers defined after an abort, and a run afterwards, also the same contraction again without a reset; abort with a compute and a preload in flight; ABORT cleared at once while a fetch loses banks | pass | pass | `make test-top_abort_bursts`, `_accumulate`, `_rerun`, `_traffic`, `test-top_preload_abort`, `test-top_abort_conflict`, and the `top_vlt_` variants |
 | Vector batches that the unit starts out of queue order, at the top level: NaN reports of commands that start late and early, conflicts with an older command, an abort with two commands started ahead of an older one, barriers, and at 8 lanes commands of every operation gathered | `NAN_INDEX`, done order, barrier registers and every stored byte as the reference model gives, every start at the position the walk rule gives, every word of a dropped command old or new | pass | `make test-top_vector_walk_nan`, `_shapes`, `_depend`, `_abort`, `_barrier`, `test-top_pnr_vector_walk_narrow` |
 | Counters of known command streams | MAC_BUSY equal to the compute steps in OS, WS and IS windows, CONFLICT 0 on held blocks, DMA_STALL 0 with operands resident, CYCLES grows by exactly the cycles between two reads | exact | `make test-top_counters_exact` |
@@ -209,15 +209,16 @@ tests:
 
 | Proof | Kind | Time |
 |---|---|---|
-| `fifo`, `rr_arb` | unbounded | 0 s and 1 s |
-| `dma_read_ids` | unbounded, full size | 3 s |
-| `dma_read_return` | unbounded, 4 IDs and 8 landing slots | 23 s |
-| `dnet_route` | unbounded, 16 lanes, every pattern including band and grid | 126 s |
-| `rnet_lanes` | bounded, 20 cycles, every legal group position and PAIR | 100 s |
-| `acc_requests` | bounded, 19 cycles | 59 s |
-| `umem_requests` | every port's wait bound unbounded: the banks' and the write ports' by property-directed search, each read port's by induction at full size, the fetch port's in four layered tasks (pointers, word places, queue order, the grant counters with the bound); the request accounting bounded at 23 cycles, two banks | 678 s |
-| `vpu_port` | the read path (load side with the request register) and the request register's write wait bound unbounded, the two harnesses on one environment module; the whole unit bounded at 21 cycles, 8 lanes, with the walker's start order against its rule | 452 s |
-| `vpu_load` | bounded, 11 cycles, 4 slots | 20 s |
+| `fifo`, `rr_arb` | unbounded | 1 s and 1 s |
+| `dma_read_ids` | unbounded, full size | 2 s |
+| `dma_read_return` | unbounded, 4 IDs and 8 landing slots | 34 s |
+| `dnet_route` | unbounded, 16 lanes, every pattern including band and grid | 274 s |
+| `rnet_lanes` | bounded, 20 cycles, every legal group position and PAIR | 333 s |
+| `acc_requests` | bounded, 19 cycles | 156 s |
+| `umem_requests` | every port's wait bound unbounded: the banks' and the write ports' by property-directed search, each read port's by induction at full size, the fetch port's in four layered tasks (pointers, word places, queue order, the grant counters with the bound); the request accounting bounded at 23 cycles, two banks | 1,663 s |
+| `vpu_port` | the read path (load side with the request register) and the request register's write wait bound unbounded, the two harnesses on one environment module; the whole unit bounded at 21 cycles, 8 lanes, with the walker's start order against its rule | 1,240 s |
+| `vpu_load` | bounded, 11 cycles, 4 slots | 26 s |
+| `vpu_walk` | the walker's start order against its rule, unbounded at 32 and 8 lanes, with reports and the load side's readiness free, and a cover of a passed-over oldest command | 44 s |
 
 ## Known issues
 
@@ -383,11 +384,15 @@ Other open points:
   induction, and the property-directed search reached a store action in the
   first cycle after reset, which the store's environment never gives.
 - CI: `.ci/run` ran to the end in a fresh clone of this tree before its
-  README changes, with an empty HOME, and passed in 2,293 s: lint and `make elab` clean, 284 tests passed
-  with 9 known failures, 42 of the 45 mutants killed (M027 proved
-  equivalent, M036 and M045 waived), all 10 proofs passed, and the coverage
-  above. The layout, equivalence checks and gate-level tests ran beside it
-  on the same machine.
+  last README changes and a reflow of one assertion line, with an empty
+  HOME, and passed in 3,436 s: lint and `make elab` clean, 285 tests passed
+  with 8 known failures, 42 of the 46 mutants killed (M027 proved
+  equivalent, M036, M045 and M053 waived), all 11 proofs passed, and
+  coverage of 98.6% of lines (4,662 of 4,729), 98.7% of branches (3,706 of
+  3,756) and 101 of 101 cover points. The sequencer's equivalence job and
+  other jobs ran beside it on the same machine. An earlier run beside the
+  equivalence checks lost its full-size Verilator lint to the machine's
+  memory limit.
 - The simulator slows down on a heavily loaded machine: it reported
   internal faults and started runs anew, and some top-level cases then ran
   past their wall-clock limit (`top_vector_abort_pair`, `top_tiling_os_grid`,
