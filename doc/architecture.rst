@@ -1229,34 +1229,8 @@ later beats and writes the outputs of earlier ones. The next command starts
 its loads and enters the lanes while the previous one's program and stores
 drain, so the port stays busy from one command to the next.
 
-Ports
-~~~~~
-
-=================== ===== ============================================================
-Port                Dir   Description
-=================== ===== ============================================================
-``i_cmd_valid``     in    A ``vpu_cmd_t`` from the vector queue.
-``i_cmd``           in    The command. ``param[k]`` holds ``P[p + k]``.
-``o_cmd_ready``     out   High while a command context is free and no abort is
-                          asserted, and with no command held only once the
-                          port owes nothing.
-``o_done``          out   Pulse when the last write of a command has landed.
-``o_done_tag``      out   Scoreboard tag of the finished command.
-``o_nan``           out   Pulse, in the cycle of ``o_done``, when the command stored
-                          a NaN.
-``o_nan_tag``       out   Tag of that command.
-``o_vp_valid``      out   Port request: a read or a write of up to 8 words.
-``o_vp_write``      out   The request is a write.
-``o_vp_addr``       out   Eight word addresses, consecutive from the first.
-``o_vp_en``         out   Word enables, always from word 0 up.
-``o_vp_data``       out   Write data.
-``i_vp_ready``      in    The port takes the request.
-``i_vp_data_valid`` in    Read data of the oldest read, in request order.
-``i_vp_data``       in    Eight words. Words that were not enabled are ignored.
-``i_vp_done``       in    One pulse per landed write.
-``i_abort``         in    Abort level from the sequencer.
-``o_idle``          out   No command is held and the port owes nothing.
-=================== ===== ============================================================
+The unit's ports and their handshakes are listed in the interface
+specification, section "Unit interfaces".
 
 Beats and the port-bound count
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1332,7 +1306,9 @@ used input, the scale word first for ``DEQUANT`` (only on beats with
 ``b mod 4 = 0``). The first read of a beat takes the next input slot of the
 ring once that slot is free, and loads of later beats run ahead as long as
 slots are free. The walker takes the next command once the last one's walk
-is done and at most the command it walked last still has reads in flight.
+is done and at most the command it walked last still has reads in flight,
+so at most two commands have reads in flight. Waiting for every return
+instead would cost the port's read latency at each change of command.
 
 Read data returns in order, so a tracking FIFO of 16 entries holds the slot,
 the operand and the group of every read in flight, together with the two
@@ -1367,11 +1343,9 @@ min/max comparator and nine result registers. The FMA takes five stages
 is a radix-2 SRT recurrence with a carry-save remainder in 28 stages
 (``VPU_DIVSQRT_LATENCY``): the operand set-up, 25 stages of one digit each,
 then the remainder sign with the normalization and, last, the round and
-pack. Each is fully pipelined. A stage of two digits met the clock by only
-6 ps when the unit was synthesized alone and missed it by 129 ps in the
-full-size run, so each digit stage now holds one digit and a whole digit
-step of margin, at the cost of 13 more stages of recurrence registers
-(38,628 more cells with the unit alone). The group maximum of ``QUANT`` is a
+pack. Each is fully pipelined. A digit stage holds one digit, which leaves
+it a whole digit step of margin, because a stage of two digits misses the
+clock once the full-size top adds wire. The group maximum of ``QUANT`` is a
 shared two-stage tree over the 32 columns of the beat (``fnp_vpu_amax``).
 A loaded beat enters the lanes at least ``P * II`` cycles after the previous
 beat of its command, only when the store side has room for all its records
@@ -1410,12 +1384,14 @@ selects between the high half's two sums, and the rounding only selects
 between the significand and its successor.
 
 The table gives the worst setup slack of each stage with the unit
-synthesized alone at 32 lanes (``make synth SYNTH_TOPS=fnp_vpu``, with each
+synthesized alone at 32 lanes on an earlier tree, not on this one
+(``make synth SYNTH_TOPS=fnp_vpu``, with each
 stage's registers named in ``SYNTH_PATTERNS``, such as
 ``g_lane*.u_lane.u_fma.s1_*``). The figures come from the path report. By
 the layout estimate of the same run no FMA path is among the unit's four
-worst, which start at 140 ps (input buffer into the maximum tree). In the
-full-size run (``make synth``) the unit's worst path has +93.2 ps.
+worst, which start at 140 ps (input buffer into the maximum tree). The
+unit's margin in the full-size run is given with the README's measured
+results.
 
 ===== ======================
 Stage Worst setup slack (ps)
@@ -1571,27 +1547,16 @@ program, up to 127 cycles for ``ADAMW``, so a stream of short commands would
 leave the port idle most of the time if each waited for the previous one to
 finish. The unit therefore has eight command contexts, as many as the
 scoreboard has entries, so every ``VECTOR`` that the scoreboard can issue
-finds a free one. Contexts are taken and reported in ring order. A
+finds a free one. Contexts are taken and freed in ring order. A
 context holds what the command needs after its beats have left the load
 walker: the operation, formats, scalars, tag, the output walkers, the
 ``QUANT`` scale packing, the NaN flag and the count of records the port has
-not yet taken. The oldest command is always the next one to report done.
-With only two contexts, a chain of short ``ADAMW`` commands would wait for
-the drain of every second command, and eight short commands could take twice
-the time of their port-bound counts plus one drain.
+not yet taken. With only two contexts, a chain of short ``ADAMW`` commands
+would wait for the drain of every second command, and eight short commands
+could take twice the time of their port-bound counts plus one drain.
 
-The load walker runs the commands one after the other. It moves on to the
-next command as soon as the last one's walk is done, while the returns of
-that command are still coming, but not while those of the command walked
-before it are, so at
-most two commands have reads in flight. Waiting for every return instead
-would cost the port's read latency at each change of command. Input
-slots are still taken in ring order, but each slot has a busy bit and is
-freed by its own token, because the programs of two commands free their
-slots at different stages. The walker waits while the next slot of the ring
-is busy.
-
-The walker does not always take the oldest waiting command. When it starts a
+The load walker runs the commands one after the other (see Load side), but
+it does not always take the oldest waiting command. When it starts a
 command, it takes
 
 1. the oldest waiting command of the operation of the command it started
@@ -1607,10 +1572,10 @@ of one wait for the last beats of the other to leave the FMA. The commands
 held in the unit never touch a word that another of them writes, because the
 scoreboard issues a ``VECTOR`` only when its regions do not conflict with
 those of the vector commands before it, so the order in which they run is
-free. They still report in ring order, so a command that ran early waits to
-report until every older one has. The walker looks only at the commands that
-are in the unit when it starts the next one, and never waits for a command
-to arrive.
+free. They still report in the order they were taken (see "NaN, completion
+and abort"), so a command that ran early waits to report until every older
+one has. The walker looks only at the commands that are in the unit when it
+starts the next one, and never waits for a command to arrive.
 
 The oldest command in the unit gets no preference of its own, because
 another command often becomes the oldest while a group is walked, and
@@ -1750,13 +1715,10 @@ to the store side, which converts and addresses the beat with that context's
 formats and walkers. The records of different commands can interleave in the
 store buffer, since every record carries its own address and context.
 
-The unit keeps no order between the accesses of different commands, because
-the scoreboard never lets two commands that share a word into it together.
-A ``VECTOR`` that reads a word an earlier ``VECTOR`` writes, or writes a word
-it reads or writes, waits at the head of the scoreboard until the earlier one
-has retired, which happens with its ``o_done`` after its last write has
-landed. By the time the newer command is taken, the older command's stores
-have reached the banks.
+The unit keeps no order between the accesses of different commands. A
+``VECTOR`` that conflicts with an earlier one is taken only after the earlier
+one's ``o_done``, which comes after its last write has landed, so the older
+command's stores have reached the banks by then.
 
 The unit testbench (``make test-vpu_sim``) runs batches of independent
 commands on a port that is always ready at 6 cycles of latency. Two batches
@@ -1817,8 +1779,8 @@ passes before its last pass reads them. A request already presented stays
 unchanged until the port takes it, as the handshake requires, and the bank
 drops its write because abort is high. The unit keeps counting the read data
 and write acknowledgements that the port owes and raises ``o_idle`` when none
-is left, 9 to 16 cycles after the abort in ``make test-vpu_sim`` and 27 to 42
-in ``make test-vpu_slow_sim``, with one to three commands in the unit. No
+is left, 13 to 17 cycles after the abort in ``make test-vpu_sim`` and 24 to
+38 in ``make test-vpu_slow_sim``, with one to three commands in the unit. No
 command in the unit reports done or NaN after the abort, and a command whose
 done would have pulsed in the cycle the abort arrives does not report either.
 No command is taken until ``o_idle`` rises.
