@@ -95,7 +95,8 @@ are built with coverage counters, so `make coverage` reads their data
 instead of building them again. `make coverage` fails below 90% of the RTL's
 lines or branches, on a cover point that no test hits and on a Verilator
 test that left no coverage data; its exclusions are listed with their
-reasons in `dv/cover/README.rst`. `make mutants` applies each of the 46
+reasons in the notes "Cover points" (`dv/cover`). `make mutants` applies
+each of the 46
 deliberate one-line faults of `dv/mutants/mutants.tsv` to a copy of the tree
 and runs the test that must catch it. A row is found by its text when other
 edits have moved its line, and `make mutants-check` lists the rows that
@@ -117,7 +118,7 @@ again), `make gate` (a DMA and a vector smoke test and an X-reset test of
 that build's netlist) and `make eqcheck` (equivalence of the routed netlist with its RTL,
 unit by unit; `make eqcheck-unit-UNIT` proves one unit and `EQ_NETLIST=synth`
 takes the synthesized netlist). The tools behind each target are named in
-`tools/README.rst`.
+the notes "Tools" (`tools/`).
 
 `make pnr` synthesizes the four-engine, four-bank build (`NUM_ENGINES=4`,
 `VPU_LANES=8`) and lays it out unit by unit. The netlist is split into the
@@ -171,7 +172,7 @@ figures.
 | Vector FMA against SoftFloat | 461,201 cases a run, simulator and Verilator | every case | `make test-vpu_fma_sim`, `test-vpu_fma_vlt` |
 | Vector divide and square root against SoftFloat | 513,239 and 513,318 cases (two seeds), every special class | every case | `make test-divsqrt_sim`, `test-divsqrt_vlt` |
 | MAC utilization, one dense OS contraction (128 x 128 x 256, operands resident) | 95.8% (8,547 cycles) | at least 85% | `make test-top_perf_dense` |
-| MAC utilization, reference layer forward and backward, in the layer's own 6.59 million MACs | 92.8% (forward 89.2% in 4,809 cycles, backward 94.7% in 9,057 cycles); per step in `doc/reference_layer.rst` | at least 85% | `make test-top_perf_ttlayer` |
+| MAC utilization, reference layer forward and backward, in the layer's own 6.59 million MACs | 92.8% (forward 89.2% in 4,809 cycles, backward 94.7% in 9,057 cycles); per step in the document "Reference TT layer" | at least 85% | `make test-top_perf_ttlayer` |
 | Back-to-back tiles and commands with operands resident, idle cycles after the pipeline fills | OS 0 (1,536 cycles for 1,536 steps); WS 67 and IS 18 idle cycles for 512 compute steps, with every preload beside the compute before it | none | `make test-top_perf_b2b_os`, `_ws`, `_is` |
 | Mode changes OS to WS to IS to OS back to back with blocks and writeback credits ready | 0, 12 and 12 idle cycles | the specification's 0, 12 and 12 (interface specification, "Engine modes") | `make test-cmd_steps_mode_sim` |
 | The same at the top level, counting every idle cycle of the added work | 57, 38 and 20 idle cycles (OS to WS to IS to OS, OS to WS to OS, OS to IS to OS) | 24, 12 and 12 | `make test-top_perf_modes` |
@@ -227,13 +228,13 @@ Tests that fail for a known reason are listed with their cause in
 
 - `top_perf_b2b_ws`, `top_perf_b2b_is`: back-to-back WS and IS preload and
   compute pairs leave 67 and 18 idle cycles for 512 compute steps, against
-  none. Every preload now runs beside the compute before it, and every idle
+  none. Every preload runs beside the compute before it, and every idle
   cycle left is a compute step waiting for a writeback credit, because 64
   writeback entries do not cover a chain update's round trip of about 73
-  cycles under a drain and an A fetch every step. In trials that were not
-  kept, 128 entries gave 11 and 6 idle cycles and a 16-command fetch buffer
-  beside them 8 and 2; the rest is command fetch at 250 cycles of latency
-  and, in WS, bank load. Every result is bit-exact.
+  cycles under a drain and an A fetch every step. Builds that are not in this
+  tree gave 11 and 6 idle cycles with 128 entries, and 8 and 2 with a
+  16-command fetch buffer beside them. The rest is command fetch at 250
+  cycles of latency and, in WS, bank load. Every result is bit-exact.
 - `top_perf_modes`: OS to WS to IS to OS back to back adds 57 idle cycles
   against 24 at the top level (38 and 20 against 12 with one stationary
   mode). In a trace of the issue stage the mode changes take their 24, 12
@@ -243,19 +244,17 @@ Tests that fail for a known reason are listed with their cause in
 - `top_perf_stride_plan`: the densest planned shape (4 x 256 x 16 plain and
   4 x 256 x 8 transposed, blocks of 16 rows of one word from both operands)
   misses 3% at plain strides 7, 31, 32, 33 and 64 (3.2% to 19.8%) and
-  transposed strides 1, 33 and 64 (3.3% to 5.2%). The planning model now
-  gives each K half of A its own hold entry, so every A block is fetched
-  once, as the plan counts it; that took plain strides 3 and 17 under 3% and
-  cut the other plain misses (32 from 26.6% to 19.8%). A copy still stalls
-  for about the bank lag of its block walk (the most words one bank still
-  owes when a step issues). At stride 32 the A and B blocks of a step fall
-  on the same 8 banks, because columns 0 to 3 of the bank matrix span only
-  bank bits 0 to 2. Transposed stride 1 reads a word named twice in a block
-  twice. Two changes to the memory were tried and not kept, because each
-  made cases worse that had passed: a bank matrix climbed on the planned
-  walks, and a 64-command fetch buffer (document "Unified-memory bank map",
-  sections "Planned contractions" and "Walks of planned contractions", and
-  the architecture document, "Where planned contractions wait"). The
+  transposed strides 1, 33 and 64 (3.3% to 5.2%). Each K half of A has its
+  own hold entry, so every A block is fetched once, as the plan counts it,
+  and a copy stalls for about the bank lag of its block walk (the most words
+  one bank still owes when a step issues). At stride 32 the A and B blocks
+  of a step fall on the same 8 banks, because columns 0 to 3 of the bank
+  matrix span only bank bits 0 to 2. Transposed stride 1 reads a word named
+  twice in a block twice. Two changes to the memory, a bank matrix climbed
+  on the planned walks and a 64-command fetch buffer, each make other cases
+  miss (document "Unified-memory bank map", sections "Planned contractions"
+  and "Walks of planned contractions", and the architecture document,
+  "Where planned contractions wait"). The
   reference-layer step with the highest fetch rate stays under 0.8% at
   every stride.
 - `top_perf_transpose_contract`: in the planned 64 x 128 x 128 contraction
@@ -373,8 +372,8 @@ Other open points:
   exact) and the request register's write wait bound without a bound; the
   whole unit is bounded at 21 cycles, and the write bound relies on the
   store side holding its head record, which only that bounded task and the
-  simulation check (`dv/umem/formal/README.rst`,
-  `dv/vpu/formal/README.rst`).
+  simulation check (notes "Unified-memory proofs" and
+  "Vector-unit proofs").
 - Mutants: of the four survivors, M027 is proved equivalent by eqy and
   M045, M036 and M053 are waived. M053 forces the valid flag of the vector
   unit's last walked operation; it fails the 8-lane task of the `vpu_walk`
