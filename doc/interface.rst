@@ -1066,23 +1066,15 @@ to retire, and a ``VECTOR`` that reads a drained gradient waits for the
 free, because an output never overlaps an input except element for element,
 and each element is read before it is written.
 
-``VECTOR`` commands run at the same time only when their regions do not
-conflict. A ``VECTOR`` that reads or writes a word that an earlier
-``VECTOR`` writes, or writes a word that the earlier one reads, issues only
-after the earlier one has retired, so every store of the older command has
-landed before the newer one makes its first read. Between commands that do
-run together the order of accesses is free. Vector commands retire in vector
-queue order.
-
 A ``VECTOR`` with a NaN result in any element it stores (a NaN scale
 included, and a NaN that an INT8 output stores as 0, but not the codes of
 ``QUANT``, whose group scale already carries the NaN) sets
-``STATUS.NAN_SEEN`` and ``IRQ_STATUS.NAN`` and, if it is the first such
-command, writes its index to ``NAN_INDEX``. The report is made when the
-command retires, so a command stopped by an abort reports nothing. Issue
+``STATUS.NAN_SEEN`` and ``IRQ_STATUS.NAN`` and, if it is the first command
+to report a NaN, writes its index to ``NAN_INDEX``. The report is made when
+the command retires, so a command stopped by an abort reports nothing. Issue
 does not stop. With several commands in the vector unit each report names the
-command that stored the NaN, and because vector commands retire in order,
-the older command's report comes first when several store a NaN.
+command that stored the NaN, and the older command's report comes first
+when several store a NaN.
 
 On abort the vector unit issues no further unified-memory access, no vector
 write lands after the abort, and the unit is idle well within the 2,000
