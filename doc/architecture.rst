@@ -336,60 +336,29 @@ bank map" gives the model's comparison and the stride sweeps. With one lane
 a column, the 16 columns of a fetch port become a second resource that is as
 busy as the banks, and the model stalls several times as often.
 
-The request queues held 131,072 bits of fetch data at full size, which with
-their multiplexers made the unit about 1.67 million cells. The unit now keeps
-about 20,000 bits of addresses and tags in its fetch queues and synthesizes
-to 639,763 cells, 57,445 of them registers (``make synth
-SYNTH_TOPS=fnp_umem``), which misses the aim of well under 500,000. About a
-fifth of the cells are the multiplexers that bring a bank's word to an
-assembly lane (64 lanes of 128 bits, each choosing among 32 banks), and about
-an eighth bring a buffered word to each bank. The three changes that would
-cut these most each cost throughput in the fetch-path cycle model
-(``make umem-stream``, 353 stall cycles today): choosing the lane by a bank
-bit (about 60,000 cells less) gives 535 stall cycles, two pushes a bank
-instead of four 1,504, and one lane a column 1,936. The fetch assemblies
-add 128 register-file macros of 64 x 64 bits, two for each lane, and the DMA
-read and vector assemblies 20 more.
+The fetch queues hold addresses and tags, about 20,000 bits at full size,
+and no fetch data. A large share of the unit's cells are multiplexers: those that
+bring a bank's word to an assembly lane (64 lanes of 128 bits, each choosing
+among 32 banks) and those that bring a buffered word to each bank. The unit
+stays above the aim of well under 500,000 cells (the README's measured
+results give its count), because the three changes that would cut these
+most each cost throughput in the fetch-path cycle model (``make
+umem-stream``, 353 stall cycles as built): choosing the lane by a bank bit
+(about 60,000 cells less) gives 535 stall cycles, two pushes a bank instead
+of four 1,504, and one lane a column 1,936. The fetch assemblies add 128
+register-file macros of 64 x 64 bits, two for each lane, and the DMA read
+and vector assemblies 20 more.
 
-Before the write permission became a register, the worst path of the unit
-ran from the vector port's dispatch register through the place counts of
-its pending words, the dispatch-done flag and the write permission into the
-bank arbitration, and on from the grants into a fetch queue's head register
-or the writeback buffer's count. It missed the clock by 24 ps with the unit
-alone and by 112 ps in the full-size run. Now every bank request of a
-writing port starts at a buffer register, the vector port's write permission
-register or the registers of the row check, and the path from a grant into
-a buffer's count or a queue head is the same as before. The next path then
-ran from the fetch stage's row count through the decode of each word's row
-and column and the address adders into a fetch port's dispatch register, so
-the fetch stage now decodes the row shift as a request enters it, into
-one-hot flops of its own for every word. The unit alone then met the clock
-by 29 ps on the path report and by 8 ps on the layout estimate, where the
-latest path runs from the vector buffer through the bank arbitration into
-the DMA write buffer's count (``make synth SYNTH_TOPS=fnp_umem``).
-
-The full-size run still missed the clock by 62 ps from the writeback
-buffer's read pointer through the write port and the bank arbitration into a
-fetch queue head. That pointer selected every bit of the buffered request,
-data included (4,800 bits), and the write port picked the first open word
-of each bank with an increment that synthesis built as a ripple chain, which
-also lay on the accept. The write buffers now keep the request fields apart
-from the data (see Writes), and the pick is a prefix OR with the bank
-request and the left-over flag formed beside it. With the unit alone, the
-writeback buffer no longer starts any of the 1,000 worst endpoints except its
-own write port's granted flags (+55 ps), the vector buffer's pointer reaches
-a fetch queue head with 25 ps to spare, and the layout estimate is met by
-20 ps, from that pointer through a bank's row select into its access
-register. A head register for the vector buffer's fields was tried and
-dropped, because the path from a fetch port's head age through the bank
-arbitration into it missed by 58 ps. The unit's worst paths are now in the
-fetch path: 118 ps short from the fetch stage's request register into a
-fetch port's pending flags, and 86 ps short inside the vector read port,
-from its oldest pointer into its head ages. The first of them, whose logic
-did not change, measured +22, -34 and -118 ps in three runs of the same
-target (``make synth SYNTH_TOPS=fnp_umem``). In the full-size run
-(``make synth``) the unit's worst path is the vector buffer's read pointer
-into a vector read queue's head, 72.9 ps short.
+The timing of the unit rests on a few choices. Every bank request of a
+writing port starts at a register: a buffer register, the vector port's
+write permission register or the registers of the row check. The fetch stage
+decodes the row shift as a request enters it, into one-hot flops of its own
+for every word, which keeps that decode off the path into a fetch port's
+dispatch register. The write buffers keep the request fields
+apart from the data (see Writes), and a write port picks the first open word
+of each bank with a prefix OR, with the bank request and the left-over flag
+formed beside it. The unit's margins, alone and in the full-size run, are
+given with the README's measured results.
 
 Distribution networks
 ---------------------
