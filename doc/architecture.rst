@@ -118,10 +118,10 @@ writeback credit for each drained row it causes, its slot was not used by
 the previous three steps, no update of the same accumulation row reaches the
 accumulation memory within ``ACC_UPDATE_GAP`` cycles of its own, and no mode
 change or stationary preload is waiting for the engines to drain. Steps
-issue in loop order. An earlier plan had one queue per slot so that a late
-operand would not hold the other slots, but that let memory timing change the
-order of updates to an accumulation row and let a slot that ran ahead replace
-a held block that a delayed slot still needed. In loop order a late operand
+issue in loop order. One queue per slot would keep a late operand from
+holding the other slots, but it would let memory timing change the order of
+updates to an accumulation row and let a slot that ran ahead replace a held
+block that a delayed slot still needed. In loop order a late operand
 still costs only the cycles it is late, because two steps of one slot are
 always four steps apart and the PE adder output is forwarded.
 
@@ -285,7 +285,7 @@ or a write word. The write word goes first unless the read head belongs to
 the oldest outstanding request of the port. Every read in the dispatch
 register or a queue is older than the buffered write, and nothing behind
 the write is accepted before its last word is granted, so the loads that
-run ahead of an in-place operation no longer hold its writes back, and the
+run ahead of an in-place operation do not hold its writes back, and the
 oldest read keeps its bound. Vector reads and writes share one ring of
 eight tags, so read data and done pulses leave in acceptance order, and a
 write holds its tag until it is the oldest. Alternating 8-word reads and
@@ -393,14 +393,10 @@ chained sums a step.
 Every delayed stage takes its control from the engine's step history, which
 holds the last 16 steps in a shift line. The stage of PE row (or column)
 ``i`` reads entry ``4i - 1`` (the step issued ``4i`` cycles earlier), so each
-tap is a fixed wire. The history was a ring with a write pointer before, and
-the read of the drain step through that pointer, with its fan-out over every
-tap, was the engine's worst path into the update output in the full-size
-run, 21 ps short of the clock. With the engine alone, no path into the update
-output is now among the 1,000 worst endpoints, which all have more than
-597 ps of slack, and the worst path is in the MAC's last stage at +259 ps
-(``make synth SYNTH_TOPS=fnp_ce``). In the full-size run (``make synth``)
-the engine's worst path is that MAC stage at +24.2 ps.
+tap is a fixed wire. A ring with a read pointer would put the pointer's
+fan-out over every tap on the path into the update output. The engine's
+worst paths lie in the MAC, and its margins, alone and in the full-size run,
+are given with the README's measured results.
 
 The MAC's four stages are operand capture, decode with multiply and addend
 alignment, add and leading-zero count, and normalize and round. The first
@@ -459,8 +455,8 @@ with the network and slot orders, mode changes without emptying the
 engines and the output compare that stands for the map of engine output
 cycles. Where the built design departs from the reviewed plan, the
 subsections below say so. ``make test-top_perf_b2b_ws`` and
-``test-top_perf_b2b_is`` still miss their targets, by 67 and 18 idle cycles
-(116 and 71 before the preload path), and every one of those cycles is a
+``test-top_perf_b2b_is`` miss their targets, by 67 and 18 idle cycles,
+and every one of those cycles is a
 compute step that waits for a writeback credit (see the first bullet under
 "Issue without idle cycles"). Figures called planned come from the planning
 model (``python3 dv/model/fnp_tiling.py``), not from a measurement. What
@@ -472,11 +468,11 @@ combined, 89.2% forward and 94.7% backward, against the planning model's
 The reference layer loses most of its cycles for three reasons. Every step
 fills the 32 engines with the same 4 x 4 outer product shape, so a narrow
 or K-last operand leaves engines idle or makes the multicast routes repeat
-products. A 16-row tile left about 65 idle cycles before the next one,
-because its 16 drained rows need 16 writeback credits and there were 8, so
-the tile's third slot waited about one writeback round trip (60 cycles from
-issue to a landed row) for the first credits. The buffer now has 32 entries,
-which removes most of that wait in today's RTL. And the
+products. A 16-row tile's drained rows need 16 writeback credits, and with
+8 entries the tile's third slot waits about one writeback round trip (60
+cycles from issue to a landed row) for the first credits, about 65 idle
+cycles before the next tile (``WB_ENTRIES`` is 64, see "Issue without idle
+cycles"). And the
 reduction network can only add whole engines, at the low engine bits.
 The plan lets host software cut the engine array into a grid per command,
 keeps the issue stage busy across tiles and commands, and lets the reduction
