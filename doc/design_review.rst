@@ -19,8 +19,8 @@ one-digit divider stages (row 55), the DMA bursts across contiguous rows
 vector port with the write banks stored in its buffers were reviewed
 before their RTL. The wait of abort done for the engines and the
 registered quiet flags (architecture document, section "Errors and abort")
-were reviewed after their RTL was written (rows 60 to 68); the reviewer had
-the requirements, the specification's abort paragraphs and that section. The
+were reviewed after their RTL was written (rows 60 to 68), against the
+requirements, the specification's abort paragraphs and that section. The
 first version of the write permission showed no fault in review, but its
 unit test found one (row 56), and rows 57 and 58 come from the review of its
 revision. The passes that take a beat through 8 or 16 vector lanes were
@@ -537,7 +537,7 @@ listed in the known issues of the README.
      - The plan states both counts and that no bound in cycles is set, and what the unit asserts (at most seven newer commands walked ahead of a command).
      - The unit's walk assertions in every vector-unit test
    * - 98
-     - While a passed-over command is the oldest, it and the newer vector commands can take every scoreboard entry, so the whole block waits, not only the vector reports. With ``ADAMW`` 1 x 32, ``SQRT`` 1 x 32, five ``ADAMW`` 4 x 256 and ``COPY`` 1 x 1 followed by an independent ``DMA_LOAD`` and ``CONTRACT``, the ``CONTRACT`` enters about 900 cycles later than with the oldest command first. The review proposed a cap on the passes of the oldest command.
+     - While a passed-over command is the oldest, it and the newer vector commands can take every scoreboard entry, so the whole block waits, not only the vector reports. With ``ADAMW`` 1 x 32, ``SQRT`` 1 x 32, five ``ADAMW`` 4 x 256 and ``COPY`` 1 x 1 followed by an independent ``DMA_LOAD`` and ``CONTRACT``, the ``CONTRACT`` enters about 900 cycles later than with the oldest command first. A cap on the passes of the oldest command would shorten the wait.
      - medium
      - No cap. A cap that takes the oldest first after one whole walk would split the group where two of its commands are still to be walked, as in ``batch_mix_found_12``, which misses the eight-command rule with the oldest taken first (510 cycles against 499) and takes 433 without. The plan and the interface specification state the wait, and the README lists it with its measured figure.
      - ``vpu_mix_sim`` batches ``batch_mix_held`` (the ``SQRT`` reports after 1,188 cycles) and ``batch_mix_found_12``. No top-level case measures when the commands behind a held one issue
