@@ -187,7 +187,7 @@ strides. Six climbs over all eleven columns from random starts, scored on
 this walk alone and without the single-block limit, ended with a lag above 3
 at 59 of the 64 strides and a worst lag of 21 or more (at best 467 cycles of
 lag above 3 over the 64 strides at the planned bases, against 694 with the
-matrix in use). The planning model now gives each slot of the K split its own
+matrix in use). The planning model gives each slot of the K split its own
 hold entry wherever the block address moves with the slot (document
 "Reference TT layer", section "Commands"), so the commands fetch 16 A blocks
 and 32 B blocks a copy, as the plan counts them, and the lags are far lower
@@ -278,8 +278,8 @@ measures the dense plain plan at 0, 0, 2.5%, 1.1%, 3.2%, 0.7%, 0.7%, 1.8%,
 7.9%, 19.8%, 5.4% and 5.4% at strides 1, 2, 3, 4, 7, 8, 16, 17, 31, 32, 33
 and 64, every result bit-exact, against 0.7%, 1.4%, 7.6%, 2.5%, 6.8%, 1.1%,
 0, 5.8%, 15.1%, 26.6%, 8.6% and 8.6% with A fetched twice. Strides 3 and 17
-now meet the figure, and 7, 31, 32, 33 and 64 still miss. At stride 32 the A
-and B blocks of a step still fall on the same 8 banks, because columns 0 to
+meet the figure only with A fetched once, and 7, 31, 32, 33 and 64 miss. At
+stride 32 the A and B blocks of a step fall on the same 8 banks, because columns 0 to
 3 of the matrix span only bank bits 0 to 2. The dense plain window is 4,444
 cycles at every stride, set by command fetch, so the stalls do not lengthen
 it.
@@ -396,10 +396,11 @@ Stride Plain    Transposed  Plain, now  Transposed, now
 64     0        6.9%        0           0.3%
 ====== ======== =========== =========== ================
 
-Over all 64 strides (``make perf-sweep-stress``), 30 plain and 9 transposed
-strides meet the figure. The plain ones are every stride from 1 to 18 and
-20, 24, 28, 30, 32, 36, 40, 48, 52, 56, 63 and 64, and the worst plain
-stride is 42 at 10.6%. The worst transposed stride is 48 at 16.6%.
+With the first fetch path, over all 64 strides (``make perf-sweep-stress``),
+30 plain and 9 transposed strides met the figure. The plain ones were every
+stride from 1 to 18 and 20, 24, 28, 30, 32, 36, 40, 48, 52, 56, 63 and 64,
+the worst plain stride was 42 at 10.6%, and the worst transposed stride was
+48 at 16.6%.
 
 Reuse takes every plain stride below 16 to zero, stride 1 included. The
 other plain misses are imbalances of the matrix for this pair of bases, and
@@ -415,8 +416,9 @@ perf-sweep-stress``) 13 transposed strides then met the figure, and the worst wa
 44 at 9.0%. The rest of the misses, plain and transposed, need a matrix that
 spreads both operands of the sweep evenly, which we have not found.
 
-The same sweep on this tree (``make perf-sweep-stress``) keeps 30 plain and
-14 transposed strides under 3%. The worst plain strides are 42 and 55 at
+The same sweep with the fetch path as built (``make perf-sweep-stress``, on
+a tree whose unified memory has the same cycles as this one) keeps 30 plain
+and 14 transposed strides under 3%. The worst plain strides are 42 and 55 at
 10.6%, and the worst transposed stride is 44 at 8.9%.
 
 Planned contractions
