@@ -417,8 +417,9 @@ perf-sweep-stress``) 13 transposed strides then met the figure, and the worst wa
 spreads both operands of the sweep evenly, which we have not found.
 
 The same sweep with the fetch path as built (``make perf-sweep-stress``, on
-a tree whose unified memory has the same cycles as this one) keeps 30 plain
-and 14 transposed strides under 3%. The worst plain strides are 42 and 55 at
+the tree before the unified memory's last timing changes, which left its
+cycles as they were in the unit and top-level tests run) keeps 30 plain and
+14 transposed strides under 3%. The worst plain strides are 42 and 55 at
 10.6%, and the worst transposed stride is 44 at 8.9%.
 
 Planned contractions
