@@ -699,7 +699,7 @@ The issue stage keeps its rules and loses its waits:
   A tile of four slots and ``k`` steps a slot ends 16 rows, so the reduction
   network is never the limit while ``k >= 4``. With ``k < 4`` a tile takes
   16 cycles.
-* A mode change no longer waits for the engines to empty. The engine has no
+* A mode change does not wait for the engines to empty. The engine has no
   mode register: every operation takes its mode from its own step in the
   engine's step history, at issue as well as when its result leaves the MAC,
   so operations of two modes can share a MAC pipeline. What must not happen
@@ -710,8 +710,7 @@ The issue stage keeps its rules and loses its waits:
   until the last WS (IS) step has left PE row (column) 3, and a step of
   another mode waits until that count is zero. A step of another mode
   follows WS or IS after ``(PE_DIM - 1) * MAC_LATENCY`` (12) idle cycles,
-  and WS or IS follows OS without an idle cycle. The reviewed plan had 3
-  idle cycles after OS, because it kept the engine's mode in one register.
+  and WS or IS follows OS without an idle cycle.
 * The reduction network takes one vector a cycle, and an engine sends one.
   OS drains already follow one another in the order the issue stage
   computes for them, and the PE rule above puts every OS drain after the
@@ -759,10 +758,9 @@ its own mode. On each network, the requests, staging entries, invalidates
 and steps then follow command index order, and a block that arrives belongs
 to the one path that has requests outstanding there. Each operand stage
 starts a command with the hold-entry tags of its networks empty, which is
-what the network does at that command's first step. The reviewed plan let
-the later command expand, and so fetch, as soon as the earlier one had been
-expanded. We wait for the last step instead, so that no network carries the
-blocks of both paths at once. That costs one block fetch (about 11 cycles)
+what the network does at that command's first step. The later command
+expands, and so fetches, only after the last step of the earlier one, so
+that no network carries the blocks of both paths at once. That costs one block fetch (about 11 cycles)
 and the preload's own steps wherever a preload has to follow a compute
 command on the same network, which host software avoids by placing the
 preloads of a mode ahead of the compute commands of the other modes (see
@@ -775,8 +773,7 @@ slots that a WS or IS compute command reads from its slot base, the slot
 increments and the trip counts (level ``l`` adds the multiples
 ``k * increment`` for ``k`` below ``min(trip, 4)``, modulo 4, and the sets
 of the levels are added), so a command on slots 0 and 1 does not hold a
-preload of slots 2 and 3. Instead of the indices of the reviewed plan, the
-dispatcher counts, per slot, the compute commands dispatched that read it,
+preload of slots 2 and 3. The dispatcher counts, per slot, the compute commands dispatched that read it,
 and the compute issue stage counts those that have finished. A preload
 takes the dispatched counts of its slots as tickets, and a preload step of
 slot ``s`` waits until the finished count of ``s`` equals its ticket. For
@@ -806,8 +803,7 @@ overlaps its block fetch.
 A compute command takes, as its ticket, the count of preloads dispatched
 before it, and its first step issues only when the count of finished
 preloads has reached that ticket. It therefore issues after the last step of
-every earlier preload, not only of those that write its slots as the plan
-had it. Within one pair of slot sets the earlier preloads are exactly those
+every earlier preload, not only of those that write its slots. Within one pair of slot sets the earlier preloads are exactly those
 of its own slots.
 
 Transposed fetches
