@@ -340,8 +340,8 @@ The fetch queues hold addresses and tags, about 20,000 bits at full size,
 and no fetch data. A large share of the unit's cells are multiplexers: those that
 bring a bank's word to an assembly lane (64 lanes of 128 bits, each choosing
 among 32 banks) and those that bring a buffered word to each bank. The unit
-stays above the aim of well under 500,000 cells (the README, section "Measured
-results" give its count), because the three changes that would cut these
+stays above the aim of well under 500,000 cells (its count is in the README,
+section "Measured results"), because the three changes that would cut these
 most each cost throughput in the fetch-path cycle model (``make
 umem-stream``, 353 stall cycles as built): choosing the lane by a bank bit
 (about 60,000 cells less) gives 535 stall cycles, two pushes a bank instead
@@ -358,7 +358,7 @@ dispatch register. The write buffers keep the request fields
 apart from the data (see Writes), and a write port picks the first open word
 of each bank with a prefix OR, with the bank request and the left-over flag
 formed beside it. The unit's margins, alone and in the full-size run, are
-given with the README, section "Measured results".
+given in the README, section "Measured results".
 
 Distribution networks
 ---------------------
@@ -396,7 +396,7 @@ holds the last 16 steps in a shift line. The stage of PE row (or column)
 tap is a fixed wire. A ring with a read pointer would put the pointer's
 fan-out over every tap on the path into the update output. The engine's
 worst paths lie in the MAC, and its margins, alone and in the full-size run,
-are given with the README, section "Measured results".
+are given in the README, section "Measured results".
 
 The MAC's four stages are operand capture, decode with multiply and addend
 alignment, add and leading-zero count, and normalize and round. The first
@@ -1351,7 +1351,7 @@ stage's registers named in ``SYNTH_PATTERNS``, such as
 ``g_lane*.u_lane.u_fma.s1_*``). The figures come from the path report. By
 the layout estimate of the same run no FMA path is among the unit's four
 worst, which start at 140 ps (input buffer into the maximum tree). The
-unit's margin in the full-size run is given with the README, section "Measured
+unit's margin in the full-size run is given in the README, section "Measured
 results".
 
 ===== ======================
