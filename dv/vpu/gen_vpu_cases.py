@@ -784,20 +784,60 @@ def suite(rng, test, memory, first_tag):
                            lambda op, rows, cols: mixed_command(rng, add_command, op, rows, cols))
         region_top = max(region_top, top)
         memory.next_free = region_top
+    elif test == "stream":
+        # Streams of 64 commands handed over back to back, so that the unit
+        # holds eight and takes the next as each reports. The first and the
+        # held one see a port that is always ready, the second a stalling one.
+        # The held one starts with the batch whose SQRT waits for five large
+        # ADAMW commands.
+        region_top = memory.next_free
+        streams = [("stream_0", stream_plan(rng, 64), True),
+                   ("stream_1", stream_plan(rng, 64), False),
+                   ("stream_held", MIX_HELD + stream_plan(rng, 56), True)]
+        for label, plan, quiet in streams:
+            top = region_batch(rng, memory, label, plan, 0,
+                               lambda op, rows, cols: mixed_command(rng, add_command, op,
+                                                                    rows, cols),
+                               perf=quiet, stream=True)
+            region_top = max(region_top, top)
+        memory.next_free = region_top
     else:
         raise SystemExit(f"unknown test {test}")
     return commands
 
 
-def region_batch(rng, memory, label, plan, spacing, make_command):
-    """A measured batch built by make_command(op, rows, cols) from an address near 0,
-    with an image of its own that is written just ahead of it. Returns the top of its
-    region."""
+def stream_plan(rng, length):
+    """Runs of ADAMW or QUANT commands with short commands of shorter programs
+    between them, which the walker passes over, and a few commands of any
+    operation after each run, shaped as in the mixed batches."""
+    plan = []
+    while len(plan) < length:
+        op = rng.choice(["ADAMW", "QUANT"])
+        for _ in range(rng.randrange(2, 6)):
+            plan.append((op, rng.randrange(1, 5), rng.randrange(1, 33)))
+            for _ in range(rng.choice([0, 1, 1, 2])):
+                plan.append((rng.choice(STREAM_SHORT), rng.randrange(1, 3), rng.randrange(1, 33)))
+        for _ in range(rng.randrange(0, 4)):
+            plan.append((rng.choice(OPS), rng.randrange(1, 5), rng.randrange(1, 33)))
+    plan = plan[:length]
+    # Up to three larger commands in every eight
+    for start in range(0, length, 8):
+        places = range(start, min(start + 8, length))
+        for index in rng.sample(places, min(len(places), rng.choice([0, 0, 1, 1, 2, 3]))):
+            plan[index] = (plan[index][0], rng.randrange(1, 9), rng.randrange(33, 513))
+    return plan
+
+
+def region_batch(rng, memory, label, plan, spacing, make_command, perf=True, stream=False):
+    """A batch built by make_command(op, rows, cols) from an address near 0, with an
+    image of its own that is written just ahead of it, measured on a port that is
+    always ready where perf is set. Returns the top of its region."""
     shared_image = memory.init
     memory.init = {}
     memory.next_free = rng.randrange(0, 64)
     members = [make_command(op, rows, cols) for op, rows, cols in plan]
-    members[0].batch = (len(members), True, None)
+    members[0].batch = (len(members), perf, None)
+    members[0].stream = stream
     members[0].label = label
     members[0].spacing = spacing
     members[0].image = memory.init
@@ -940,6 +980,9 @@ MIX_FOUND = [
      ("ADAMW", 3, 32), ("ADAMW", 1, 21), ("ADAMW", 4, 32)],
 ]
 
+# Short commands of shorter programs than ADAMW and QUANT, SQRT and COPY the most often
+STREAM_SHORT = ["SQRT", "COPY", "SQRT", "COPY", "DIV", "MIN", "ADD", "SCALE", "DEQUANT", "SGD"]
+
 MIX_HELD = [("ADAMW", 1, 32), ("SQRT", 1, 32)] + [("ADAMW", 4, 256)] * 5 + [("COPY", 1, 1)]
 
 SUITES = ["ops", "random", "formats", "inplace", "quant", "nan", "abort", "reset", "perf", "b2b",
@@ -950,7 +993,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--test", required=True,
                         help="suites separated by commas, all standing for every suite but "
-                        "alternate and mix")
+                        "alternate, mix and stream")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
@@ -971,9 +1014,10 @@ def main():
         if hasattr(command, "batch"):
             count, perf, interrupt = command.batch
             batch_kind, batch_after = interrupt or ("", 0)
+            stream = int(getattr(command, "stream", False))
             lines.append(f"batch {count} {int(perf)} {batch_after if batch_kind == 'abort' else 0} "
                          f"{batch_after if batch_kind == 'reset' else 0} "
-                         f"{getattr(command, 'spacing', 0)}")
+                         f"{getattr(command, 'spacing', 0)} {stream}")
             if hasattr(command, "label"):
                 lines.append(f"label {command.label}")
         before = dict(memory.expect)

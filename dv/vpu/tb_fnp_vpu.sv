@@ -10,6 +10,8 @@ module tb_fnp_vpu
   localparam int MEM_WORDS = 1 << UMEM_ADDR_W;
   localparam longint QUIET_LIMIT = 2000;
   localparam longint COMMAND_LIMIT = 200000;
+  // A stream that neither hands over nor reports a command for this long has hung
+  localparam longint PROGRESS_LIMIT = 20000;
 
   logic clk;
   logic rst_n;
@@ -169,9 +171,11 @@ module tb_fnp_vpu
   sb_tag_t last_done_tag;
   sb_tag_t last_nan_tag;
 
-  // Tags that a batch expects to see done, in order, and the cycle of each
+  // Tags that a batch expects to see done, in order. Tags repeat every eight
+  // commands, so reports are kept by their place in the batch.
   sb_tag_t batch_tags[$];
-  bit batch_nan[sb_tag_t];
+  bit batch_nan[$];
+  longint batch_take_cycles[$];
   longint batch_done_cycles[$];
 
   always @(posedge clk) begin
@@ -185,7 +189,7 @@ module tb_fnp_vpu
         end
         void'(batch_tags.pop_front());
         batch_done_cycles.push_back(cycle);
-        if (nan) batch_nan[done_tag] = 1'b1;
+        batch_nan.push_back(nan);
       end
     end
     if (rst_n && nan) begin
@@ -193,6 +197,9 @@ module tb_fnp_vpu
       last_nan_tag = nan_tag;
       if (!done) begin
         $error("NaN report without the done pulse");
+        errors++;
+      end else if (nan_tag != done_tag) begin
+        $error("NaN tag %0d beside done tag %0d", nan_tag, done_tag);
         errors++;
       end
     end
@@ -369,7 +376,9 @@ module tb_fnp_vpu
   // A batch of independent commands, handed over as fast as the unit takes
   // them, or with spacing above 1 no sooner than spacing cycles after the one
   // before was taken. An abort or reset comes the given number of cycles after
-  // the second command is taken, so that two commands are in the unit.
+  // the second command is taken, so that two commands are in the unit. A
+  // stream is a batch of any length that is not judged against a bound and
+  // prints each command's cycles from its take to its report.
   typedef struct {
     vpu_cmd_t command;
     int accesses;
@@ -379,22 +388,38 @@ module tb_fnp_vpu
 
   member_t members[$];
 
+  // Output words of a batch command that has reported done
+  task automatic check_reported(input int index);
+    foreach (members[index].words[addr]) begin
+      if (mem[addr] !== members[index].words[addr]) begin
+        $error("batch command %0d op %0d word %h: %h at its report, expected %h", index,
+               members[index].command.op, addr, mem[addr], members[index].words[addr]);
+        errors++;
+      end
+    end
+  endtask
+
   task automatic run_batch(input bit perf, input int abort_after, input int reset_after,
-                           input int spacing);
+                           input int spacing, input bit stream);
     longint first_taken;
     longint next_offer;
     longint finish_cycle;
     longint interrupt_cycle;
     longint quiet_cycles;
+    longint last_progress;
     int sent;
     int done_before;
     int sum;
+    int checked;
+    int refused;
+    int port_idle;
     bit interrupted;
     int finished;
 
     done_before = done_count;
     batch_nan.delete();
     batch_tags.delete();
+    batch_take_cycles.delete();
     batch_done_cycles.delete();
     sum = 0;
     batch_words.delete();
@@ -407,9 +432,13 @@ module tb_fnp_vpu
       foreach (members[index].words[addr]) batch_words[addr] = members[index].words[addr];
     end
     sent = 0;
+    checked = 0;
+    refused = 0;
+    port_idle = 0;
     first_taken = 0;
     next_offer = 0;
     interrupt_cycle = 0;
+    last_progress = cycle;
     interrupted = 1'b0;
     cmd <= members[0].command;
     cmd_valid <= 1'b1;
@@ -420,6 +449,8 @@ module tb_fnp_vpu
         if (sent == 1 && abort_after + reset_after != 0) begin
           interrupt_cycle = cycle + longint'(abort_after) + longint'(reset_after);
         end
+        batch_take_cycles.push_back(cycle);
+        last_progress = cycle;
         sent++;
         if (sent < members.size() && spacing <= 1) begin
           cmd <= members[sent].command;
@@ -432,6 +463,14 @@ module tb_fnp_vpu
         // Raised one cycle ahead, so that the unit sees it at next_offer
         cmd <= members[sent].command;
         cmd_valid <= 1'b1;
+      end else if (cmd_valid) begin
+        refused++;
+      end
+      if (sent > 0 && !vp_valid) port_idle++;
+      while (checked < done_count - done_before) begin
+        check_reported(checked);
+        checked++;
+        last_progress = cycle;
       end
       if (interrupt_cycle != 0 && cycle == interrupt_cycle) begin
         cmd_valid <= 1'b0;
@@ -448,6 +487,10 @@ module tb_fnp_vpu
       if (cycle - first_taken > COMMAND_LIMIT && sent > 0) begin
         $fatal(1, "batch did not finish within %0d cycles", COMMAND_LIMIT);
       end
+      if (stream && cycle - last_progress > PROGRESS_LIMIT) begin
+        $fatal(1, "stream %s: %0d of %0d commands taken, %0d reported, nothing for %0d cycles",
+               batch_label, sent, members.size(), done_count - done_before, PROGRESS_LIMIT);
+      end
     end
     finish_cycle = cycle;
     finished = done_count - done_before;
@@ -456,7 +499,6 @@ module tb_fnp_vpu
     // Commands that reported done hold their results, the others old or new words
     foreach (members[index]) begin
       bit reported;
-      bit reported_nan;
       reported = index < finished;
       foreach (members[index].words[addr]) begin
         if (reported && mem[addr] !== members[index].words[addr]) begin
@@ -470,9 +512,8 @@ module tb_fnp_vpu
         end
         mem[addr] = members[index].words[addr];
       end
-      reported_nan = batch_nan.exists(members[index].command.tag);
-      if (reported && reported_nan != members[index].expect_nan) begin
-        $error("batch command %0d: NaN report %0d, expected %0d", index, reported_nan,
+      if (reported && batch_nan[index] != members[index].expect_nan) begin
+        $error("batch command %0d: NaN report %0d, expected %0d", index, batch_nan[index],
                members[index].expect_nan);
         errors++;
       end
@@ -484,7 +525,33 @@ module tb_fnp_vpu
     batch_tags.delete();
     batch_words.delete();
 
-    if (perf) begin
+    if (stream) begin
+      longint longest;
+      int longest_index;
+      longest = 0;
+      longest_index = 0;
+      foreach (batch_done_cycles[index]) begin
+        longint latency;
+        latency = batch_done_cycles[index] - batch_take_cycles[index];
+        if (latency > longest) begin
+          longest = latency;
+          longest_index = index;
+        end
+        $display("stream: %s, command %0d %s %0d x %0d, taken at %0d, reported %0d cycles later",
+                 batch_label, index, members[index].command.op.name(), members[index].command.rows,
+                 members[index].command.cols, batch_take_cycles[index] - first_taken, latency);
+      end
+      $display("stream: %s, %0d commands, %0d cycles from the first take to the last report",
+               batch_label, members.size(), finish_cycle - first_taken);
+      // The batch rule's figure for the same count, printed for comparison only,
+      // because the specification sets no figure for more than eight commands
+      $display("stream: %s, bound count %0d, 1.05 times it plus 200 %0d", batch_label, sum,
+               (longint'(sum) * 105) / 100 + 200);
+      $display("stream: %s, longest take to report %0d cycles (command %0d)", batch_label,
+               longest, longest_index);
+      $display("stream: %s, %0d cycles with a command refused, %0d with no port request",
+               batch_label, refused, port_idle);
+    end else if (perf) begin
       longint taken;
       longint bound;
       int held_back;
@@ -528,6 +595,7 @@ module tb_fnp_vpu
     int batch_abort;
     int batch_reset;
     int batch_spacing;
+    int batch_stream;
     longint taken;
     longint first_overhead;
     int perf_index;
@@ -607,8 +675,9 @@ module tb_fnp_vpu
         expect_now[addr] = data;
         expect_all[addr] = data;
       end else if (word == "batch") begin
-        count = $fscanf(fd, "%d %d %d %d %d", batch_size, batch_perf, batch_abort, batch_reset,
-                        batch_spacing);
+        count = $fscanf(fd, "%d %d %d %d %d %d", batch_size, batch_perf, batch_abort, batch_reset,
+                        batch_spacing, batch_stream);
+        if (count != 6) $fatal(1, "batch line with %0d fields", count);
         members.delete();
         batch_label = "";
       end else if (word == "label") begin
@@ -632,7 +701,7 @@ module tb_fnp_vpu
             latency_max = latency_min;
             wait_cycles(2);
           end
-          run_batch(batch_perf != 0, batch_abort, batch_reset, batch_spacing);
+          run_batch(batch_perf != 0, batch_abort, batch_reset, batch_spacing, batch_stream != 0);
           stall_pct   = stall_setting;
           latency_max = latency_setting;
           batch_size  = 0;

@@ -1,8 +1,8 @@
 # fnp_vpu: every operation and format, in-place outputs, quantization corners,
 # NaN reports, abort and reset in mid-command, the walk order of held commands,
 # and the cycle count of ADAMW and QUANT against their bound counts, at 32
-# lanes and at the 8 and 16 lanes whose beats take several passes, and batches
-# of eight commands against the batch bound
+# lanes and at the 8 and 16 lanes whose beats take several passes, batches
+# of eight commands against the batch bound, and streams of 64 commands
 
 VPU_BUILD := $(BUILD)/vpu
 VPU_SEED  := 1
@@ -20,13 +20,15 @@ VPU_VLT_BUILD_ARGS := -CFLAGS -O0
 
 TESTS += vpu_sim vpu_slow_sim vpu_vlt vpu_l8_sim vpu_l16_sim vpu_l8_vlt vpu_l16_vlt vpu_alt_sim
 TESTS += vpu_mix_sim vpu_l8_mix_sim vpu_l16_mix_sim
+TESTS += vpu_stream_sim vpu_l16_stream_sim vpu_l8_stream_sim vpu_stream_vlt
 
 # Port, command, load-side and walk-order proofs of the vector unit (dv/vpu/formal)
 FORMAL += vpu_port vpu_load vpu_walk
 
-.PHONY: vpu-cases vpu-lane-cases vpu-alt-cases vpu-mix-cases test-vpu_sim test-vpu_slow_sim \
-  test-vpu_vlt test-vpu_l8_sim test-vpu_l16_sim test-vpu_l8_vlt test-vpu_l16_vlt test-vpu_alt_sim \
-  test-vpu_mix_sim test-vpu_l8_mix_sim test-vpu_l16_mix_sim
+.PHONY: vpu-cases vpu-lane-cases vpu-alt-cases vpu-mix-cases vpu-stream-cases test-vpu_sim \
+  test-vpu_slow_sim test-vpu_vlt test-vpu_l8_sim test-vpu_l16_sim test-vpu_l8_vlt test-vpu_l16_vlt \
+  test-vpu_alt_sim test-vpu_mix_sim test-vpu_l8_mix_sim test-vpu_l16_mix_sim test-vpu_stream_sim \
+  test-vpu_l16_stream_sim test-vpu_l8_stream_sim test-vpu_stream_vlt
 
 # Expected images come from the generator, written afresh on every run. The
 # batches of alternating operations run apart at 32 lanes.
@@ -45,6 +47,10 @@ vpu-alt-cases:
 vpu-mix-cases:
 	@mkdir -p $(VPU_BUILD)
 	$(PYTHON) $(VPU_GEN) --test mix --seed $(VPU_SEED) --out $(VPU_BUILD)/cases_mix.txt
+
+vpu-stream-cases:
+	@mkdir -p $(VPU_BUILD)
+	$(PYTHON) $(VPU_GEN) --test stream --seed $(VPU_SEED) --out $(VPU_BUILD)/cases_stream.txt
 
 # Registers start from random two-state values, as in Verilator
 test-vpu_sim: vpu-cases
@@ -102,3 +108,21 @@ test-vpu_l8_mix_sim: vpu-mix-cases
 	  +cases=$(VPU_BUILD)/cases_mix.txt +batch_unjudged $(VPU_ARGS) \
 	  $(call sim_random_state,$(VPU_SEED),fnp_vpu))
 	$(call vpu_mix_check,vpu_l8_mix_sim)
+
+# Streams of 64 commands, the same ones at 32, 16 and 8 lanes. The Verilator
+# run shares the build of vpu_vlt.
+test-vpu_stream_sim: vpu-stream-cases
+	$(call sim_test,vpu_stream_sim,$(VPU_TB_F),tb_fnp_vpu,$(VPU_SEED), \
+	  +cases=$(VPU_BUILD)/cases_stream.txt $(VPU_ARGS) $(call sim_random_state,$(VPU_SEED),fnp_vpu))
+
+test-vpu_l16_stream_sim: vpu-stream-cases
+	$(call sim_test,vpu_l16_stream_sim,$(VPU_TB_F),tb_fnp_vpu,$(VPU_SEED),-GLANES=16 \
+	  +cases=$(VPU_BUILD)/cases_stream.txt $(VPU_ARGS) $(call sim_random_state,$(VPU_SEED),fnp_vpu))
+
+test-vpu_l8_stream_sim: vpu-stream-cases
+	$(call sim_test,vpu_l8_stream_sim,$(VPU_TB_F),tb_fnp_vpu,$(VPU_SEED),-GLANES=8 \
+	  +cases=$(VPU_BUILD)/cases_stream.txt $(VPU_ARGS) $(call sim_random_state,$(VPU_SEED),fnp_vpu))
+
+test-vpu_stream_vlt: vpu-stream-cases
+	$(call vlt_test,vpu_stream_vlt,$(VPU_TB_F),tb_fnp_vpu,$(VPU_SEED), \
+	  +cases=$(VPU_BUILD)/cases_stream.txt $(VPU_ARGS) $(VPU_VLT_BUILD_ARGS))
