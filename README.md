@@ -187,6 +187,7 @@ figures.
 | Eight vector commands back to back at the top level, memory latency 2 cycles, alternating two operations: `QUANT` and `ADAMW` 4 x 32 (160 accesses), `ADAMW` and `SGD` 4 x 32, `SQRT` and `ADAMW` 4 x 32, `QUANT` and `ADAMW` 1 x 32; and mixed: `QUANT` 2 x 16, `ADAMW` 2 x 29, `SQRT` 6 x 121, `ADAMW` 1 x 12, `COPY` 4 x 13, `ADAMW` 2 x 387, `QUANT` 1 x 74, `ADAMW` 2 x 27 (286 accesses) | 261, 252, 258, 158 and 452 cycles | 1.05 times the count plus 200 (368, 401.6, 351.2, 242, 500.3) | `make test-top_perf_vector_alt` |
 | The same in the vector unit alone at 32 lanes: every pair of the 15 operations at 4 rows and at 1 row, the long programs in both orders, a long `ADAMW` among `QUANT` commands, and commands handed over every 4 and every 12 cycles (249 batches) | every batch within its bound, the least margin 74 cycles (`COPY` and `ADAMW` 1 x 32, 163 against 237); `QUANT` and `ADAMW` 4 x 32 back to back 261 cycles against 368, every 12 cycles 363 against 445 | 1.05 times the count plus 200; batches handed over every 4 or 12 cycles, which the specification's rule does not cover, get the testbench's own allowance of 7 times the spacing less one | `make test-vpu_alt_sim` |
 | Eight vector commands of random mixed operations in the vector unit alone, 1 to 4 rows by 1 to 32 columns with up to three larger ones, back to back: 200 random batches, 22 of least margin that searches found or that vary them, and one whose short `SQRT` is passed over for five `ADAMW` 4 x 256, at 32, 16 and 8 lanes | every batch within its bound; least margin 16 cycles at 32 lanes (262 against 278), 138 at 16 lanes and 148 at 8 lanes | 1.05 times the count plus 200, with the waits per change of operation at 16 and 8 lanes | `make test-vpu_mix_sim`, `test-vpu_l16_mix_sim`, `test-vpu_l8_mix_sim` |
+| Streams of 64 vector commands in the vector unit alone, each handed over as soon as the unit takes it: two drawn like the mixed batches, with runs of `ADAMW` and `QUANT` around short `SQRT`, `COPY` and other commands, and one that starts with the batch whose `SQRT` is passed over for five `ADAMW` 4 x 256, at 32, 16 and 8 lanes, and at 32 lanes also in Verilator | bit-exact, every report in queue order, no watchdog fired. On a port that is always ready (the second stream's port stalls), the first and the third take 1,582 and 2,232 cycles at 32 lanes for bound counts of 1,137 and 1,833, with no port request in 446 and 400 cycles; 2,069 and 3,812 cycles at 16 lanes (counts 3,949 and 5,509) and 3,778 and 7,353 at 8 lanes (5,539 and 8,951). The longest wait from take to report is 354 and 1,248 cycles at 32 lanes | bit-exact, reports in queue order; the specification sets no cycle figure for more than eight commands | `make test-vpu_stream_sim`, `test-vpu_l16_stream_sim`, `test-vpu_l8_stream_sim`, `test-vpu_stream_vlt` |
 | DMA read and write bandwidth at 250-cycle latency (from each address handshake to the first read beat or to the write response), concurrent | long rows 29.6 and 31.9 B a cycle; contiguous 512-byte rows 28.8 and 31.9; contiguous 512-byte rows from byte 5 29.5 and 30.0; 512-byte rows at a 1 KiB pitch 28.8 and 16.2; contiguous 32-byte rows 3.5 and 27.0 | 30.8 and 32 B a cycle (plan budget) | `make test-dma_bandwidth_sim` |
 | DMA-caused compute stalls, 1.125 MiB streamed through ping-pong halves, 250-cycle latency with random backpressure | 4.23% | at most 5% | `make test-top_perf_stream` |
 | Abort with 16 reads and 8 writes outstanding until quiet | 375 cycles, 435 with joined bursts in flight | within 2,000 | `make test-dma_abort_sim`, `test-dma_merge_abort_sim` |
@@ -377,9 +378,13 @@ Other open points:
   `dv/vpu/formal/README.rst`).
 - Mutants: of the four survivors, M027 is proved equivalent by eqy and
   M045, M036 and M053 are waived. M053 forces the valid flag of the vector
-  unit's last walked operation; it fails the 8-lane task of the `vpu_walk`
-  proof, but no simulation reaches the first pick after reset or abort
-  while the load side is busy, and the mutant runner runs simulations only. M036 was proved by a sequential proof before the
+  unit's last walked operation. It fails the 8-lane task of the `vpu_walk`
+  proof, which cuts the load side's readiness free. In the unit the load
+  side is idle after reset or abort, so the first command taken is walked
+  in the next cycle, before a second one can wait beside it, and the pick
+  that the mutant changes never has two commands to choose from. Its test
+  and `vpu_l8_stream_sim`, whose streams hand commands over back to back,
+  both leave it alive. M036 was proved by a sequential proof before the
   vector unit took eight command contexts. That proof no longer closes by
   induction, and the property-directed search reached a store action in the
   first cycle after reset, which the store's environment never gives.
@@ -420,9 +425,17 @@ Other open points:
   that depends on it waits that long at the scoreboard: a `SQRT` 1 x 32
   passed over for five `ADAMW` 4 x 256 reports after 1,188 cycles, 896 later
   than with the oldest command first (`make test-vpu_mix_sim`, batch
-  `batch_mix_held`). No test hands the unit more than eight commands in one
-  batch, so a stream in which passed-over commands hold the contexts is not
-  measured. Batches of one shape, several short commands, a short `QUANT`,
+  `batch_mix_held`). In a longer stream the contexts fill behind such a
+  command, and the unit takes no new command until it reports. With that
+  batch at the head of a stream of 64 commands, no command is taken between
+  cycles 133 and 1,188 of the stream, and the stream takes 2,232 cycles for a
+  bound count of 1,833, with no port request in 400 of them. A stream of 64
+  commands drawn like the mixed batches takes 1,582 cycles for a bound count
+  of 1,137, with no port request in 446. Both lie above 1.05 times their
+  count plus 200 (2,124 and 1,393), a figure that the specification sets
+  only for eight commands (`make test-vpu_stream_sim`, streams `stream_held`
+  and `stream_0`). At 16 and 8 lanes both stay below their bound counts.
+  Batches of one shape, several short commands, a short `QUANT`,
   a large one, a short one and an `ADAMW` last, take up to 11 cycles longer
   than with the oldest command first (401 against 390 cycles for `SCALE`
   2 x 19, `ADD` 4 x 7, `QUANT` 1 x 26, `MAX` 3 x 12, `SUB` 1 x 31, `QUANT`
