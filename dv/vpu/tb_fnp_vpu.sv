@@ -467,6 +467,10 @@ module tb_fnp_vpu
         refused++;
       end
       if (sent > 0 && !vp_valid) port_idle++;
+      if (done_count - done_before > sent) begin
+        $error("%0d reports for %0d commands taken", done_count - done_before, sent);
+        errors++;
+      end
       while (checked < done_count - done_before) begin
         check_reported(checked);
         checked++;
