@@ -92,11 +92,14 @@ class WatchSession(Session):
         self.vpu_commands = []
         self.vpu_expect = []
 
-    def watch_vector(self, words, operands=None, rank=None, after=None):
+    def watch_vector(self, words, operands=None, rank=None, after=None, walk=None):
         """A VECTOR whose start the vector-unit monitor notes, at the first read of one of
         the named inputs (all of them by default). rank is the position at which it must
         start, counted from the last reset or abort, and after the count of commands that
-        must be done, since then, before it starts. Returns its number."""
+        must be done, since then, before it starts. walk, the last stage of its program
+        and whether its operation gathers, puts its start under the monitor's walk-rule
+        check, which needs every command that the unit takes to be listed in order.
+        Returns its number."""
         number = len(self.vpu_commands)
         decoded = fnp_vector.Vector(words, self.model.resolve)
         names = [o.name for o in decoded.inputs] if operands is None else operands
@@ -107,6 +110,10 @@ class WatchSession(Session):
             self.vpu_expect.append("rank %d %d" % (number, rank))
         if after is not None:
             self.vpu_expect.append("after %d %d" % (number, after))
+        if walk is not None:
+            length, gathers = walk
+            self.vpu_expect.append("walk %d %d %d %d" % (number, decoded.op, length,
+                                                         1 if gathers else 0))
         return number
 
     def watch(self, commands):

@@ -2040,3 +2040,397 @@ def vector_walk_narrow(seed):
 
     s.run([arena.store(lay)])
     return finish_nan(s)
+
+
+# Streams of more than eight commands
+
+
+# Last stage of each program and whether its operation gathers, at 32 lanes (architecture
+# document, "Commands in the unit") and at 8 lanes, where every operation gathers
+STREAM_PROGRAMS = {op: (9, False) for op in fv.OPS}
+STREAM_PROGRAMS.update({fv.MIN: (3, False), fv.MAX: (3, False), fv.SGD: (23, False),
+                        fv.DIV: (32, False), fv.SQRT: (32, False), fv.QUANT: (42, True),
+                        fv.ADAMW: (105, True)})
+NARROW_PROGRAMS = {op: (length, True) for op, length in NARROW_LENGTH.items()}
+# Passes of a beat through the lanes, Lp, at 8 and 16 lanes (interface specification,
+# "Throughput")
+LANE_PASS_CYCLES = {fv.QUANT: 2, fv.SGD: 3, fv.ADAMW: 7}
+
+# Letters of a stream pattern: operation, rows and columns. A letter followed by "!"
+# stores a NaN.
+STREAM_SHAPES = {"A": (fv.ADAMW, 4, 32), "a": (fv.ADAMW, 4, 64), "Q": (fv.QUANT, 4, 32),
+                 "q": (fv.QUANT, 4, 256), "S": (fv.SQRT, 1, 32), "C": (fv.COPY, 2, 32)}
+NARROW_SHAPES = {"a": (fv.ADAMW, 2, 64), "Q": (fv.QUANT, 4, 128), "q": (fv.QUANT, 4, 64),
+                 "S": (fv.SQRT, 1, 32), "s": (fv.SQRT, 2, 64), "T": (fv.SQRT, 4, 256),
+                 "D": (fv.ADD, 1, 32), "m": (fv.MIN, 1, 32), "C": (fv.COPY, 1, 32)}
+
+
+def plain_command(s, arena, op, rows, cols, nan=False, **shared):
+    """A COPY, ADD, MIN or SQRT in FP32 on new tensors, SQRT on positive inputs, with a
+    NaN in the last column of the first row when asked."""
+    tensors = dict(shared)
+    for name in fv.OPS[op][1]:
+        if name in tensors:
+            continue
+        values = random_values(s.rng, FP32, (rows, cols), 1.5, 0.0)
+        if op == fv.SQRT:
+            values = positive(values, FP32)
+        if nan and name == "x":
+            values[0, cols - 1] = NAN_BITS[FP32]
+        tensors[name] = arena.tensor(rows, cols, FP32, values=values, extra=1)
+    if "z" not in tensors:
+        tensors["z"] = arena.tensor(rows, cols, FP32, extra=1)
+    return vec(op, rows, cols, **tensors), tensors
+
+
+class Stream:
+    """Commands of one stream in queue order, with what the monitor needs of each VECTOR:
+    the inputs that tell it apart and the VECTOR it must wait for."""
+
+    def __init__(self, s, arena, shapes, programs):
+        self.s = s
+        self.arena = arena
+        self.shapes = shapes
+        self.programs = programs
+        self.commands = []
+        self.vectors = []
+
+    def vector(self, letter, nan=False, operands=None, waits_for=None, shape=None, **shared):
+        """Adds one VECTOR and returns its number in the stream. shape replaces the rows
+        and columns of the letter, and waits_for names the VECTOR it conflicts with."""
+        op, rows, cols = self.shapes[letter]
+        rows, cols = shape or (rows, cols)
+        if op in (fv.QUANT, fv.ADAMW):
+            words, tensors = walk_command(self.s, self.arena, op, rows, cols,
+                                          nan_row=0 if nan else None, **shared)
+        else:
+            words, tensors = plain_command(self.s, self.arena, op, rows, cols, nan, **shared)
+        self.commands.append(words)
+        self.vectors.append(dict(words=words, tensors=tensors, nan=nan, operands=operands,
+                                 waits_for=waits_for))
+        return len(self.vectors) - 1
+
+    def pattern(self, text):
+        """Adds the VECTOR commands of a pattern and returns their numbers."""
+        numbers = []
+        for position, letter in enumerate(text):
+            if letter == "!" or letter == " ":
+                continue
+            numbers.append(self.vector(letter, nan=text[position + 1:position + 2] == "!"))
+        return numbers
+
+    def add(self, words):
+        self.commands.append(words)
+
+    def tensor(self, number, name):
+        return self.vectors[number]["tensors"][name]
+
+    def store(self, lay, tensor):
+        """DMA_STORE of a tensor's words into prefilled DRAM."""
+        length = (tensor.last() - tensor.base + 1) * 16
+        dram = lay.take_dram(length + 128) + 64
+        prefill(self.s, dram, length)
+        self.add(fm.dma_store(dram, tensor.base, length))
+
+    def overwrite(self, lay, tensor):
+        """DMA_LOAD of random bytes over a tensor's words."""
+        length = (tensor.last() - tensor.base + 1) * 16
+        source = lay.take_dram(length)
+        self.s.place(source, self.s.random_bytes(length))
+        self.add(fm.dma_load(source, tensor.base, length))
+
+    def watch(self, base):
+        """Every VECTOR under the walk-rule check, and the ones that wait for an older one
+        with the count of commands that must be done before they start. base is the count
+        of VECTOR commands taken since the last reset ahead of the stream."""
+        for number, entry in enumerate(self.vectors):
+            decoded = fv.Vector(entry["words"], self.s.model.resolve)
+            after = entry["waits_for"]
+            self.s.watch_vector(entry["words"], entry["operands"],
+                                after=None if after is None else base + after + 1,
+                                walk=self.programs[decoded.op])
+
+    def nan(self):
+        return tuple(number for number, entry in enumerate(self.vectors) if entry["nan"])
+
+
+def designed_passes(ops, programs):
+    """Places in a stream where a command that gathers is followed by a command of another
+    operation with no longer a program and then by seven of its own operation. Each of
+    these must give seven passes and one passed-over command behind eight held ones."""
+    count = 0
+    for position in range(len(ops) - 8):
+        first, second = ops[position], ops[position + 1]
+        length, gathers = programs[first]
+        if gathers and second != first and programs[second][0] <= length \
+                and all(op == first for op in ops[position + 2:position + 9]):
+            count += 1
+    return count
+
+
+def stream_bound(s, commands, lanes):
+    """The eight-command rule of the interface specification ("Throughput") applied to
+    each eight VECTOR commands of a stream: 1.05 times the bound counts, with the waits
+    per change of operation below 32 lanes, plus 200 cycles for every eight commands."""
+    vectors = [fv.Vector(words, s.model.resolve) for words in commands
+               if words[0] & 0xF == fm.OP_VECTOR]
+    counts = 0
+    for number, v in enumerate(vectors):
+        counts += v.accesses()
+        if lanes < 32:
+            beats = v.rows * fv.ceil_div(v.cols, fv.BEAT_COLUMNS)
+            counts += max(0, beats * (32 // lanes) * LANE_PASS_CYCLES.get(v.op, 1) - v.accesses())
+            if number and v.op != vectors[number - 1].op:
+                counts += NARROW_LENGTH[vectors[number - 1].op]
+    return 1.05 * counts + 200 * fv.ceil_div(len(vectors), WALK_BATCH)
+
+
+# Each stream must reach its barrier within twice its figure of the eight-command rule,
+# plus the usual allowance for its DMA commands and 1,000 cycles for the fetch and the
+# barrier. No rule covers a stream of more than eight commands, so the figure is only a
+# bound that ends a hung stream well ahead of the watchdog.
+STREAM_MARGIN, STREAM_FIXED = 2, 1000
+
+
+def stream_budget(s, commands, lanes):
+    """The stream's figure of the rule and the cycles it may take."""
+    allowance = 0
+    for words in commands:
+        if words[0] & 0xF in (fm.OP_DMA_LOAD, fm.OP_DMA_STORE):
+            d = fm.Dma(words)
+            rows = d.counts[0] * d.counts[1] * d.counts[2]
+            allowance += 600 + rows * (4 + fv.ceil_div(d.row_bytes, 32) * 2)
+    rule = stream_bound(s, commands, lanes)
+    return rule, int(STREAM_MARGIN * rule) + allowance + STREAM_FIXED
+
+
+def stream_window(s, label, stream, base=0, lanes=WALK_LANES, nan_index=None):
+    """Runs a stream and its barrier in one window, with CYCLES cleared at its start and
+    printed at the barrier's interrupt, and checks the registers that the barrier leaves.
+    base is the count of VECTOR commands taken since the last reset, and nan_index the
+    VECTOR of the stream that NAN_INDEX must name."""
+    from perf_cases import CTRL_COUNTER_CLEAR, CTRL_ENABLE
+    stream.watch(base)
+    designed = designed_passes([fm.field(entry["words"][0], 7, 4) for entry in stream.vectors],
+                               stream.programs)
+    s.vpu_watch["walk_passes"] += 7 * designed
+    s.vpu_watch["walk_full"] += designed
+    rule, budget = stream_budget(s, stream.commands, lanes)
+    s.figure(label + "_vectors", len(stream.vectors))
+    s.figure(label + "_rule", "%.1f" % rule)
+    s.figure(label + "_budget", budget)
+    indices = s.push(stream.commands + [fm.barrier(irq=True)])
+    s.write("CTRL", CTRL_ENABLE | CTRL_COUNTER_CLEAR)
+    s.model.reg["RING_HEAD"] = s.head
+    s.write("RING_HEAD", s.head)
+    s.model.run_ring()
+    s.pending = []
+    s.cycles += budget
+    log = s.model.vector_log[-len(stream.vectors):]
+    flags = tuple(number for number, entry in enumerate(log) if entry["nan"])
+    if flags != stream.nan():
+        raise fm.CaseError("%s stores NaN at %s, meant %s" % (label, flags, stream.nan()))
+    if nan_index is not None:
+        vector_indices = [index for index, words in zip(indices, stream.commands)
+                          if words[0] & 0xF == fm.OP_VECTOR]
+        if s.model.reg["NAN_INDEX"] != vector_indices[nan_index]:
+            raise fm.CaseError("%s: NAN_INDEX is not that of VECTOR %d" % (label, nan_index))
+    s.wait_irq(budget)
+    s.print_counter("CYCLES", label + "_cycles")
+    nan = fm.STATUS_NAN_SEEN if s.model.nan_seen else 0
+    s.read("STATUS", fm.STATUS_IDLE | nan, 0x1F)
+    s.read("IRQ_STATUS", s.model.reg["IRQ_STATUS"], 0xF)
+    for name in ("BARRIER_INDEX", "BARRIER_COUNT", "NAN_INDEX", "ERR_CODE", "RING_TAIL"):
+        s.read(name)
+    s.write("IRQ_STATUS", s.model.reg["IRQ_STATUS"])
+    s.model.reg["IRQ_STATUS"] = 0
+    s.read("IRQ_STATUS", 0, 0xF)
+    return indices
+
+
+def stream_session(name, seed, lanes=WALK_LANES):
+    """A session whose monitor counts the passes and the passed-over commands behind
+    eight held ones that each stream is built to give."""
+    s = walk_session(name, seed)
+    s.vpu_watch.update({"lanes": lanes, "walk_passes": 0, "walk_full": 0})
+    return s
+
+
+# Streams of independent commands. In "Xy" followed by seven commands of X's operation,
+# the walker, having started X, passes over y for all seven, and the contexts fill behind
+# y once the command ahead of it reports (designed_passes). The large ADAMW and QUANT
+# commands walk long enough for that report to come first. A stream starts with a command
+# that walks long enough for the next few to arrive, because the walker never waits.
+STREAM_INDEPENDENT = (
+    ("adamw_runs", "ASaaaaaaa ACaaaaaaa AQaaaaaaa SaSaCaaaaaa AS"),
+    ("quant_runs", "qSqqqqqqq QAqqqAqqq AqAqAqAq QCqqqqqqq SQ"),
+)
+STREAM_RANDOM_LENGTH = 32
+
+
+@case
+def vector_stream_walk(seed):
+    """Streams of 32 to 40 independent VECTOR commands at 32 lanes, in which the unit
+    passes over a short SQRT, COPY or QUANT for runs of ADAMW, over SQRT and COPY for runs
+    of QUANT, and over QUANT for an ADAMW among them, and a random stream of the same
+    operations, each in one window closed by a barrier."""
+    s = stream_session("vector_stream_walk", seed)
+    lay = fp.Layout(s, 0x0100_0000)
+    arena = Arena(s, 0x1000, 0xE000)
+    streams = []
+    for label, text in STREAM_INDEPENDENT:
+        stream = Stream(s, arena, STREAM_SHAPES, STREAM_PROGRAMS)
+        stream.pattern(text)
+        streams.append((label, stream))
+    stream = Stream(s, arena, STREAM_SHAPES, STREAM_PROGRAMS)
+    stream.pattern("".join(s.rng.choice(list("AaQqSC"), STREAM_RANDOM_LENGTH,
+                                        p=(0.25, 0.15, 0.25, 0.1, 0.15, 0.1))))
+    streams.append(("random", stream))
+    start(s)
+    s.mark("operands")
+    s.run([arena.load(lay), b2b_params(s.rng)])
+
+    base = 0
+    for label, stream in streams:
+        s.mark("stream %s of %d VECTOR commands" % (label, len(stream.vectors)))
+        stream_window(s, label, stream, base)
+        base += len(stream.vectors)
+
+    s.run([arena.store(lay)])
+    return finish_nan(s)
+
+
+@case
+def vector_stream_depend(seed):
+    """Streams of 36 and 25 VECTOR commands at 32 lanes with DMA commands among them, in
+    which commands wait for a passed-over one or for newer ones started ahead of it: a
+    load over the input of a passed-over SQRT, stores of its output and of an output of
+    an ADAMW started ahead of it, a SQRT of its output, a QUANT of the new weights of an
+    ADAMW started ahead of it, an ADAMW in place of the weights a passed-over QUANT reads,
+    a store of untouched words behind eight held commands, a QUANT of a passed-over
+    COPY's output, an ADAMW on the outputs of one started ahead of that COPY, and stores,
+    a load and a COPY behind a SQRT passed over for QUANT commands."""
+    s = stream_session("vector_stream_depend", seed)
+    lay = fp.Layout(s, 0x0100_0000)
+    arena = Arena(s, 0x1000, 0xE000)
+    untouched = arena.tensor(4, 32, FP32, values=random_values(s.rng, FP32, (4, 32)))
+
+    adamw = Stream(s, arena, STREAM_SHAPES, STREAM_PROGRAMS)
+    sqrt = adamw.pattern("AS")[1]
+    runs = adamw.pattern("aaaaaaa")
+    adamw.overwrite(lay, adamw.tensor(sqrt, "x"))
+    adamw.store(lay, adamw.tensor(sqrt, "z"))
+    adamw.store(lay, adamw.tensor(runs[2], "z2"))
+    adamw.vector("S", x=adamw.tensor(sqrt, "z"), waits_for=sqrt)
+    adamw.vector("Q", shape=(4, 64), x=adamw.tensor(runs[1], "z"), waits_for=runs[1])
+    # Commands arrive slowly behind the waiting ones and the DMA commands in the
+    # scoreboard, so a run of ADAMW leads up to the next QUANT to be passed over
+    quant = adamw.pattern("aaaQ")[3]
+    adamw.pattern("aaaaaaa")
+    adamw.store(lay, untouched)
+    adamw.vector("A", operands=("y", "u", "v"), waits_for=quant,
+                 x=adamw.tensor(quant, "x"), z=adamw.tensor(quant, "x"))
+    copy = adamw.pattern("aaaC")[3]
+    runs = adamw.pattern("aaaaaaa")
+    adamw.vector("Q", shape=(2, 32), x=adamw.tensor(copy, "z"), waits_for=copy)
+    adamw.store(lay, adamw.tensor(copy, "z"))
+    moments = {name: adamw.tensor(runs[3], out) for name, out in
+               (("x", "z"), ("u", "z2"), ("v", "z3"))}
+    adamw.vector("a", waits_for=runs[3], z=moments["x"], z2=moments["u"], z3=moments["v"],
+                 **moments)
+
+    quant_runs = Stream(s, arena, STREAM_SHAPES, STREAM_PROGRAMS)
+    sqrt = quant_runs.pattern("qS")[1]
+    runs = quant_runs.pattern("qqqqqqq")
+    quant_runs.store(lay, quant_runs.tensor(sqrt, "z"))
+    quant_runs.store(lay, quant_runs.tensor(runs[3], "z"))
+    quant_runs.store(lay, quant_runs.tensor(runs[3], "z2"))
+    quant_runs.overwrite(lay, quant_runs.tensor(runs[5], "x"))
+    quant_runs.vector("C", shape=(4, 8), x=quant_runs.tensor(runs[4], "z2"), waits_for=runs[4])
+    quant_runs.pattern("AqAqAqAqAqAqAqA")
+
+    start(s)
+    s.mark("operands")
+    s.run([arena.load(lay), b2b_params(s.rng)])
+    s.mark("stream of ADAMW runs with waiting commands and DMA")
+    stream_window(s, "adamw_depend", adamw)
+    s.mark("stream of QUANT runs with waiting commands and DMA")
+    stream_window(s, "quant_depend", quant_runs, len(adamw.vectors))
+    s.run([arena.store(lay)])
+    return finish_nan(s)
+
+
+# (label, pattern, VECTOR that NAN_INDEX names). Each runs after a reset.
+STREAM_NAN = (
+    ("nan_passed", "AS!aaa!aaaa QCqqqqqqq SaQaQa", 1),
+    ("nan_ahead", "ASaaa!aaaa AQaaaaaaa qSqqqq!qqq AqQa", 4),
+    ("nan_quant", "AQ!aa!aaaaa qCqqqqqqq ASaaaaa!aa AqAqS!", 1),
+)
+
+
+@case
+def vector_stream_nan(seed):
+    """NAN_INDEX, NAN_SEEN and IRQ_STATUS.NAN for streams of 24 to 32 VECTOR commands at
+    32 lanes, each after a reset: NaNs in a passed-over SQRT and in an ADAMW started ahead
+    of it, a NaN in an ADAMW started ahead of a passed-over SQRT that stores none, and
+    NaNs in a passed-over QUANT and in an ADAMW started ahead of it."""
+    s = stream_session("vector_stream_nan", seed)
+    lay = fp.Layout(s, 0x0100_0000)
+    arena = Arena(s, 0x1000, 0xE000)
+    streams = []
+    for label, text, first in STREAM_NAN:
+        stream = Stream(s, arena, STREAM_SHAPES, STREAM_PROGRAMS)
+        stream.add(b2b_params(s.rng))
+        stream.pattern(text)
+        streams.append((label, stream, first))
+    start(s)
+    s.mark("operands")
+    s.run([arena.load(lay)])
+
+    for label, stream, first in streams:
+        s.reset()
+        start(s, tail=s.head)
+        s.mark("stream %s, NAN_INDEX names VECTOR %d" % (label, first))
+        stream_window(s, label, stream, nan_index=first)
+
+    s.run([arena.store(lay)])
+    return finish_nan(s)
+
+
+@case
+def vector_stream_narrow(seed):
+    """A stream of 29 VECTOR commands with DMA commands among them on the laid-out build,
+    at 8 lanes, where every operation gathers: a SQRT passed over for ADAMW commands, with
+    NaNs in it and in one of them, a store and a COPY of its output, an ADD passed over
+    for SQRT commands and a MIN for QUANT commands, a load over the MIN's input, and an
+    ADD of the new weights of an ADAMW started ahead of the SQRT.
+
+    At 8 lanes the walker runs ahead of the lanes, so it starts each command as it
+    arrives unless several arrive while it walks. Each passed-over command therefore
+    comes behind a large command of the operation that passes it, whose walk waits for
+    input slots while the commands behind it arrive, and the commands that pass it are
+    large enough for that first one to report while they are walked."""
+    if fm.BUILD_ENGINES == fm.NUM_ENGINES:
+        raise fm.CaseError("vector_stream_narrow is written for the laid-out build")
+    s = stream_session("vector_stream_narrow", seed, NARROW_LANES)
+    lay = fp.Layout(s, 0x0100_0000)
+    arena = Arena(s, 0x0800, 0x1700)
+    stream = Stream(s, arena, NARROW_SHAPES, NARROW_PROGRAMS)
+    sqrt = stream.pattern("aS!")[1]
+    runs = stream.pattern("aaa!aaaa")
+    stream.store(lay, stream.tensor(sqrt, "z"))
+    # The COPY stores the SQRT's NaN again
+    stream.vector("C", nan=True, x=stream.tensor(sqrt, "z"), waits_for=sqrt)
+    stream.pattern("TDsssssss")
+    least = stream.pattern("Qm")[1]
+    stream.pattern("qqqqqqq")
+    stream.overwrite(lay, stream.tensor(least, "x"))
+    weights = stream.tensor(runs[1], "z")
+    stream.vector("D", shape=(2, 64), x=weights, waits_for=runs[1])
+    start(s)
+    s.mark("operands")
+    s.run([arena.load(lay), b2b_params(s.rng)])
+    s.mark("stream at 8 lanes with waiting commands, DMA and NaNs")
+    stream_window(s, "narrow", stream, lanes=NARROW_LANES, nan_index=sqrt)
+    s.run([arena.store(lay)])
+    return finish_nan(s)

@@ -49,6 +49,33 @@ module fnp_tb_vpu_watch
   int unsigned starts = 0;
   int unsigned dones = 0;
 
+  // Walk-rule check of streams. Every command the unit takes is listed with its
+  // operation, the last stage of its program and whether its operation gathers, and is
+  // known by its number in the order taken, which runs on across resets.
+  localparam int unsigned CONTEXTS = 8;
+  // A command taken this many cycles before the last read of the command started before
+  // it counts as seen by the walker. One taken later may or may not be seen, so the
+  // check accepts the walker's pick for either view.
+  localparam longint unsigned WALK_SEEN = 8;
+  bit walk_check = 0;
+  int unsigned walk_op[int unsigned];
+  int unsigned walk_length[int unsigned];
+  bit walk_gathers[int unsigned];
+  longint unsigned walk_taken_at[int unsigned];
+  bit walk_began[int unsigned];
+  bit walk_passed[int unsigned];
+  bit walk_full_noted[int unsigned];
+  int unsigned walk_taken = 0;
+  int unsigned walk_first = 0;
+  int walk_last = -1;
+  bit walk_read_seen = 0;
+  longint unsigned walk_read_at = 0;
+  int unsigned walk_checked = 0;
+  int unsigned walk_passes = 0;
+  int unsigned walk_full = 0;
+  int unsigned need_walk_passes = 0;
+  int unsigned need_walk_full = 0;
+
   // vpu_watch.txt in the case folder switches the monitor on
   initial begin
     string folder;
@@ -56,6 +83,9 @@ module fnp_tb_vpu_watch
     string key;
     int value;
     int command;
+    int op;
+    int length;
+    int gathers;
     longint unsigned first;
     longint unsigned last;
     bit good;
@@ -72,8 +102,10 @@ module fnp_tb_vpu_watch
           key = "";
           void'($sscanf(line, "%s", key));
           case (key)
-            "abort_held", "abort_pair", "abort_stores", "aborts", "lanes":
+            "abort_held", "abort_pair", "abort_stores", "aborts", "lanes", "walk_passes",
+                "walk_full":
             good = $sscanf(line, "%s %d", key, value) == 2;
+            "walk": good = $sscanf(line, "%s %d %d %d %d", key, command, op, length, gathers) == 5;
             "abort_passed": good = $sscanf(line, "%s %d %d %d", key, value, first, last) == 4;
             "read": good = $sscanf(line, "%s %d %h %h", key, command, first, last) == 4;
             "rank", "after": good = $sscanf(line, "%s %d %d", key, command, value) == 3;
@@ -89,6 +121,14 @@ module fnp_tb_vpu_watch
             "abort_stores": need_stores = value;
             "aborts": need_aborts = value;
             "lanes": need_lanes = value;
+            "walk_passes": need_walk_passes = value;
+            "walk_full": need_walk_full = value;
+            "walk": begin
+              walk_check = 1;
+              walk_op[command] = op;
+              walk_length[command] = length;
+              walk_gathers[command] = gathers != 0;
+            end
             "abort_passed": begin
               need_passed  = value;
               passed_first = int'(first);
@@ -137,6 +177,74 @@ module fnp_tb_vpu_watch
     return count;
   endfunction
 
+  // The walker's pick among the first count waiting commands: the oldest waiting
+  // command of the operation it started last, if that operation gathers and no older
+  // waiting command has a longer program, and else the oldest waiting one
+  function automatic int unsigned walk_pick(input int unsigned waiting[$],
+                                            input int unsigned count);
+    int unsigned last;
+    if (walk_last < 0) return waiting[0];
+    last = unsigned'(walk_last);
+    if (!walk_gathers[last]) return waiting[0];
+    for (int unsigned i = 0; i < count; i++) begin
+      if (walk_op[waiting[i]] == walk_op[last]) return waiting[i];
+      if (walk_length[waiting[i]] > walk_length[last]) return waiting[0];
+    end
+    return waiting[0];
+  endfunction
+
+  // Start of a listed command against the walk rule, over every view the walker may
+  // have had: the commands seen for certain and any of those taken since
+  function automatic void walk_start(input int unsigned command);
+    int unsigned waiting[$];
+    int unsigned seen;
+    bit allowed;
+    bit waits;
+    string names;
+    waits = 0;
+    names = "";
+    for (int unsigned id = walk_first; id < walk_taken; id++) begin
+      if (walk_began.exists(id)) continue;
+      waiting.push_back(id);
+      names = {names, $sformatf(" %0d", id)};
+      if (id == command) waits = 1;
+    end
+    if (!waits) begin
+      fnp_tb_pkg::tb_error(
+          $sformatf(
+          "listed command %0d starts but is not waiting in the unit (waiting:%s)", command, names));
+      return;
+    end
+    seen = 0;
+    if (walk_last >= 0 && walk_read_seen) begin
+      foreach (waiting[i]) begin
+        if (walk_taken_at[waiting[i]] + WALK_SEEN <= walk_read_at) seen = i + 1;
+      end
+    end
+    allowed = 0;
+    for (int unsigned count = (seen > 0 ? seen : 1); count <= waiting.size(); count++) begin
+      if (walk_pick(waiting, count) == command) allowed = 1;
+    end
+    walk_checked++;
+    if (!allowed) begin
+      fnp_tb_pkg::tb_error($sformatf(
+                           "listed command %0d starts against the walk rule: waiting%s, %0d seen, last started %0d",
+                           command,
+                           names,
+                           seen,
+                           walk_last
+                           ));
+    end
+    if (command != waiting[0]) begin
+      walk_passes++;
+      foreach (waiting[i]) if (waiting[i] < command) walk_passed[waiting[i]] = 1;
+      $display("VPUWATCH cycle %0d: listed command %0d starts ahead of waiting command %0d", cycle,
+               command, waiting[0]);
+    end
+    walk_began[command] = 1;
+    walk_last = int'(command);
+  endfunction
+
   // The first read of a watched command is its start. A read and a done in the same
   // cycle count the read first, so a command that must wait for a retirement has to
   // read in a later cycle.
@@ -150,6 +258,7 @@ module fnp_tb_vpu_watch
       end
     end
     if (command < 0 || started.exists(command)) return;
+    if (walk_check && walk_op.exists(command)) walk_start(command);
     started[command] = cycle;
     ever_started[command] = 1;
     $display("VPUWATCH cycle %0d: command %0d starts, position %0d, %0d done before", cycle,
@@ -173,6 +282,21 @@ module fnp_tb_vpu_watch
     starts++;
   endfunction
 
+  // Eight contexts held while the oldest command waits behind newer ones that started
+  function automatic void note_full();
+    int unsigned oldest;
+    if (held > CONTEXTS) begin
+      fnp_tb_pkg::tb_error($sformatf("vector unit holds %0d commands", held));
+    end
+    if (held != CONTEXTS) return;
+    oldest = walk_taken - held;
+    if (!walk_passed.exists(oldest) || walk_began.exists(oldest)) return;
+    if (walk_full_noted.exists(oldest)) return;
+    walk_full_noted[oldest] = 1;
+    walk_full++;
+    $display("VPUWATCH cycle %0d: eight commands held behind waiting command %0d", cycle, oldest);
+  endfunction
+
   // The state every abort must find. A unit that was seen holding two commands
   // since the reset must hold two, which a unit that runs one command at a time
   // never does.
@@ -184,7 +308,10 @@ module fnp_tb_vpu_watch
       abort_seen <= 1'b0;
       started.delete();
       starts = 0;
-      dones  = 0;
+      dones = 0;
+      walk_first = walk_taken;
+      walk_last = -1;
+      walk_read_seen = 0;
     end else if (active) begin
       int unsigned passed;
       cycle++;
@@ -211,13 +338,28 @@ module fnp_tb_vpu_watch
         held = 0;
         started.delete();
         starts = 0;
-        dones  = 0;
+        dones = 0;
+        walk_first = walk_taken;
+        walk_last = -1;
+        walk_read_seen = 0;
       end
       if (!i_abort) begin
-        if (o_vp_valid && i_vp_ready && !o_vp_write) note_read();
+        if (o_vp_valid && i_vp_ready && !o_vp_write) begin
+          note_read();
+          walk_read_seen = 1;
+          walk_read_at   = cycle;
+        end
         if (i_cmd_valid && o_cmd_ready) begin
           held++;
           $display("VPUWATCH cycle %0d: command taken, %0d held", cycle, held);
+          if (walk_check) begin
+            if (!walk_op.exists(walk_taken)) begin
+              fnp_tb_pkg::tb_error(
+                  $sformatf("command %0d taken, the case lists %0d", walk_taken, walk_op.num()));
+            end
+            walk_taken_at[walk_taken] = cycle;
+            walk_taken++;
+          end
         end
         if (o_done && held > 0) begin
           held--;
@@ -225,6 +367,7 @@ module fnp_tb_vpu_watch
           $display("VPUWATCH cycle %0d: command done, %0d held", cycle, held);
         end
         if (held > most_held) most_held = held;
+        if (walk_check) note_full();
       end
       if (o_done) stores_since_done = 0;
       if (o_vp_valid && i_vp_ready && o_vp_write) begin
@@ -263,6 +406,20 @@ module fnp_tb_vpu_watch
       foreach (need_dones[command]) begin
         if (!ever_started.exists(command)) begin
           $display("ERROR: watched command %0d never started", command);
+        end
+      end
+      if (walk_check) begin
+        $display(
+            "VPUWATCH walk: %0d of %0d listed commands taken, %0d starts checked, %0d passes, %0d waiting commands behind eight held",
+            walk_taken, walk_op.num(), walk_checked, walk_passes, walk_full);
+        if (walk_taken != walk_op.num() || walk_checked != walk_op.num()) begin
+          $display("ERROR: %0d listed commands, %0d taken and %0d started", walk_op.num(),
+                   walk_taken, walk_checked);
+        end
+        if (walk_passes < need_walk_passes || walk_full < need_walk_full) begin
+          $display(
+              "ERROR: %0d passes and %0d waiting commands behind eight held, expected %0d and %0d",
+              walk_passes, walk_full, need_walk_passes, need_walk_full);
         end
       end
     end

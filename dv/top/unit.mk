@@ -167,7 +167,7 @@ TOP_WATCH_FILES := dv/top/top_watch.f
 TOP_WATCH_CHECK := dv/top/watch_check.py
 TOP_WATCH_CASES := vector_b2b_mix vector_chain vector_nan_pair vector_abort_pair \
                    vector_walk_nan vector_walk_shapes vector_walk_depend vector_walk_abort \
-                   vector_walk_barrier \
+                   vector_walk_barrier vector_stream_walk vector_stream_depend vector_stream_nan \
                    dma_merge dma_merge_bursts dma_strided_bursts dma_merge_slverr \
                    dma_merge_abort dma_merge_two_errors
 TOP_WATCH_VLT_CASES := dma_merge dma_merge_slverr dma_merge_abort dma_merge_two_errors
@@ -190,7 +190,7 @@ $(foreach case,$(TOP_WATCH_VLT_CASES),$(eval $(call top_vlt_case_rules,$(case)))
 
 # Vector batches started out of queue order on the laid-out build, whose 8 lanes make
 # every operation gather its commands, with the same monitors
-TOP_WATCH_PNR_CASES := vector_walk_narrow
+TOP_WATCH_PNR_CASES := vector_walk_narrow vector_stream_narrow
 
 $(foreach case,$(TOP_WATCH_PNR_CASES),$(eval $(call top_watch_rules,$(case),pnr_$(case),--engines $(PNR_ENGINES),TOP_PNR_PARAMS)))
 
