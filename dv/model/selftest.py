@@ -97,7 +97,7 @@ def check_contractions():
 
 
 # Cases written for the laid-out build, which has four engines
-LAID_OUT_CASES = ("vector_walk_narrow",)
+LAID_OUT_CASES = ("vector_walk_narrow", "vector_stream_narrow")
 
 
 def check_cases():
