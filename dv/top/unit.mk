@@ -158,7 +158,8 @@ perf-sweep:
 	done; exit $$status
 
 # Vector commands back to back, vector batches that the unit starts out of queue
-# order, and DMA bursts that span rows. These cases run with
+# order, streams of more than eight vector commands whose starts the vector-unit
+# monitor checks against the walk rule, and DMA bursts that span rows. These cases run with
 # the burst and vector-unit monitors of dv/top/top_watch.f, which a case switches on
 # with its bursts.txt and vpu_watch.txt, and dv/top/watch_check.py fails a case whose
 # monitor left no report. The DMA cases also run in Verilator, on the shared build
@@ -188,8 +189,8 @@ endef
 $(foreach case,$(TOP_WATCH_CASES),$(eval $(call top_watch_rules,$(case),$(case),,TOP_PARAMS)))
 $(foreach case,$(TOP_WATCH_VLT_CASES),$(eval $(call top_vlt_case_rules,$(case))))
 
-# Vector batches started out of queue order on the laid-out build, whose 8 lanes make
-# every operation gather its commands, with the same monitors
+# Vector batches and a stream started out of queue order on the laid-out build, whose 8
+# lanes make every operation gather its commands, with the same monitors
 TOP_WATCH_PNR_CASES := vector_walk_narrow vector_stream_narrow
 
 $(foreach case,$(TOP_WATCH_PNR_CASES),$(eval $(call top_watch_rules,$(case),pnr_$(case),--engines $(PNR_ENGINES),TOP_PNR_PARAMS)))

@@ -199,7 +199,7 @@ figures.
 | Gate-level tests of this tree's four-engine netlist with eight vector lanes (the synthesized netlist that the layout above was made from) | DMA smoke case bit-exact (1,668 DRAM bytes in 900 cycles); one VECTOR COPY of a 32-column FP32 beat bit-exact (192 DRAM bytes in 955 cycles, every column); from X, 8 control outputs known from reset for 212 cycles | pass | `make gate` |
 | Line and branch coverage over the Verilator tests (unit builds and the four-engine top), and the test plan's cover points | 98.6% of lines (4,662 of 4,729), 98.7% of branches (3,706 of 3,756), 101 of 101 cover points, no exclusions | 90% each, every cover point | `make coverage` (with `make test` in one run) |
 | Aborts with bursts and accumulations in flight, each started from a state seen at the ports (AXI bursts outstanding, MAC_BUSY growing) and checked at the abort write, every word a cut command may write checked as old or new, the registers defined after an abort, and a run afterwards, also the same contraction again without a reset; abort with a compute and a preload in flight; ABORT cleared at once while a fetch loses banks | pass | pass | `make test-top_abort_bursts`, `_accumulate`, `_rerun`, `_traffic`, `test-top_preload_abort`, `test-top_abort_conflict`, and the `top_vlt_` variants |
-| Vector batches that the unit starts out of queue order, at the top level: NaN reports of commands that start late and early, conflicts with an older command, an abort with two commands started ahead of an older one, barriers, and at 8 lanes commands of every operation gathered | `NAN_INDEX`, done order, barrier registers and every stored byte as the reference model gives, every start at the position the walk rule gives, every word of a dropped command old or new | pass | `make test-top_vector_walk_nan`, `_shapes`, `_depend`, `_abort`, `_barrier`, `test-top_pnr_vector_walk_narrow` |
+| Vector batches that the unit starts out of queue order, at the top level: NaN reports of commands that start late and early, conflicts with an older command, an abort with two commands started ahead of an older one, barriers, and at 8 lanes commands of every operation gathered. Streams of 24 to 40 commands with no barrier between, in which passed-over `SQRT`, `COPY`, `QUANT`, `ADD` and `MIN` commands hold all eight contexts: independent, with dependent `VECTOR`, `DMA_LOAD` and `DMA_STORE` commands behind them, and with NaNs in passed-over commands and in commands started ahead of them, at 32 lanes (8 streams, 257 commands) and at 8 lanes (29 commands) | `NAN_INDEX`, done order, barrier registers and every stored byte as the reference model gives, every start at the position the walk rule gives, every word of a dropped command old or new. In the streams every start as the walk rule picks among the commands held, every dependent command started after the one it waits for is done, 171 passes and 22 passed-over commands seen as the oldest of eight held (147 and 21 built in), and every stream within the eight-command rule's figure applied to each eight commands (the closest 1,907 cycles against 2,480.0 for 31 commands) | pass; streams within twice that figure | `make test-top_vector_walk_nan`, `_shapes`, `_depend`, `_abort`, `_barrier`, `test-top_pnr_vector_walk_narrow`, `test-top_vector_stream_walk`, `_depend`, `_nan`, `test-top_pnr_vector_stream_narrow` |
 | Counters of known command streams | MAC_BUSY equal to the compute steps in OS, WS and IS windows, CONFLICT 0 on held blocks, DMA_STALL 0 with operands resident, CYCLES grows by exactly the cycles between two reads | exact | `make test-top_counters_exact` |
 | Random soak: legal streams of contractions (OS, WS, IS, K-last and M-last A and B), strided and unaligned DMA, vector operations with quantization and optimizer steps, barriers, LOOP, PARAM and CONFIG, with dependencies through shared regions and the memory's latency, backpressure and reordering drawn from the seed | 38 seeds (106 to 143), 896,087 cycles in all, on the tree before the vector unit's abort-free walk pick and entry grid (`make soak SOAK_FIRST=106 SOAK_SEEDS=38`), and seed 1 on this tree in the CI run: every stored DRAM byte as the reference model gives, BARRIER_INDEX, BARRIER_COUNT, ERR_CODE, RING_TAIL, PREC and MAC_BUSY after each batch and NAN_INDEX, IRQ_STATUS and STATUS at the end as the model gives, no hang | no data corruption or hang | `make test-top_soak`, `make soak` |
 | Proofs | every proof passes, see below | every proof decided | `make formal` |
@@ -420,9 +420,14 @@ Other open points:
   that depends on it waits that long at the scoreboard: a `SQRT` 1 x 32
   passed over for five `ADAMW` 4 x 256 reports after 1,188 cycles, 896 later
   than with the oldest command first (`make test-vpu_mix_sim`, batch
-  `batch_mix_held`). No test hands the unit more than eight commands in one
-  batch, so a stream in which passed-over commands hold the contexts is not
-  measured. Batches of one shape, several short commands, a short `QUANT`,
+  `batch_mix_held`). Streams of 24 to 40 commands in which passed-over
+  commands hold all eight contexts, with dependent commands and DMA behind
+  them, end within the eight-command rule's figure applied to each eight
+  commands, the closest 1,907 cycles against 2,480.0 (`make
+  test-top_vector_stream_walk`, `_depend`, `_nan`, `make
+  test-top_pnr_vector_stream_narrow`). No rule covers such streams, so these
+  cases fail only past twice that figure, and they do not measure the wait of
+  a single dependent command. Batches of one shape, several short commands, a short `QUANT`,
   a large one, a short one and an `ADAMW` last, take up to 11 cycles longer
   than with the oldest command first (401 against 390 cycles for `SCALE`
   2 x 19, `ADD` 4 x 7, `QUANT` 1 x 26, `MAX` 3 x 12, `SUB` 1 x 31, `QUANT`
@@ -431,8 +436,8 @@ Other open points:
   63 cycles or more in a search of 393 such batches.
   The random soak seldom holds several independent `ADAMW` or `QUANT`
   commands in the vector unit at once, so the unit's out-of-order start is
-  covered by the directed `vector_walk_` cases and the unit tests rather than
-  by the soak.
+  covered by the directed `vector_walk_` and `vector_stream_` cases and the
+  unit tests rather than by the soak.
   Fetch-block reuse in the unified memory stops after any write. Operand
   extents decide `VECTOR` overlap, so interleaved disjoint operands are
   refused. A vector read that is not the port's oldest can be passed by as
