@@ -243,8 +243,8 @@ module fnp_vpu
   // The next command to walk is picked a cycle ahead from the state of the
   // next cycle, so that the load side's command registers load from a flop.
   // A context that finishes has been walked, so ring order from done_r stays
-  // right for the cycle after it. Abort stays off this logic, because it
-  // arrives late and clears every register the logic feeds.
+  // right for the cycle after it. Abort reaches the pick only through the
+  // take, and it clears every register the pick feeds.
   localparam logic [OPS-1:0] KEEPS_UNIT_BUSY = build_keeps_unit_busy(PASSES);
   localparam logic [OPS-1:0][OPS-1:0] LONGER = build_longer(PASSES);
 
@@ -258,7 +258,7 @@ module fnp_vpu
   logic any_same;
   logic passed_longer;
 
-  assign walk_taken  = pick_valid_r && load_ready;
+  assign walk_taken = pick_valid_r && load_ready;
   assign last_op_nxt = walk_taken ? op_r[pick_r] : last_op_r;
   // No operation has been walked last until the first walk after reset or abort
   assign last_op_valid_nxt = walk_taken || last_op_valid_r;
@@ -788,7 +788,7 @@ module fnp_vpu
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load_start |-> load_wait_r[pick_r])
   else $error("fnp_vpu: walker started context %0d, which was not waiting", $sampled(pick_r));
 
-  // A waiting command is passed over only for younger ones, and no context
+  // A waiting command is passed over only for newer ones, and no context
   // taken after it is freed before it reports, so at most once for each of
   // the other contexts
   int passed[VPU_CONTEXTS];
@@ -808,8 +808,14 @@ module fnp_vpu
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       load_start |-> passed[pick_r] < VPU_CONTEXTS)
   else
-    $error("fnp_vpu: walker passed over context %0d %0d times", $sampled(pick_r),
-           $sampled(passed[pick_r]));
+    $error(
+        "fnp_vpu: context %0d passed over %0d times", $sampled(pick_r), $sampled(passed[pick_r])
+    );
+
+  // Only a walked command reports, which the walk proof assumes
+  a_finish_walked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) finish |-> !load_wait_r[done_r])
+  else $error("fnp_vpu: context %0d reported before it was walked", $sampled(done_r));
 
   a_walk_rule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load_start |-> pick_r == rule_pick)
