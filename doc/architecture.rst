@@ -1575,8 +1575,8 @@ command of any queue enters the scoreboard until it reports, and a command
 that depends on it waits at the head. The wait is bounded in commands. A
 command is passed over only for newer ones, and no context taken after it is
 freed before it reports, so at most seven newer commands are walked ahead of
-it, which the unit asserts. Counting the older commands that were waiting
-when it was taken, at most 13 walks start before its own. No bound in
+it, which the unit asserts. With the older commands that were waiting when
+it was taken, at most seven, no more than 14 walks start before its own. No bound in
 cycles is set, because each of those commands can be as large as a
 ``VECTOR`` allows. For example, with
 ``ADAMW`` 1 x 32, ``SQRT`` 1 x 32, five ``ADAMW`` 4 x 256 and ``COPY`` 1 x 1

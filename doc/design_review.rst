@@ -504,7 +504,7 @@ listed in the known issues of the README.
    * - 91
      - The new branch of the first form could be reached only at 32 lanes, but the ``vpu_port`` proof checks the walk order at 8 lanes.
      - medium
-     - A proof of the walk order at 32 and 8 lanes, ``vpu_walk``, cuts the reports and the load side's readiness free, so that every case of the rule is reached within a few cycles, and closes by induction. The unit's walk assertions check every pick in the unit tests at 8, 16 and 32 lanes.
+     - A proof of the walk order at 32 and 8 lanes, ``vpu_walk``, cuts the reports and the load side's readiness free, so that every case of the rule is reached within a few cycles, and closes by induction. It assumes that only a walked command reports, which the ``unit`` task of ``vpu_port`` proves for 21 cycles and the unit's ``a_finish_walked`` assertion checks in every simulation. The unit's walk assertions check every pick in the unit tests at 8, 16 and 32 lanes.
      - ``vpu_walk`` (the rule unbounded at 32 and 8 lanes, with reports and the load side's readiness free, and a cover of a passed-over oldest command), ``vpu_port``; the unit's walk assertions in ``vpu_sim`` (batch of the ``walk`` suite), ``vpu_mix_sim``, ``vpu_l16_mix_sim`` and ``vpu_l8_mix_sim``
    * - 92
      - The documents still listed the six batches as misses, row 75 still said that the oldest command is never passed over, and the change had no row here.
@@ -530,7 +530,7 @@ listed in the known issues of the README.
      - The register of the last walked operation resets to ``COPY``, which keeps a unit busy at 8 and 16 lanes. Without the oldest-first step, a first pick after reset or abort made while the load side was not ready could pass over the oldest command for a newer ``COPY``, which the rule does not allow, because no command has been walked.
      - low
      - A flag, cleared with the walk registers, keeps the same-operation step off until the first walk after reset or abort.
-     - ``vpu_walk`` (its 8-lane task, with the load side's readiness free, fails with the flag forced high), ``vpu_port`` (abort at any time, 8 lanes) and the unit's walk assertions, whose model follows the same flag; mutant M053 is waived, because no simulation reaches the case
+     - ``vpu_walk`` (its 8-lane task, with the load side's readiness free, fails with the flag forced high), ``vpu_port`` (abort at any time, 8 lanes) and the unit's walk assertions, whose model follows the same flag; mutant M053 is waived, because the unit never reaches the case: after reset or abort its load side is idle, so the first command taken is walked in the next cycle, before a second one waits beside it
    * - 97
      - The plan said that a passed-over command is walked at the latest after the commands of the seven other contexts. That bounds only the newer commands walked ahead of it; the older ones waiting when it arrived are walked first too, and their contexts refill with newer commands, so up to 13 walks start before its own, and none of this is bounded in cycles.
      - medium

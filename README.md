@@ -220,7 +220,7 @@ tests:
 | `umem_requests` | every port's wait bound unbounded: the banks' and the write ports' by property-directed search, each read port's by induction at full size, the fetch port's in four layered tasks (pointers, word places, queue order, the grant counters with the bound); the request accounting bounded at 23 cycles, two banks | 1,663 s |
 | `vpu_port` | the read path (load side with the request register) and the request register's write wait bound unbounded, the two harnesses on one environment module; the whole unit bounded at 21 cycles, 8 lanes, with the walker's start order against its rule | 1,240 s |
 | `vpu_load` | bounded, 11 cycles, 4 slots | 26 s |
-| `vpu_walk` | the walker's start order against its rule, unbounded at 32 and 8 lanes, with reports and the load side's readiness free, and a cover of a passed-over oldest command | 44 s |
+| `vpu_walk` | the walker's start order against its rule, unbounded at 32 and 8 lanes, with reports and the load side's readiness free, assuming that only a walked command reports (bounded in `vpu_port`, asserted in every simulation), and a cover of a passed-over oldest command | 44 s |
 
 ## Known issues
 
