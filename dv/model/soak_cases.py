@@ -5,10 +5,11 @@ import numpy as np
 import fnp_model as fm
 import fnp_plan as fp
 import fnp_vector as fv
+import fnp_watch as fw
 from cases import IS, OS, WS, build_contraction, case, padded, prefill, start
-from fnp_case import Session
-from vector_cases import (BF16, ELEMENTWISE_FORMATS, FP32, INT8, OPTIMIZER_FORMATS, Arena,
-                          OpsBuilder, finish_nan, umem_tensor_of, vec)
+from vector_cases import (B2B_ADAMW_P, BF16, ELEMENTWISE_FORMATS, FP32, INT8, OPTIMIZER_FORMATS,
+                          SHAPES, Arena, OpsBuilder, b2b_command, b2b_params, finish_nan,
+                          random_values, umem_tensor_of, vec)
 
 BATCHES = 3
 # The seeds seen ran 9,800 to 46,200 cycles, so a hang ends here and not at the
@@ -20,6 +21,8 @@ UMEM_LIMIT = 0xF000
 ACC_LIMIT = fm.ACC_ROWS
 CTRL_ENABLE = 1
 CTRL_COUNTER_CLEAR = 4
+# Draws of soak_vector come from this stream of its seed
+RUN_STREAM = 1
 
 
 class Batch:
@@ -271,6 +274,131 @@ def vector_job(batch, follow):
     return groups
 
 
+# Runs of vector commands
+
+RUN_WORDS = 0x1400
+RUN_LENGTH = (4, 11)
+# Odds of repeating an ADAMW or a QUANT, and else of an ADAMW, a QUANT or a short
+# operation
+RUN_REPEAT = 0.5
+RUN_PICK = (0.35, 0.35, 0.3)
+# Half of the runs begin with a long ADAMW or QUANT, so that the commands behind it
+# are in the unit when the walker picks the next one, at any memory latency
+RUN_LEAD = 0.5
+RUN_LEAD_ROWS = (2, 7)
+RUN_LEAD_COLUMNS = (64, 100, 192, 256)
+
+
+def run_kinds(rng, count):
+    """Operations of a run: ADAMW and QUANT in runs of their own, with a short operation
+    between them now and then."""
+    kinds = []
+    for _ in range(count):
+        if kinds and kinds[-1] in ("adamw", "quant") and rng.random() < RUN_REPEAT:
+            kinds.append(kinds[-1])
+        else:
+            kinds.append(str(rng.choice(("adamw", "quant", "short"), p=RUN_PICK)))
+    return kinds
+
+
+def run_command(s, arena, kind, rows, cols, quants, adamws):
+    """An ADAMW, a QUANT, or a short elementwise operation, DEQUANT or SGD step, on new
+    tensors. Scalars come from the run's PARAM."""
+    rng = s.rng
+    in_place = bool(rng.random() < 0.4)
+    if kind == "adamw":
+        _, formats = OPTIMIZER_FORMATS[int(rng.integers(len(OPTIMIZER_FORMATS)))]
+        words, tensors = b2b_command(s, arena, fv.ADAMW, rows, cols, formats, in_place)
+        adamws.append(tensors)
+        return words
+    if kind == "quant":
+        formats = dict(x=int(rng.choice((BF16, FP32))), z=INT8)
+        words, tensors = b2b_command(s, arena, fv.QUANT, rows, cols, formats)
+        quants.append(tensors)
+        return words
+    pick = rng.random()
+    if pick < 0.7:
+        op = int(rng.integers(0, fv.QUANT))
+        _, inputs, out_fmt = ELEMENTWISE_FORMATS[int(rng.integers(len(ELEMENTWISE_FORMATS)))]
+        formats = {name: inputs(i) for i, name in enumerate(fv.OPS[op][1])}
+        formats["out"] = out_fmt
+    elif pick < 0.85:
+        op = fv.DEQUANT
+        formats = dict(x=INT8, out=int(rng.choice((BF16, FP32))))
+    else:
+        op = fv.SGD
+        _, formats = OPTIMIZER_FORMATS[int(rng.integers(len(OPTIMIZER_FORMATS)))]
+    words, _ = b2b_command(s, arena, op, rows, cols, formats, in_place)
+    return words
+
+
+def dependent_command(s, arena, quants, adamws):
+    """A DEQUANT of a QUANT's codes and scales, a QUANT of an ADAMW's new weights, or an
+    ADAMW in place on an ADAMW's weights and moments with a new gradient."""
+    rng = s.rng
+    picks = (["dequant"] if quants else []) + (["quant", "adamw"] if adamws else [])
+    pick = str(rng.choice(picks))
+    if pick == "dequant":
+        source = quants[int(rng.integers(len(quants)))]
+        x = source["x"]
+        back = arena.tensor(x.rows, x.elements, int(rng.choice((BF16, FP32))))
+        return vec(fv.DEQUANT, x.rows, x.elements, x=source["z"], y=source["z2"], z=back)
+    earlier = adamws[int(rng.integers(len(adamws)))]
+    weights = earlier["z"]
+    rows, cols = weights.rows, weights.elements
+    if pick == "quant":
+        codes = arena.tensor(rows, cols, INT8, extra=1)
+        scales = arena.tensor(rows, cols, FP32, elements=fv.ceil_div(cols, 32))
+        return vec(fv.QUANT, rows, cols, x=weights, z=codes, z2=scales)
+    fmt = int(rng.choice((BF16, FP32)))
+    gradient = arena.tensor(rows, cols, fmt, values=random_values(rng, fmt, (rows, cols), 0.1))
+    u, v = earlier["z2"], earlier["z3"]
+    return vec(fv.ADAMW, rows, cols, B2B_ADAMW_P, x=weights, y=gradient, u=u, v=v, z=weights,
+               z2=u, z3=v)
+
+
+def vector_run_job(batch, follow):
+    """Four to ten VECTOR commands of small shapes on one arena, behind the arena's load,
+    so that the scoreboard fills while the load is in flight and the unit then holds
+    several of them at once. ADAMW and QUANT come in runs, with short operations among
+    them, so the unit starts commands out of queue order. Half of the runs begin with a
+    long ADAMW or QUANT. The run goes into the stream whole or in two or three pieces,
+    each behind a PARAM that holds the scalars of all its commands, so that the fetch
+    brings the commands faster than with a PARAM each. With follow, one command
+    depends on an earlier one of the run."""
+    s, lay, rng = batch.s, batch.lay, batch.rng
+    batch.room(RUN_WORDS)
+    arena = Arena(s, lay.take_umem(RUN_WORDS), RUN_WORDS)
+    kinds = run_kinds(rng, int(rng.integers(*RUN_LENGTH)))
+    depend = int(rng.integers(1, len(kinds))) if follow else None
+    quants, adamws = [], []
+    commands = []
+    try:
+        if rng.random() < RUN_LEAD:
+            rows = int(rng.integers(*RUN_LEAD_ROWS))
+            cols = int(rng.choice(RUN_LEAD_COLUMNS))
+            commands.append(run_command(s, arena, str(rng.choice(("adamw", "quant"))), rows,
+                                        cols, quants, adamws))
+        for position, kind in enumerate(kinds):
+            if position == depend and (quants or adamws):
+                commands.append(dependent_command(s, arena, quants, adamws))
+            else:
+                rows, cols = SHAPES[int(rng.integers(len(SHAPES)))]
+                commands.append(run_command(s, arena, kind, rows, cols, quants, adamws))
+    except fm.CaseError:
+        pass
+    if not commands:
+        return []
+    cuts = []
+    if len(commands) > 1:
+        cuts = sorted(set(int(c) for c in rng.integers(1, len(commands), int(rng.integers(0, 3)))))
+    groups = [[arena.load(lay)]]
+    for low, high in zip([0] + cuts, cuts + [len(commands)]):
+        groups.append([b2b_params(rng)] + commands[low:high])
+    groups.append([arena.store(lay)])
+    return groups
+
+
 # Streams
 
 
@@ -293,6 +421,9 @@ def filler(rng):
     return fm.config(fields[0] | fields[1] << 2 | fields[2] << 4 | fields[3] << 6)
 
 
+MAKERS = (contraction_job, contraction_job, dma_job, vector_job)
+
+
 def interleave(rng, jobs):
     """Merge the jobs' groups in a random order that keeps each job's own order, with
     filler commands between groups. A group (LOOPs and their CONTRACT, a PARAM and its
@@ -309,10 +440,9 @@ def interleave(rng, jobs):
     return stream
 
 
-def build_batch(s, lay):
+def build_batch(s, lay, makers):
     batch = Batch(s, lay)
     jobs = []
-    makers = (contraction_job, contraction_job, dma_job, vector_job)
     for _ in range(int(s.rng.integers(*JOBS_PER_BATCH))):
         maker = makers[int(s.rng.integers(len(makers)))]
         try:
@@ -322,18 +452,36 @@ def build_batch(s, lay):
     return batch, interleave(s.rng, jobs)
 
 
-@case
-def soak(seed):
-    """Random legal command streams of every kind with dependencies through shared
-    regions, in a few batches, every stored byte and the fixed registers checked."""
-    rng = np.random.default_rng(seed)
-    s = Session("soak", seed, latency=int(rng.choice((20, 100, 250, 400))),
-                backpressure=int(rng.choice((0, 10, 20, 40))))
-    s.meta["ooo"] = int(rng.integers(0, 3))
+def watch_vectors(s, stream, touched):
+    """Let the vector-unit monitor note the start of every VECTOR of the batch whose
+    inputs no other VECTOR of the case reads or writes before it or beside it, so that
+    the first read of those words is its own. touched holds the words of the VECTOR
+    commands of earlier batches and takes those of this one."""
+    vectors = [fv.Vector(words, s.model.resolve) for words in stream
+               if words[0] & 0xF == fm.OP_VECTOR]
+    spans = [umem_spans(command.reads + command.writes) for command in vectors]
+    for number, command in enumerate(vectors):
+        others = touched + [span for k in range(len(vectors)) if k != number
+                            for span in spans[k]]
+        if not any(low <= other_high and other_low <= high
+                   for low, high in umem_spans(command.reads)
+                   for other_low, other_high in others):
+            s.watch_vector(command.words)
+    touched += [span for command_spans in spans for span in command_spans]
+
+
+def umem_spans(regions):
+    return [(base, base + length - 1) for space, base, length in regions
+            if space == fm.SPACE_UMEM]
+
+
+def soak_run(s, makers):
     lay = fp.Layout(s, 0x0100_0000)
+    touched = []
     start(s)
     for number in range(BATCHES):
-        batch, stream = build_batch(s, lay)
+        batch, stream = build_batch(s, lay, makers)
+        watch_vectors(s, stream, touched)
         s.mark("soak batch %d, %d commands" % (number, len(stream)))
         s.write("CTRL", CTRL_ENABLE | CTRL_COUNTER_CLEAR)
         first = len(s.model.contract_log)
@@ -348,3 +496,33 @@ def soak(seed):
     s.read("IRQ_STATUS", s.model.reg["IRQ_STATUS"], fm.IRQ_ERROR | fm.IRQ_NAN)
     s.meta["watchdog"] = WATCHDOG
     return finish_nan(s)
+
+
+def soak_session(name, seed, rng):
+    """A session with the vector-unit monitor, which notes the commands the unit holds
+    and the start of the watched ones, and without the burst monitor."""
+    s = fw.WatchSession(name, seed, latency=int(rng.choice((20, 100, 250, 400))),
+                        backpressure=int(rng.choice((0, 10, 20, 40))))
+    s.burst_watch = False
+    s.vpu_watch = {"aborts": 0}
+    s.meta["ooo"] = int(rng.integers(0, 3))
+    return s
+
+
+@case
+def soak(seed):
+    """Random legal command streams of every kind with dependencies through shared
+    regions, in a few batches, every stored byte and the fixed registers checked."""
+    rng = np.random.default_rng(seed)
+    return soak_run(soak_session("soak", seed, rng), MAKERS)
+
+
+@case
+def soak_vector(seed):
+    """The soak with runs of VECTOR commands added, a third of the jobs, so that the
+    vector unit often holds several independent commands and starts them out of queue
+    order. Its draws are apart from those of the soak of the same seed."""
+    rng = np.random.default_rng((seed, RUN_STREAM))
+    s = soak_session("soak_vector", seed, rng)
+    s.rng = rng
+    return soak_run(s, MAKERS + (vector_run_job, vector_run_job))

@@ -218,45 +218,59 @@ $(foreach case,$(TOP_VECTOR_PERF_CASES),$(eval $(call top_vector_perf_rules,$(ca
 
 # Random soak of dv/model/soak_cases.py: legal streams of every command kind with
 # dependencies through shared regions, every stored byte and the fixed registers
-# checked. test-top_soak runs seed SOAK_CI_SEED in make test. make soak runs
-# SOAK_SEEDS seeds from SOAK_FIRST, SOAK_JOBS at a time, each as its own test
-# top_soak_<seed>, and ends with a summary line. A soak run gets SOAK_TIMEOUT
-# seconds a seed, because a shared machine can slow a seed past TEST_TIMEOUT
-# before the testbench's cycle watchdog would end a hang.
+# checked. The case soak_vector adds runs of VECTOR commands, ADAMW and QUANT among
+# them, which the vector unit holds several at a time and starts out of queue
+# order. Both run with the vector-unit monitor, which notes the commands the unit
+# holds and the start of the commands whose inputs are their own.
+#
+# test-top_soak and test-top_soak_vector run seed SOAK_CI_SEED in make test. make
+# soak runs SOAK_SEEDS seeds of SOAK_CASE from SOAK_FIRST, SOAK_JOBS at a time, each
+# as its own test top_<case>_<seed>, and ends with a summary line and the counts of
+# dv/top/soak_held.py. A soak run gets SOAK_TIMEOUT seconds a seed, because a shared
+# machine can slow a seed past TEST_TIMEOUT before the testbench's cycle watchdog
+# would end a hang.
 SOAK_CI_SEED ?= 1
+SOAK_CASE    ?= soak
 SOAK_SEEDS   ?= 8
 SOAK_FIRST   ?= 100
 SOAK_JOBS    ?= 3
 SOAK_TIMEOUT ?= 7200
 SOAK_LIST     = $(shell seq $(SOAK_FIRST) $$(( $(SOAK_FIRST) + $(SOAK_SEEDS) - 1 )))
+SOAK_HELD    := dv/top/soak_held.py
 
 soak_random_state = $(if $(value sim_random_state),$(call sim_random_state,$(1),fnp_top))
 
+# top_soak_rules NAME SEED CASE
 define top_soak_rules
 .PHONY: test-top_$(1)
 test-top_$(1): filelists
 	@mkdir -p $$(TOP_BUILD) $$(BUILD)/results
 	@$$(call TOP_RANDOM_STATE_CHECK,top_$(1))
-	$$(PYTHON) dv/model/gen_case.py soak $$(TOP_BUILD)/$(1) --seed $(2)
-	$$(call sim_test,top_$(1),$$(TOP_FILES),$$(TOP_TB),$(2),+case=$$(TOP_BUILD)/$(1) $$(TOP_PARAMS) $$(call soak_random_state,$(2)))
+	$$(PYTHON) dv/model/gen_case.py $(3) $$(TOP_BUILD)/$(1) --seed $(2)
+	-$$(call sim_test,top_$(1),$$(TOP_WATCH_FILES),$$(TOP_TB),$(2),+case=$$(TOP_BUILD)/$(1) $$(TOP_PARAMS) $$(call soak_random_state,$(2)))
+	@$$(PYTHON) $$(TOP_WATCH_CHECK) top_$(1) --case $$(TOP_BUILD)/$(1) --log $$(BUILD)/test/top_$(1)/sim.log \
+	  --result $$(BUILD)/results/top_$(1).result
 endef
 
-TESTS += top_soak
-$(eval $(call top_soak_rules,soak,$(SOAK_CI_SEED)))
+TESTS += top_soak top_soak_vector
+$(eval $(call top_soak_rules,soak,$(SOAK_CI_SEED),soak))
+$(eval $(call top_soak_rules,soak_vector,$(SOAK_CI_SEED),soak_vector))
 ifneq ($(filter soak test-top_soak_%,$(MAKECMDGOALS)),)
-$(foreach seed,$(SOAK_LIST),$(eval $(call top_soak_rules,soak_$(seed),$(seed))))
+$(foreach seed,$(SOAK_LIST),$(eval $(call top_soak_rules,$(SOAK_CASE)_$(seed),$(seed),$(SOAK_CASE))))
 endif
 
 .PHONY: soak
 soak:
-	@mkdir -p $(BUILD)/results; rm -f $(foreach seed,$(SOAK_LIST),$(BUILD)/results/top_soak_$(seed).result)
-	-@$(MAKE) --no-print-directory -k -j $(SOAK_JOBS) $(addprefix test-top_soak_,$(SOAK_LIST)) \
-	  SOAK_FIRST=$(SOAK_FIRST) SOAK_SEEDS=$(SOAK_SEEDS) TEST_TIMEOUT=$(SOAK_TIMEOUT)
+	@mkdir -p $(BUILD)/results; rm -f $(foreach seed,$(SOAK_LIST),$(BUILD)/results/top_$(SOAK_CASE)_$(seed).result)
+	-@$(MAKE) --no-print-directory -k -j $(SOAK_JOBS) $(addprefix test-top_$(SOAK_CASE)_,$(SOAK_LIST)) \
+	  SOAK_CASE=$(SOAK_CASE) SOAK_FIRST=$(SOAK_FIRST) SOAK_SEEDS=$(SOAK_SEEDS) TEST_TIMEOUT=$(SOAK_TIMEOUT)
 	@pass=0; fail=; cycles=0; for seed in $(SOAK_LIST); do \
-	  result=$$(cat $(BUILD)/results/top_soak_$$seed.result 2> /dev/null); \
-	  run=$$(sed -n 's/^METRIC run_cycles //p' $(BUILD)/test/top_soak_$$seed/sim.log 2> /dev/null | tail -1); \
+	  result=$$(cat $(BUILD)/results/top_$(SOAK_CASE)_$$seed.result 2> /dev/null); \
+	  run=$$(sed -n 's/^METRIC run_cycles //p' $(BUILD)/test/top_$(SOAK_CASE)_$$seed/sim.log 2> /dev/null | tail -1); \
 	  cycles=$$((cycles + $${run:-0})); \
 	  if [ "$$result" = PASS ]; then pass=$$((pass + 1)); else fail="$$fail $$seed"; fi; \
 	done; \
-	echo "soak: $(words $(SOAK_LIST)) seeds from $(SOAK_FIRST), $$pass passed, $$cycles cycles, failed:$${fail:- none}"; \
+	echo "soak: $(words $(SOAK_LIST)) seeds of $(SOAK_CASE) from $(SOAK_FIRST), $$pass passed, $$cycles cycles, failed:$${fail:- none}"; \
+	$(PYTHON) $(SOAK_HELD) $(SOAK_CASE) $(foreach seed,$(SOAK_LIST),$(TOP_BUILD)/$(SOAK_CASE)_$(seed) \
+	  $(BUILD)/test/top_$(SOAK_CASE)_$(seed)/sim.log) || fail="$$fail counts"; \
 	[ -z "$$fail" ]
