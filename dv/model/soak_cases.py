@@ -12,7 +12,7 @@ from vector_cases import (B2B_ADAMW_P, BF16, ELEMENTWISE_FORMATS, FP32, INT8, OP
                           random_values, umem_tensor_of, vec)
 
 BATCHES = 3
-# The seeds seen ran 9,800 to 46,200 cycles, so a hang ends here and not at the
+# The seeds seen ran 9,700 to 52,000 cycles, so a hang ends here and not at the
 # wall-clock limit of the test
 WATCHDOG = 200000
 JOBS_PER_BATCH = (5, 9)

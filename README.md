@@ -108,8 +108,8 @@ time limit fails.
 Other targets: `make perf-sweep` (the bank-conflict figure of planned
 contractions over all 64 strides), `make perf-sweep-stress` (the same over
 contractions whose ports both take a new block every step), `make soak`
-(`SOAK_SEEDS` random command streams against the reference model, three at
-a time), `make synth`
+(`SOAK_SEEDS` random command streams of the case `SOAK_CASE`, `soak` or
+`soak_vector`, against the reference model, three at a time), `make synth`
 (synthesis of the full-size top in one run, units kept apart), `make pnr`
 (synthesis and layout of the four-engine, four-bank build with eight vector
 lanes, unit by unit, see below), `make pnr-unit-UNIT` (one unit's layout
@@ -201,7 +201,7 @@ figures.
 | Aborts with bursts and accumulations in flight, each started from a state seen at the ports (AXI bursts outstanding, MAC_BUSY growing) and checked at the abort write, every word a cut command may write checked as old or new, the registers defined after an abort, and a run afterwards, also the same contraction again without a reset; abort with a compute and a preload in flight; ABORT cleared at once while a fetch loses banks | pass | pass | `make test-top_abort_bursts`, `_accumulate`, `_rerun`, `_traffic`, `test-top_preload_abort`, `test-top_abort_conflict`, and the `top_vlt_` variants |
 | Vector batches that the unit starts out of queue order, at the top level: NaN reports of commands that start late and early, conflicts with an older command, an abort with two commands started ahead of an older one, barriers, and at 8 lanes commands of every operation gathered | `NAN_INDEX`, done order, barrier registers and every stored byte as the reference model gives, every start at the position the walk rule gives, every word of a dropped command old or new | pass | `make test-top_vector_walk_nan`, `_shapes`, `_depend`, `_abort`, `_barrier`, `test-top_pnr_vector_walk_narrow` |
 | Counters of known command streams | MAC_BUSY equal to the compute steps in OS, WS and IS windows, CONFLICT 0 on held blocks, DMA_STALL 0 with operands resident, CYCLES grows by exactly the cycles between two reads | exact | `make test-top_counters_exact` |
-| Random soak: legal streams of contractions (OS, WS, IS, K-last and M-last A and B), strided and unaligned DMA, vector operations with quantization and optimizer steps, barriers, LOOP, PARAM and CONFIG, with dependencies through shared regions and the memory's latency, backpressure and reordering drawn from the seed | 38 seeds (106 to 143), 896,087 cycles in all, on the tree before the vector unit's abort-free walk pick and entry grid (`make soak SOAK_FIRST=106 SOAK_SEEDS=38`), and seed 1 on this tree in the CI run: every stored DRAM byte as the reference model gives, BARRIER_INDEX, BARRIER_COUNT, ERR_CODE, RING_TAIL, PREC and MAC_BUSY after each batch and NAN_INDEX, IRQ_STATUS and STATUS at the end as the model gives, no hang | no data corruption or hang | `make test-top_soak`, `make soak` |
+| Random soak: legal streams of contractions (OS, WS, IS, K-last and M-last A and B), strided and unaligned DMA, vector operations with quantization and optimizer steps, barriers, LOOP, PARAM and CONFIG, with dependencies through shared regions and the memory's latency, backpressure and reordering drawn from the seed, and in `soak_vector` runs of `ADAMW`, `QUANT` and short `VECTOR` commands that the vector unit holds several at a time | On this tree, all passed: 38 seeds of `soak` (106 to 143), 896,557 cycles in all (`make soak SOAK_FIRST=106 SOAK_SEEDS=38 SOAK_JOBS=2`), 40 seeds of `soak_vector` (200 to 239), 1,091,978 cycles in all (`make soak SOAK_CASE=soak_vector SOAK_SEEDS=20 SOAK_JOBS=2` with `SOAK_FIRST=200` and `SOAK_FIRST=220`), and seed 1 of each case: every stored DRAM byte as the reference model gives, BARRIER_INDEX, BARRIER_COUNT, ERR_CODE, RING_TAIL, PREC and MAC_BUSY after each batch and NAN_INDEX, IRQ_STATUS and STATUS at the end as the model gives, no hang | no data corruption or hang | `make test-top_soak`, `make test-top_soak_vector`, `make soak` |
 | Proofs | every proof passes, see below | every proof decided | `make formal` |
 
 The proofs, from the CI run of this tree, in which the proofs ran beside the
@@ -429,10 +429,19 @@ Other open points:
   6 x 512, `QUANT` 4 x 2 and `ADAMW` 1 x 27, bound 479; `make
   test-vpu_mix_sim`, batch `batch_mix_found_20`), each within its bound by
   63 cycles or more in a search of 393 such batches.
-  The random soak seldom holds several independent `ADAMW` or `QUANT`
-  commands in the vector unit at once, so the unit's out-of-order start is
-  covered by the directed `vector_walk_` cases and the unit tests rather than
-  by the soak.
+  The `soak` streams seldom hold several `VECTOR` commands in the vector
+  unit at once. Over seeds 106 to 143, 254 of the 743 commands the unit took
+  (34%) joined another one held, 33 (4%) joined three or more, the unit held
+  two or more in 31% of the cycles in which it held any, and none of 610
+  watched commands started out of queue order. The `soak_vector` streams add
+  runs of `ADAMW` and `QUANT` with short commands among them. Over seeds 200
+  to 239, 1,712 of 2,453 commands (70%) joined another one held, 813 (33%)
+  joined three or more and 61 joined seven, the unit held two or more in 70%
+  of its busy cycles, and 119 of 1,868 watched commands (6%) started ahead of
+  an older one (counts of `dv/top/soak_held.py`, see the top-level testbench
+  document, section "Random soak"). The soak checks the data and registers
+  of these streams but not the start order, which only the directed
+  `vector_walk_` cases and the unit tests compare with the walk rule.
   Fetch-block reuse in the unified memory stops after any write. Operand
   extents decide `VECTOR` overlap, so interleaved disjoint operands are
   refused. A vector read that is not the port's oldest can be passed by as
