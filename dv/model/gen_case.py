@@ -21,7 +21,7 @@ import perf_cases  # noqa: F401, registers the perf_ cases
 import preload_cases  # noqa: F401, registers the preload_ cases and their aborts
 import tiling_cases  # noqa: F401, registers the tiling_ cases
 import signoff_cases  # noqa: F401, registers the abort_ and counters_ cases
-import soak_cases  # noqa: F401, registers the soak case
+import soak_cases  # noqa: F401, registers the soak and soak_vector cases
 import timing_cases  # noqa: F401, registers the cases placed on a chosen cycle
 import vector_cases  # noqa: F401, registers the vector_ cases
 
