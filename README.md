@@ -203,7 +203,7 @@ figures.
 | Aborts with bursts and accumulations in flight, each started from a state seen at the ports (AXI bursts outstanding, MAC_BUSY growing) and checked at the abort write, every word a cut command may write checked as old or new, the registers defined after an abort, and a run afterwards, also the same contraction again without a reset; abort with a compute and a preload in flight; ABORT cleared at once while a fetch loses banks | pass | pass | `make test-top_abort_bursts`, `_accumulate`, `_rerun`, `_traffic`, `test-top_preload_abort`, `test-top_abort_conflict`, and the `top_vlt_` variants |
 | Vector batches that the unit starts out of queue order, at the top level: NaN reports of commands that start late and early, conflicts with an older command, an abort with two commands started ahead of an older one, barriers, and at 8 lanes commands of every operation gathered. Streams of 24 to 40 commands with no barrier between, in which passed-over `SQRT`, `COPY`, `QUANT`, `ADD` and `MIN` commands hold all eight contexts: independent, with dependent `VECTOR`, `DMA_LOAD` and `DMA_STORE` commands behind them, and with NaNs in passed-over commands and in commands started ahead of them, at 32 lanes (8 streams, 257 commands) and at 8 lanes (29 commands) | `NAN_INDEX`, done order, barrier registers and every stored byte as the reference model gives, every start at the position the walk rule gives, every word of a dropped command old or new. In the streams every start as the walk rule picks among the commands held, every dependent command started after the one it waits for is done, 171 passes and 22 passed-over commands seen as the oldest of eight held (147 and 21 built in), and every stream within the eight-command rule's figure applied to each eight commands (the closest 1,907 cycles against 2,480.0 for 31 commands) | pass; streams within twice that figure | `make test-top_vector_walk_nan`, `_shapes`, `_depend`, `_abort`, `_barrier`, `test-top_pnr_vector_walk_narrow`, `test-top_vector_stream_walk`, `_depend`, `_nan`, `test-top_pnr_vector_stream_narrow` |
 | Counters of known command streams | MAC_BUSY equal to the compute steps in OS, WS and IS windows, CONFLICT 0 on held blocks, DMA_STALL 0 with operands resident, CYCLES grows by exactly the cycles between two reads | exact | `make test-top_counters_exact` |
-| Random soak: legal streams of contractions (OS, WS, IS, K-last and M-last A and B), strided and unaligned DMA, vector operations with quantization and optimizer steps, barriers, LOOP, PARAM and CONFIG, with dependencies through shared regions and the memory's latency, backpressure and reordering drawn from the seed, and in `soak_vector` runs of `ADAMW`, `QUANT` and short `VECTOR` commands that the vector unit holds several at a time | On this tree, all passed: 38 seeds of `soak` (106 to 143), 896,557 cycles in all (`make soak SOAK_FIRST=106 SOAK_SEEDS=38 SOAK_JOBS=2`), 40 seeds of `soak_vector` (200 to 239), 1,091,978 cycles in all (`make soak SOAK_CASE=soak_vector SOAK_SEEDS=20 SOAK_JOBS=2` with `SOAK_FIRST=200` and `SOAK_FIRST=220`), and seed 1 of each case: every stored DRAM byte as the reference model gives, BARRIER_INDEX, BARRIER_COUNT, ERR_CODE, RING_TAIL, PREC and MAC_BUSY after each batch and NAN_INDEX, IRQ_STATUS and STATUS at the end as the model gives, no hang | no data corruption or hang | `make test-top_soak`, `make test-top_soak_vector`, `make soak` |
+| Random soak: legal streams of contractions (OS, WS, IS, K-last and M-last A and B), strided and unaligned DMA, vector operations with quantization and optimizer steps, barriers, LOOP, PARAM and CONFIG, with dependencies through shared regions and the memory's latency, backpressure and reordering drawn from the seed, and in `soak_vector` runs of `ADAMW`, `QUANT` and short `VECTOR` commands that the vector unit holds several at a time | On this tree before the vector unit's `a_finish_walked` assertion was added (no logic change), all passed: 38 seeds of `soak` (106 to 143), 896,557 cycles in all (`make soak SOAK_FIRST=106 SOAK_SEEDS=38 SOAK_JOBS=2`), 40 seeds of `soak_vector` (200 to 239), 1,091,978 cycles in all (`make soak SOAK_CASE=soak_vector SOAK_SEEDS=20 SOAK_JOBS=2` with `SOAK_FIRST=200` and `SOAK_FIRST=220`), and seed 1 of each case: every stored DRAM byte as the reference model gives, BARRIER_INDEX, BARRIER_COUNT, ERR_CODE, RING_TAIL, PREC and MAC_BUSY after each batch and NAN_INDEX, IRQ_STATUS and STATUS at the end as the model gives, no hang | no data corruption or hang | `make test-top_soak`, `make test-top_soak_vector`, `make soak` |
 | Proofs | every proof passes, see below | every proof decided | `make formal` |
 
 The proofs, from the CI run of this tree, in which the proofs ran beside the
