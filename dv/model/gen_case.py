@@ -24,6 +24,7 @@ import signoff_cases  # noqa: F401, registers the abort_ and counters_ cases
 import soak_cases  # noqa: F401, registers the soak case
 import timing_cases  # noqa: F401, registers the cases placed on a chosen cycle
 import vector_cases  # noqa: F401, registers the vector_ cases
+import vector_mix_cases  # noqa: F401, registers perf_vector_mix
 
 
 def main():

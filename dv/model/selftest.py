@@ -13,6 +13,7 @@ import fnp_numerics as fn
 import fnp_vector as fv
 import tiling_cases  # noqa: F401, registers the tiling_ cases
 import vector_cases  # noqa: F401, registers the vector_ cases
+import vector_mix_cases  # noqa: F401, registers perf_vector_mix
 
 
 def special_f32(rng, count):

@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
-"""Judge perf_vector_b2b and perf_vector_alt: eight VECTOR commands back to back against
-their port-bound counts."""
+"""Judge perf_vector_b2b, perf_vector_alt and perf_vector_mix: eight VECTOR commands back
+to back against their port-bound counts."""
 
 import sys
 
@@ -66,7 +66,31 @@ def check_vector_alt(judge):
                       % (cycles, cycles / accesses, bound))
 
 
+def check_vector_mix(judge):
+    """Each batch of perf.txt's list, judged as in perf_vector_alt, and the least margin."""
+    baseline = judge.value("baseline_cycles")
+    judge.info("NOP window, cycles", str(baseline))
+    labels = str(judge.value("batches")).split(",")
+    least = None
+    for label in labels:
+        if judge.value(label + "_commands") != B2B_COMMANDS:
+            raise CheckError("%s: %d VECTOR commands measured, expected %d"
+                             % (label, judge.value(label + "_commands"), B2B_COMMANDS))
+        accesses = judge.value(label + "_accesses")
+        cycles = judge.value(label + "_vector_cycles") - baseline
+        bound = round(VECTOR_FACTOR * accesses + VECTOR_FILL, 1)
+        judge.info(label + " operations", str(judge.value(label + "_ops")))
+        judge.at_most(label + "_cycles", label + ", cycles", cycles, bound,
+                      "%d (%d accesses, largest %d, margin %.1f)"
+                      % (cycles, accesses, judge.value(label + "_largest"), bound - cycles))
+        if least is None or bound - cycles < least[0]:
+            least = (bound - cycles, label, cycles, bound)
+    judge.info("batches", str(len(labels)))
+    judge.info("least margin", "%.1f cycles (%s, %d against %s)" % least)
+
+
 if __name__ == "__main__":
     perf_check.CHECKS["perf_vector_b2b"] = check_vector_b2b
     perf_check.CHECKS["perf_vector_alt"] = check_vector_alt
+    perf_check.CHECKS["perf_vector_mix"] = check_vector_mix
     sys.exit(perf_check.main())

@@ -199,7 +199,9 @@ $(foreach case,$(TOP_WATCH_PNR_CASES),$(eval $(call top_watch_rules,$(case),pnr_
 # measures five batches of eight commands at a memory latency of 2 cycles, each against
 # its own sum: four of short commands that alternate two operations, and one that mixes
 # QUANT, ADAMW, SQRT and COPY with a SQRT that becomes the oldest command in the unit.
-TOP_VECTOR_PERF_CASES := perf_vector_b2b perf_vector_alt
+# perf_vector_mix measures batches of random operations, shapes and formats at the same
+# latency (dv/model/vector_mix_cases.py).
+TOP_VECTOR_PERF_CASES := perf_vector_b2b perf_vector_alt perf_vector_mix
 
 define top_vector_perf_rules
 TESTS += top_$(1)
