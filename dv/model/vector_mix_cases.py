@@ -26,6 +26,8 @@ BATCH = 8
 # Memory latency of the case, as in perf_vector_alt, so that the fetch of eight short
 # commands keeps ahead of their work
 MIX_LATENCY = 2
+# The rule without waits for changes of operation holds at 32 lanes
+MIX_LANES = 32
 ARENA_BASE, ARENA_WORDS = 0x1000, 0xE000
 
 
@@ -243,18 +245,59 @@ def run_batches(s, batches):
 # Measured batches
 
 
-# Batches of least margin that a search of random batches found, in queue order:
+# Batches of least margin that a search of random batches and their variants found, in
+# queue order:
 # (operation, rows, columns, input formats, output formats, outputs in place, pitch extra)
 MIX_FOUND = (
     (
         ("ADAMW", 4, 9, "BFFF", "FBB", "", 1),
-        ("QUANT", 6, 204, "B", "IF", "", 1),
-        ("COPY", 3, 18, "I", "I", "z=x", 3),
-        ("SCALE", 1, 14, "F", "B", "", 3),
-        ("SQRT", 4, 92, "F", "F", "", 0),
+        ("MIN", 1, 5, "FI", "I", "", 0),
         ("QUANT", 1, 357, "B", "IF", "", 2),
+        ("COPY", 1, 13, "I", "F", "", 1),
+        ("MAX", 4, 24, "IF", "F", "", 2),
+        ("SQRT", 4, 92, "F", "F", "", 0),
+        ("QUANT", 6, 204, "B", "IF", "", 1),
+        ("ADAMW", 1, 25, "BFFB", "FFB", "z2=u", 2),
+    ),
+    (
+        ("ADAMW", 4, 9, "BFFF", "FBB", "", 1),
+        ("QUANT", 1, 357, "B", "IF", "", 2),
+        ("COPY", 1, 13, "I", "F", "", 1),
+        ("MAX", 4, 24, "IF", "F", "", 2),
+        ("SQRT", 4, 92, "F", "F", "", 0),
+        ("QUANT", 1, 5, "F", "IF", "", 0),
+        ("QUANT", 6, 204, "B", "IF", "", 1),
+        ("ADAMW", 3, 20, "BBBB", "BFB", "z=u", 0),
+    ),
+    (
+        ("QUANT", 1, 5, "F", "IF", "", 0),
+        ("ADAMW", 4, 9, "BFFF", "FBB", "", 1),
+        ("QUANT", 6, 204, "B", "IF", "", 1),
+        ("QUANT", 1, 357, "B", "IF", "", 2),
+        ("COPY", 1, 13, "I", "F", "", 1),
+        ("MAX", 4, 24, "IF", "F", "", 2),
+        ("SQRT", 4, 92, "F", "F", "", 0),
+        ("ADAMW", 1, 25, "BFFB", "FFB", "z2=u", 2),
+    ),
+    (
+        ("ADAMW", 4, 9, "BFFF", "FBB", "", 0),
+        ("QUANT", 6, 204, "B", "IF", "", 0),
+        ("COPY", 3, 18, "I", "I", "z=x", 0),
+        ("SCALE", 1, 14, "F", "B", "", 0),
+        ("SQRT", 4, 92, "F", "F", "", 0),
+        ("QUANT", 1, 384, "B", "IF", "", 0),
         ("DIV", 1, 5, "BF", "F", "", 0),
-        ("ADAMW", 1, 14, "BFBB", "BBF", "z2=v", 1),
+        ("ADAMW", 1, 14, "BFBB", "BBF", "z2=v", 0),
+    ),
+    (
+        ("ADAMW", 4, 9, "BFFF", "FBB", "", 0),
+        ("QUANT", 8, 204, "B", "IF", "", 0),
+        ("COPY", 1, 1, "I", "I", "z=x", 0),
+        ("SCALE", 1, 1, "F", "B", "", 0),
+        ("SQRT", 4, 92, "F", "F", "", 0),
+        ("QUANT", 1, 357, "B", "IF", "", 0),
+        ("DIV", 1, 1, "BF", "F", "", 0),
+        ("ADAMW", 1, 14, "BFBB", "BBF", "z2=v", 0),
     ),
     (
         ("ADAMW", 3, 13, "BFFF", "BFF", "", 3),
@@ -267,6 +310,26 @@ MIX_FOUND = (
         ("ADAMW", 2, 6, "BFBB", "FFB", "z=y z3=u", 2),
     ),
     (
+        ("DIV", 1, 18, "FI", "B", "", 0),
+        ("SGD", 2, 5, "FFB", "FB", "", 0),
+        ("SCALE", 1, 165, "I", "I", "", 0),
+        ("SQRT", 1, 292, "B", "B", "", 1),
+        ("SGD", 3, 10, "FFF", "BB", "", 1),
+        ("MAX", 4, 15, "IF", "F", "", 0),
+        ("QUANT", 3, 28, "F", "IF", "", 0),
+        ("ADAMW", 2, 30, "BBFB", "BBF", "z3=u", 0),
+    ),
+    (
+        ("ADAMW", 4, 9, "BFFF", "FBB", "", 1),
+        ("SCALE", 3, 37, "I", "F", "", 3),
+        ("QUANT", 1, 357, "B", "IF", "", 2),
+        ("DEQUANT", 2, 20, "IF", "B", "", 3),
+        ("QUANT", 4, 92, "F", "IF", "", 0),
+        ("AXPY", 3, 7, "FB", "F", "z=x", 3),
+        ("SCALE", 2, 6, "F", "I", "", 2),
+        ("ADAMW", 1, 14, "BFBB", "BBF", "z2=v", 1),
+    ),
+    (
         ("MUL", 1, 16, "BF", "B", "", 0),
         ("AXPY", 1, 11, "BB", "F", "", 0),
         ("MAX", 1, 8, "BI", "F", "", 2),
@@ -275,26 +338,6 @@ MIX_FOUND = (
         ("SQRT", 1, 3, "B", "F", "", 1),
         ("QUANT", 4, 15, "F", "IF", "", 3),
         ("ADAMW", 4, 24, "BBFB", "FFF", "z=u", 3),
-    ),
-    (
-        ("ADAMW", 4, 9, "BFFF", "FBB", "", 1),
-        ("SCALE", 1, 318, "F", "F", "", 2),
-        ("QUANT", 1, 357, "B", "IF", "", 2),
-        ("DEQUANT", 3, 18, "IF", "F", "", 3),
-        ("QUANT", 4, 92, "F", "IF", "", 0),
-        ("AXPY", 1, 5, "FF", "I", "", 0),
-        ("ADAMW", 1, 14, "BFBB", "BBF", "z2=v", 1),
-        ("SCALE", 2, 6, "F", "I", "", 2),
-    ),
-    (
-        ("DIV", 1, 18, "FI", "B", "", 0),
-        ("MAX", 4, 15, "IF", "F", "", 0),
-        ("SGD", 1, 14, "FBB", "BB", "z=u", 3),
-        ("SCALE", 3, 33, "B", "I", "", 1),
-        ("SQRT", 1, 292, "B", "B", "", 1),
-        ("SGD", 3, 10, "FFF", "BB", "", 1),
-        ("QUANT", 3, 28, "F", "IF", "", 0),
-        ("ADAMW", 2, 30, "BBFB", "BBF", "z3=u", 0),
     ),
     (
         ("MUL", 1, 1, "IF", "I", "", 0),
@@ -308,8 +351,8 @@ MIX_FOUND = (
     ),
     (
         ("MUL", 2, 9, "BF", "F", "", 2),
-        ("MUL", 1, 1, "IF", "B", "", 1),
-        ("QUANT", 1, 11, "B", "IF", "", 0),
+        ("AXPY", 1, 1, "FI", "I", "", 1),
+        ("SCALE", 1, 12, "B", "I", "", 3),
         ("SCALE", 1, 11, "F", "F", "z=x", 1),
         ("MUL", 2, 26, "FI", "B", "", 3),
         ("MAX", 1, 2, "BB", "B", "", 3),
@@ -326,26 +369,6 @@ MIX_FOUND = (
         ("QUANT", 4, 15, "F", "IF", "", 3),
         ("ADAMW", 4, 24, "BBFB", "FFF", "z=u", 3),
     ),
-    (
-        ("MUL", 2, 9, "BF", "F", "", 2),
-        ("DEQUANT", 1, 1, "IF", "F", "", 1),
-        ("DIV", 1, 11, "FF", "I", "", 0),
-        ("ADD", 1, 11, "FI", "B", "", 1),
-        ("FMA", 2, 26, "IBB", "F", "", 3),
-        ("MAX", 1, 8, "BI", "F", "", 2),
-        ("QUANT", 4, 15, "F", "IF", "", 3),
-        ("ADAMW", 3, 2, "FFBF", "BBF", "", 1),
-    ),
-    (
-        ("COPY", 2, 9, "F", "B", "", 2),
-        ("SQRT", 1, 3, "B", "F", "", 1),
-        ("MAX", 4, 15, "FB", "B", "", 0),
-        ("ADD", 1, 11, "FI", "B", "", 1),
-        ("FMA", 2, 26, "IBB", "F", "", 3),
-        ("DIV", 1, 11, "FF", "I", "", 0),
-        ("QUANT", 4, 22, "B", "IF", "", 3),
-        ("ADAMW", 4, 24, "BBFB", "FFF", "z=u", 3),
-    ),
 )
 
 # Random batches drawn beside them, from a fixed seed
@@ -357,8 +380,11 @@ def perf_vector_mix(seed):
     """Batches of eight independent VECTOR commands of random operations, shapes and
     formats, each against the sum of its port-bound counts: the batches of least margin
     that a search found and a few drawn from a fixed seed."""
-    from perf_cases import resident_session
-    s = resident_session("perf_vector_mix", seed, latency=MIX_LATENCY)
+    import fnp_watch as fw
+    s = fw.WatchSession("perf_vector_mix", seed, latency=MIX_LATENCY, backpressure=0)
+    s.meta["ooo"] = 0
+    s.burst_watch = False
+    s.vpu_watch = {"lanes": MIX_LANES, "aborts": 0}
     batches = [("found%02d" % (i + 1), [Command(*spec) for spec in batch])
                for i, batch in enumerate(MIX_FOUND)]
     batches += [("drawn%d" % (i + 1), batch)

@@ -422,6 +422,7 @@ def main():
     failed = simulation != "PASS"
     try:
         judge = Judge(read_metrics(args.log), read_figures(args.case / "perf.txt"))
+        judge.log = args.log
         CHECKS[args.name](judge)
     except (CheckError, OSError, ValueError) as error:
         lines.append("%s: %s" % (args.name, error))

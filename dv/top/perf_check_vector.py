@@ -2,6 +2,7 @@
 """Judge perf_vector_b2b, perf_vector_alt and perf_vector_mix: eight VECTOR commands back
 to back against their port-bound counts."""
 
+import re
 import sys
 
 import perf_check
@@ -66,13 +67,38 @@ def check_vector_alt(judge):
                       % (cycles, cycles / accesses, bound))
 
 
+# Lines of the vector-unit monitor at the unit's command port
+PORT_LINE = re.compile(r"^VPUWATCH cycle (\d+): command (taken|done), \d+ held\s*$")
+
+
+def port_cycles(log, batches):
+    """Per batch, the cycles from its first command taken by the vector unit to its last
+    command done, from the monitor's lines. Every VECTOR of the case belongs to a batch."""
+    taken, done = [], []
+    for line in log.read_text(errors="replace").splitlines():
+        if not line.startswith("VPUWATCH cycle"):
+            continue
+        match = PORT_LINE.match(line)
+        if not match:
+            continue
+        (taken if match.group(2) == "taken" else done).append(int(match.group(1)))
+    expected = B2B_COMMANDS * batches
+    if len(taken) != expected or len(done) != expected:
+        raise CheckError("the vector-unit monitor saw %d commands taken and %d done, expected %d"
+                         % (len(taken), len(done), expected))
+    return [done[first + B2B_COMMANDS - 1] - taken[first]
+            for first in range(0, expected, B2B_COMMANDS)]
+
+
 def check_vector_mix(judge):
-    """Each batch of perf.txt's list, judged as in perf_vector_alt, and the least margin."""
+    """Each batch of perf.txt's list, judged as in perf_vector_alt. The time at the vector
+    unit's command port, from the monitor, and the least margin are information."""
     baseline = judge.value("baseline_cycles")
     judge.info("NOP window, cycles", str(baseline))
     labels = str(judge.value("batches")).split(",")
+    at_port = port_cycles(judge.log, len(labels))
     least = None
-    for label in labels:
+    for label, port in zip(labels, at_port):
         if judge.value(label + "_commands") != B2B_COMMANDS:
             raise CheckError("%s: %d VECTOR commands measured, expected %d"
                              % (label, judge.value(label + "_commands"), B2B_COMMANDS))
@@ -80,6 +106,8 @@ def check_vector_mix(judge):
         cycles = judge.value(label + "_vector_cycles") - baseline
         bound = round(VECTOR_FACTOR * accesses + VECTOR_FILL, 1)
         judge.info(label + " operations", str(judge.value(label + "_ops")))
+        judge.info(label + " at the unit's command port", "%d cycles, first taken to last done"
+                   % port)
         judge.at_most(label + "_cycles", label + ", cycles", cycles, bound,
                       "%d (%d accesses, largest %d, margin %.1f)"
                       % (cycles, accesses, judge.value(label + "_largest"), bound - cycles))

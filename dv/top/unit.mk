@@ -200,9 +200,11 @@ $(foreach case,$(TOP_WATCH_PNR_CASES),$(eval $(call top_watch_rules,$(case),pnr_
 # its own sum: four of short commands that alternate two operations, and one that mixes
 # QUANT, ADAMW, SQRT and COPY with a SQRT that becomes the oldest command in the unit.
 # perf_vector_mix measures batches of random operations, shapes and formats at the same
-# latency (dv/model/vector_mix_cases.py).
-TOP_VECTOR_PERF_CASES := perf_vector_b2b perf_vector_alt perf_vector_mix
+# latency (dv/model/vector_mix_cases.py), with the vector-unit monitor, whose lines give
+# each batch's time at the unit's command port as well.
+TOP_VECTOR_PERF_CASES := perf_vector_b2b perf_vector_alt
 
+# top_vector_perf_rules CASE FILE_LIST
 define top_vector_perf_rules
 TESTS += top_$(1)
 .PHONY: test-top_$(1)
@@ -210,13 +212,14 @@ test-top_$(1): filelists
 	@mkdir -p $$(TOP_BUILD) $$(BUILD)/results $$(BUILD)/perf
 	@$$(call TOP_RANDOM_STATE_CHECK,top_$(1))
 	$$(PYTHON) dv/model/gen_case.py $(1) $$(TOP_BUILD)/$(1)
-	-$$(call sim_test,top_$(1),$$(TOP_FILES),$$(TOP_TB),$$(TOP_SEED),+case=$$(TOP_BUILD)/$(1) $$(TOP_PARAMS) $$(top_random_state))
+	-$$(call sim_test,top_$(1),$(2),$$(TOP_TB),$$(TOP_SEED),+case=$$(TOP_BUILD)/$(1) $$(TOP_PARAMS) $$(top_random_state))
 	@$$(PYTHON) dv/top/perf_check_vector.py $(1) --case $$(TOP_BUILD)/$(1) --log $$(BUILD)/test/top_$(1)/sim.log \
 	  --result $$(BUILD)/results/top_$(1).result --fail-pattern '$$(SIM_FAIL_PATTERN)' \
 	  --report $$(BUILD)/perf/$(1).txt
 endef
 
-$(foreach case,$(TOP_VECTOR_PERF_CASES),$(eval $(call top_vector_perf_rules,$(case))))
+$(foreach case,$(TOP_VECTOR_PERF_CASES),$(eval $(call top_vector_perf_rules,$(case),$(TOP_FILES))))
+$(eval $(call top_vector_perf_rules,perf_vector_mix,$(TOP_WATCH_FILES)))
 
 # Random soak of dv/model/soak_cases.py: legal streams of every command kind with
 # dependencies through shared regions, every stored byte and the fixed registers
