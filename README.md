@@ -184,7 +184,7 @@ figures.
 | AdamW, 5,376 port accesses, issue to retirement | 5,503 cycles, 1.024 of the port-bound count | 1.05 times the count plus 200 | `make test-top_perf_vector_adamw` |
 | INT8 quantization, 4,608 port accesses, issue to retirement | 4,660 cycles, 1.011 of the port-bound count | 1.05 times the count plus 200 | `make test-top_perf_vector_quant` |
 | Eight independent vector commands of mixed operations back to back, 1,476 port accesses | 1,600 cycles, 1.084 of the count | 1.05 times the count plus 200 (1,749.8) | `make test-top_perf_vector_b2b` |
-| Eight vector commands of random mixed operations at the top level, memory latency 2 cycles: 1 to 4 rows by 1 to 32 columns with up to three larger ones (up to 8 rows by 384 columns), every format mix each operation allows, outputs in place or apart; the ten batches of least margin that a search outside CI found (828 random batches, then 1,948 variants of the closest ones) and four drawn from a fixed seed | every batch within its bound; least margin 1.6 cycles (`ADAMW` 4 x 9, `QUANT` 6 x 204, `COPY` 3 x 18, `SCALE` 1 x 14, `SQRT` 4 x 92, `QUANT` 1 x 357, `DIV` 1 x 5, `ADAMW` 1 x 14, 193 accesses: 401 cycles against 402.6); least margin of the random batches alone 55.2 cycles (65 accesses, 213 against 268.2); the case simulates in 22 s | 1.05 times the count plus 200 | `make test-top_perf_vector_mix` |
+| Eight vector commands of random mixed operations at the top level, memory latency 2 cycles: 1 to 4 rows by 1 to 32 columns with up to three larger ones (up to 8 rows by 384 columns), every format mix each operation allows, outputs in place or apart; the twelve batches of least margin that a search outside CI found (828 random batches, then 2,823 variants of the closest ones) and four drawn from a fixed seed | three batches of one family miss by 2.0 to 4.0 cycles in the counter window (`ADAMW` 4 x 9, `MIN` 1 x 5, `QUANT` 1 x 357, `COPY` 1 x 13, `MAX` 4 x 24, `SQRT` 4 x 92, `QUANT` 6 x 204, `ADAMW` 1 x 25, 199 accesses: 413 cycles against 409.0) and meet at the vector unit's command port (408 cycles from the first command taken to the last done); the other 13 batches within their bounds, the least margin 1.6 cycles; the random batches alone no closer than 55.2 cycles (213 against 268.2); 26 s of simulation | 1.05 times the count plus 200 | `make test-top_perf_vector_mix` |
 | Eight vector commands back to back at the top level, memory latency 2 cycles, alternating two operations: `QUANT` and `ADAMW` 4 x 32 (160 accesses), `ADAMW` and `SGD` 4 x 32, `SQRT` and `ADAMW` 4 x 32, `QUANT` and `ADAMW` 1 x 32; and mixed: `QUANT` 2 x 16, `ADAMW` 2 x 29, `SQRT` 6 x 121, `ADAMW` 1 x 12, `COPY` 4 x 13, `ADAMW` 2 x 387, `QUANT` 1 x 74, `ADAMW` 2 x 27 (286 accesses) | 261, 252, 258, 158 and 452 cycles | 1.05 times the count plus 200 (368, 401.6, 351.2, 242, 500.3) | `make test-top_perf_vector_alt` |
 | The same in the vector unit alone at 32 lanes: every pair of the 15 operations at 4 rows and at 1 row, the long programs in both orders, a long `ADAMW` among `QUANT` commands, and commands handed over every 4 and every 12 cycles (249 batches) | every batch within its bound, the least margin 74 cycles (`COPY` and `ADAMW` 1 x 32, 163 against 237); `QUANT` and `ADAMW` 4 x 32 back to back 261 cycles against 368, every 12 cycles 363 against 445 | 1.05 times the count plus 200; batches handed over every 4 or 12 cycles, which the specification's rule does not cover, get the testbench's own allowance of 7 times the spacing less one | `make test-vpu_alt_sim` |
 | Eight vector commands of random mixed operations in the vector unit alone, 1 to 4 rows by 1 to 32 columns with up to three larger ones, back to back: 200 random batches, 22 of least margin that searches found or that vary them, and one whose short `SQRT` is passed over for five `ADAMW` 4 x 256, at 32, 16 and 8 lanes | every batch within its bound; least margin 16 cycles at 32 lanes (262 against 278), 138 at 16 lanes and 148 at 8 lanes | 1.05 times the count plus 200, with the waits per change of operation at 16 and 8 lanes | `make test-vpu_mix_sim`, `test-vpu_l16_mix_sim`, `test-vpu_l8_mix_sim` |
