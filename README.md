@@ -280,6 +280,20 @@ Tests that fail for a known reason are listed with their cause in
   `umem_offset_sim` offers both fetch ports a block every cycle with B 3
   words past a 32-word boundary, which host plans do not produce. Every data
   check passes.
+- `top_perf_vector_mix`: three batches of one family that a search found at
+  the top level go over the eight-command bound by 2.0 to 4.0 cycles in the
+  counter window, for example `ADAMW` 4 x 9, `MIN` 1 x 5, `QUANT` 1 x 357,
+  `COPY` 1 x 13, `MAX` 4 x 24, `SQRT` 4 x 92, `QUANT` 6 x 204 and `ADAMW`
+  1 x 25 (199 accesses) in 413 cycles against 409.0. The window also holds
+  the first command's decode and the barrier, and from the first command
+  taken at the vector unit's command port to the last done the three take
+  408, 421 and 406 cycles, within their bounds by 1.0, 2.6 and 3.0 cycles
+  before the retirement that follows the last done. The family's cost is the
+  last `ADAMW`: the top level hands the unit one command every 3 cycles, so
+  the unit starts the early commands as they arrive, and the last `ADAMW`
+  reports 96 cycles after the command before it, its program draining
+  alone. Handed over back to back in the vector unit alone, the same eight
+  commands take 323 cycles. Every stored byte matches the model.
 
 Other open points:
 
