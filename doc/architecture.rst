@@ -1714,6 +1714,14 @@ and 8 lanes in ``make test-vpu_l16_mix_sim`` and ``make
 test-vpu_l8_mix_sim``, where every one meets its bound with 138 and 148
 cycles or more to spare.
 
+At the top level the sequencer hands the unit one ``VECTOR`` every 3 cycles,
+so the unit starts the first commands of a batch as they arrive and can
+gather only the commands it already holds. An ``ADAMW`` that arrives last
+after the unit has moved on to other operations then runs last, and its
+127-cycle program drains alone. ``make test-top_perf_vector_mix`` has the
+batches of this kind that come closest to the bound (README, "Known
+issues").
+
 NaN, completion and abort
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
