@@ -196,7 +196,7 @@ figures.
 | Abort at the top level, written once at least 8 read and 2 write bursts are outstanding (16 and 5 at the write), with a 128 KiB load, a contraction and a store queued | 541 cycles to a quiet AXI port, 780 from the CYCLES read before the abort write to the ABORT_DONE read | within 2,000 | `make test-top_perf_abort` |
 | Full-size synthesis in one run at 2.78 ns, slow corner, units kept apart (the tree before the vector-lane, error-record and reset-check mends) | 4,639,392 cells, 944 s, 16.2 GB; on the path report worst setup -36.6 ps in the unified memory (the vector buffer's head fields through the write ports' bank requests and the bank arbitration into the writeback port's granted flags; 9 of the 1,000 listed endpoints miss, all there); every other unit meets: vector unit +15.3 ps, engine +24.2 (the MAC's normalizing shift into its sum), accumulation memory +65.3, sequencer +179.7, DMA +194.6, reduction network +258.2, networks +721.9, register block +1,033.0. On the layout estimate 21 paths miss, worst -28.9 ps, all from a unit register to a unit port or across the top between two units' ports: the unified memory's DMA-write ready (-28.9) and done (-9.4), the sequencer's failing-command index (-11.8), the reduction network's lanes (-8.5), a network's block input into its staging RAM (-7.7), the vector port's read data across the top (-4.9), and the accumulation memory's NaN tag (-2.8). The quiet path no longer misses. Before this tree the same target gave -72.9 ps and 23 misses on the estimate, worst -69.6 ps | no negative slack | `make synth` |
 | Units synthesized alone, each against its own port budgets (the tree before the vector-lane, error-record and reset-check mends, whose synthesized logic in these units is the same) | unified memory 663,158 cells, -294.8 ps on the path report (the writeback buffer's read slot into the vector read port's arrival flags; 268 of the 1,000 listed endpoints miss), -191 ps on the layout estimate (the fetch stage's reuse shift into the fetch-block output); accumulation memory 366,269 cells, +42.4 ps, -8 ps on the estimate (abort in to writeback credit out); reduction network 535,362 cells, +82.5 ps (+76 ps); engine 68,606 cells, +140.8 ps (+316 ps); one distribution network 63,501 cells, +555.1 ps (+537 ps). On this tree: DMA 63,640 cells, -15.3 ps (the abort input into the load splitter's beat count; +14 ps on the estimate); sequencer 118,821 cells, +115.2 ps (+5 ps). The vector unit was not synthesized alone with its own budgets | no negative slack | `make synth SYNTH_TOPS=fnp_umem`, `fnp_acc`, `fnp_rnet`, `fnp_ce`, `fnp_dnet`, `fnp_dma`, `fnp_cmd` |
-| Layout of the four-engine, four-bank build with eight vector lanes, unit by unit, with matched minimum port delays (this tree's RTL; one `make pnr` from synthesis to the checks, 838,541 cells, 1,147 s of layout with two parts at a time while other jobs ran) | every net routed, 0 router DRC violations and WC and BC setup and hold met in all ten parts (setup/hold at WC, then at BC): register block +57.2/+27.0 and +119.2/+14.5 ps, sequencer +9.3/+34.8 and +93.9/+15.0, DMA +118.3/+42.6 and +179.5/+14.6, unified memory +490.2/+65.7 and +616.4/+19.4, networks +757.5/+39.2 and +845.4/+13.1, engine +742.2/+25.7 and +839.9/+13.5, reduction network +744.6/+31.4 and +837.3/+12.2, accumulation memory +84.8/+20.9 and +173.2/+14.3, vector unit (274,553 cells, 647 s) +51.4/+23.8 and +150.4/+28.5, top cells +94.0/+57.8 and +135.8/+24.5 | every net routed, no DRC, no negative slack, within three hours | `make pnr`, `make pnr-unit-UNIT` |
+| Layout of the four-engine, four-bank build with eight vector lanes, unit by unit, with matched minimum port delays (one `make pnr` from synthesis to the checks, 838,541 cells, 1,239 s of layout with two parts at a time while other jobs ran; the four-engine synthesis of this tree's RTL gives a netlist byte for byte the same as the one laid out, whose RTL differs only in comments and assertions) | every net routed, 0 router DRC violations and WC and BC setup and hold met in all ten parts (setup/hold at WC, then at BC): register block +57.2/+27.0 and +119.2/+14.5 ps, sequencer +9.3/+34.8 and +93.9/+15.0, DMA +118.3/+42.6 and +179.5/+14.6, unified memory +490.2/+65.7 and +616.4/+19.4, networks +757.5/+39.2 and +845.4/+13.1, engine +742.2/+25.7 and +839.9/+13.5, reduction network +744.6/+31.4 and +837.3/+12.2, accumulation memory +84.8/+20.9 and +173.2/+14.3, vector unit (274,553 cells, 453 s) +51.4/+23.8 and +150.4/+28.5, top cells +94.0/+57.8 and +135.8/+24.5 | every net routed, no DRC, no negative slack, within three hours | `make pnr`, `make pnr-unit-UNIT` |
 | Four-engine synthesis of this tree's RTL, path report before layout | worst setup -373.9 ps in the vector unit (the input buffer's read row into the maximum tree's partial maxima), -30.3 ps in the engine; unified memory +9.4 ps, sequencer +152.8, accumulation memory +178.5, DMA +293.2, reduction network +321.6, register block +894.6, networks +1,466.7; the layout estimate misses the clock by 174 ps on the same vector-unit path, which the layout above meets | no negative slack | `make synth-engines` (the first step of `make pnr`) |
 | Equivalence of each routed part of the layout above with its RTL | top level with the units as black boxes (0 s), register block (1 s), DMA (16 s), unified memory (53 s), networks (1 s), engine (55 s), reduction network (17 s) and accumulation memory (16 s) equivalent from any power-up state under mode replace; vector unit (3,078 s) equivalent from a reset of two cycles, as its synthesized module against the RTL and its routed module against the synthesized one register by register; the sequencer gave no answer, in 3,600 s beside the vector unit's job and in a second run stopped after 3,860 s beside CI | every job equivalent | `make eqcheck`, `make eqcheck-unit-UNIT` |
 | Gate-level tests of this tree's four-engine netlist with eight vector lanes (the synthesized netlist that the layout above was made from) | DMA smoke case bit-exact (1,668 DRAM bytes in 900 cycles); one VECTOR COPY of a 32-column FP32 beat bit-exact (192 DRAM bytes in 955 cycles, every column); from X, 8 control outputs known from reset for 212 cycles | pass | `make gate` |
@@ -213,15 +213,15 @@ tests:
 | Proof | Kind | Time |
 |---|---|---|
 | `fifo`, `rr_arb` | unbounded | 1 s and 1 s |
-| `dma_read_ids` | unbounded, full size | 2 s |
+| `dma_read_ids` | unbounded, full size | 4 s |
 | `dma_read_return` | unbounded, 4 IDs and 8 landing slots | 34 s |
-| `dnet_route` | unbounded, 16 lanes, every pattern including band and grid | 274 s |
-| `rnet_lanes` | bounded, 20 cycles, every legal group position and PAIR | 333 s |
-| `acc_requests` | bounded, 19 cycles | 156 s |
-| `umem_requests` | every port's wait bound unbounded: the banks' and the write ports' by property-directed search, each read port's by induction at full size, the fetch port's in four layered tasks (pointers, word places, queue order, the grant counters with the bound); the request accounting bounded at 23 cycles, two banks | 1,663 s |
-| `vpu_port` | the read path (load side with the request register) and the request register's write wait bound unbounded, the two harnesses on one environment module; the whole unit bounded at 21 cycles, 8 lanes, with the walker's start order against its rule | 1,240 s |
-| `vpu_load` | bounded, 11 cycles, 4 slots | 26 s |
-| `vpu_walk` | the walker's start order against its rule, unbounded at 32 and 8 lanes, with reports and the load side's readiness free, assuming that only a walked command reports (bounded in `vpu_port`, asserted in every simulation), and a cover of a passed-over oldest command | 44 s |
+| `dnet_route` | unbounded, 16 lanes, every pattern including band and grid | 127 s |
+| `rnet_lanes` | bounded, 20 cycles, every legal group position and PAIR | 111 s |
+| `acc_requests` | bounded, 19 cycles | 49 s |
+| `umem_requests` | every port's wait bound unbounded: the banks' and the write ports' by property-directed search, each read port's by induction at full size, the fetch port's in four layered tasks (pointers, word places, queue order, the grant counters with the bound); the request accounting bounded at 23 cycles, two banks | 416 s |
+| `vpu_port` | the read path (load side with the request register) and the request register's write wait bound unbounded, the two harnesses on one environment module; the whole unit bounded at 21 cycles, 8 lanes, with the walker's start order against its rule | 332 s |
+| `vpu_load` | bounded, 11 cycles, 4 slots | 23 s |
+| `vpu_walk` | the walker's start order against its rule, unbounded at 32 and 8 lanes, with reports and the load side's readiness free, assuming that only a walked command reports (bounded in `vpu_port`, asserted in every simulation), and a cover of a passed-over oldest command | 41 s |
 
 ## Known issues
 
@@ -403,15 +403,14 @@ Other open points:
   induction, and the property-directed search reached a store action in the
   first cycle after reset, which the store's environment never gives.
 - CI: `.ci/run` ran to the end in a fresh clone of this tree before its
-  last README changes and a reflow of one assertion line, with an empty
-  HOME, and passed in 3,436 s: lint and `make elab` clean, 285 tests passed
-  with 8 known failures, 42 of the 46 mutants killed (M027 proved
-  equivalent, M036, M045 and M053 waived), all 11 proofs passed, and
-  coverage of 98.6% of lines (4,662 of 4,729), 98.7% of branches (3,706 of
-  3,756) and 101 of 101 cover points. The sequencer's equivalence job and
-  other jobs ran beside it on the same machine. An earlier run beside the
-  equivalence checks lost its full-size Verilator lint to the machine's
-  memory limit.
+  last README changes, with an empty HOME, and passed in 2,242 s: lint and
+  `make elab` clean, 294 tests passed with 9 known failures, 42 of the 46
+  mutants killed (M027 proved equivalent, M036, M045 and M053 waived), all
+  11 proofs passed, and coverage of 98.6% of lines (4,662 of 4,729), 98.7%
+  of branches (3,706 of 3,756) and 101 of 101 cover points. The vector
+  unit's equivalence job ran beside it once its lint had finished. A run
+  beside that job from the start lost its full-size Verilator lint to the machine's memory
+  limit.
 - The simulator slows down on a heavily loaded machine: it reported
   internal faults and started runs anew, and some top-level cases then ran
   past their wall-clock limit (`top_vector_abort_pair`, `top_tiling_os_grid`,
