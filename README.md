@@ -198,7 +198,7 @@ figures.
 | Units synthesized alone, each against its own port budgets (the tree before the vector-lane, error-record and reset-check mends, whose synthesized logic in these units is the same) | unified memory 663,158 cells, -294.8 ps on the path report (the writeback buffer's read slot into the vector read port's arrival flags; 268 of the 1,000 listed endpoints miss), -191 ps on the layout estimate (the fetch stage's reuse shift into the fetch-block output); accumulation memory 366,269 cells, +42.4 ps, -8 ps on the estimate (abort in to writeback credit out); reduction network 535,362 cells, +82.5 ps (+76 ps); engine 68,606 cells, +140.8 ps (+316 ps); one distribution network 63,501 cells, +555.1 ps (+537 ps). On this tree: DMA 63,640 cells, -15.3 ps (the abort input into the load splitter's beat count; +14 ps on the estimate); sequencer 118,821 cells, +115.2 ps (+5 ps). The vector unit was not synthesized alone with its own budgets | no negative slack | `make synth SYNTH_TOPS=fnp_umem`, `fnp_acc`, `fnp_rnet`, `fnp_ce`, `fnp_dnet`, `fnp_dma`, `fnp_cmd` |
 | Layout of the four-engine, four-bank build with eight vector lanes, unit by unit, with matched minimum port delays (one `make pnr` from synthesis to the checks, 838,541 cells, 1,239 s of layout with two parts at a time while other jobs ran; the four-engine synthesis of this tree's RTL gives a netlist byte for byte the same as the one laid out, whose RTL differs only in comments and assertions) | every net routed, 0 router DRC violations and WC and BC setup and hold met in all ten parts (setup/hold at WC, then at BC): register block +57.2/+27.0 and +119.2/+14.5 ps, sequencer +9.3/+34.8 and +93.9/+15.0, DMA +118.3/+42.6 and +179.5/+14.6, unified memory +490.2/+65.7 and +616.4/+19.4, networks +757.5/+39.2 and +845.4/+13.1, engine +742.2/+25.7 and +839.9/+13.5, reduction network +744.6/+31.4 and +837.3/+12.2, accumulation memory +84.8/+20.9 and +173.2/+14.3, vector unit (274,553 cells, 453 s) +51.4/+23.8 and +150.4/+28.5, top cells +94.0/+57.8 and +135.8/+24.5 | every net routed, no DRC, no negative slack, within three hours | `make pnr`, `make pnr-unit-UNIT` |
 | Four-engine synthesis of this tree's RTL, path report before layout | worst setup -373.9 ps in the vector unit (the input buffer's read row into the maximum tree's partial maxima), -30.3 ps in the engine; unified memory +9.4 ps, sequencer +152.8, accumulation memory +178.5, DMA +293.2, reduction network +321.6, register block +894.6, networks +1,466.7; the layout estimate misses the clock by 174 ps on the same vector-unit path, which the layout above meets | no negative slack | `make synth-engines` (the first step of `make pnr`) |
-| Equivalence of each routed part of the layout above with its RTL | top level with the units as black boxes (0 s), register block (1 s), DMA (16 s), unified memory (53 s), networks (1 s), engine (55 s), reduction network (17 s) and accumulation memory (16 s) equivalent from any power-up state under mode replace; vector unit (3,078 s) equivalent from a reset of two cycles, as its synthesized module against the RTL and its routed module against the synthesized one register by register; the sequencer gave no answer, in 3,600 s beside the vector unit's job and in a second run stopped after 3,860 s beside CI | every job equivalent | `make eqcheck`, `make eqcheck-unit-UNIT` |
+| Equivalence of each routed part of the layout above with its RTL | top level with the units as black boxes (1 s), register block (2 s), DMA (38 s), unified memory (82 s), networks (3 s), engine (112 s), reduction network (28 s) and accumulation memory (26 s) equivalent from any power-up state under mode replace; the vector unit gave no answer from a reset of two cycles, in one run that ran out of its 10 GB memory budget after 5,748 s beside CI and one stopped after 4,740 s of its 7,200 s (`EQ_RSS_GB=13`); on the previous run of `make pnr` on the same RTL logic, which gave the same cell count and margins in every part, its job was equivalent in 3,078 s, as its synthesized module against the RTL and its routed module against the synthesized one register by register; the sequencer gave no answer from a reset of two cycles within 7,200 s (`make eqcheck-unit-fnp_cmd EQ_WALL_S=7200`, beside tests and, for its last 65 minutes, beside the vector unit's job) | every job equivalent | `make eqcheck`, `make eqcheck-unit-UNIT` |
 | Gate-level tests of this tree's four-engine netlist with eight vector lanes (the synthesized netlist that the layout above was made from) | DMA smoke case bit-exact (1,668 DRAM bytes in 900 cycles); one VECTOR COPY of a 32-column FP32 beat bit-exact (192 DRAM bytes in 955 cycles, every column); from X, 8 control outputs known from reset for 212 cycles | pass | `make gate` |
 | Line and branch coverage over the Verilator tests (unit builds and the four-engine top), and the test plan's cover points | 98.6% of lines (4,662 of 4,729), 98.7% of branches (3,706 of 3,756), 101 of 101 cover points, no exclusions | 90% each, every cover point | `make coverage` (with `make test` in one run) |
 | Aborts with bursts and accumulations in flight, each started from a state seen at the ports (AXI bursts outstanding, MAC_BUSY growing) and checked at the abort write, every word a cut command may write checked as old or new, the registers defined after an abort, and a run afterwards, also the same contraction again without a reset; abort with a compute and a preload in flight; ABORT cleared at once while a fetch loses banks | pass | pass | `make test-top_abort_bursts`, `_accumulate`, `_rerun`, `_traffic`, `test-top_preload_abort`, `test-top_abort_conflict`, and the `top_vlt_` variants |
@@ -298,20 +298,23 @@ Tests that fail for a known reason are listed with their cause in
 Other open points:
 
 - This tree is not release 1.0. Its layout and gate-level tests pass and CI
-  passes, but the sequencer's equivalence check gave no answer (below), the
+  passes, but the sequencer's and the vector unit's equivalence checks gave
+  no answer on this layout (below), the
   timing of the full-size `make synth` and of the unified memory alone misses
   the clock (below), and the known issues above remain.
-- Equivalence: the ten jobs of `make eqcheck` ran on the layout of this
-  tree's RTL (the landed tree differs from it only in one statement of an
-  assertion section, which synthesis does not read) with `EQ_PARALLEL=2`
-  while other jobs used the machine. Nine are equivalent. The vector unit is
-  proved from a reset only, through its synthesized module
-  (`tools/README.rst`). The sequencer's job gave no answer within its
-  3,600 s, and a second run beside CI with a budget of 7,200 s (`make
-  eqcheck-unit-fnp_cmd EQ_WALL_S=7200`) had none after 3,860 s, when it was
-  stopped so that CI could finish. Its RTL is unchanged since the last
-  layout, where the same job was equivalent in 1,040 s, but synthesis drew
-  its netlist anew. The miss is listed after these two runs.
+- Equivalence: the jobs of `make eqcheck` ran on this tree's layout while
+  other jobs used the machine. Eight are equivalent from any power-up state.
+  The sequencer's and the vector unit's jobs are proved from a reset only,
+  through their synthesized modules (`tools/README.rst`), and neither gave
+  an answer here. The sequencer's job had none within 7,200 s, and an
+  earlier run on a netlist with the same cell count and margins had none
+  within 3,600 s. Its RTL is unchanged since a layout where the same job was
+  equivalent in 1,040 s, but synthesis drew its netlist anew then. The
+  vector unit's job ran out of its 10 GB memory budget after 5,748 s beside
+  CI, and a run with 13 GB was stopped after 4,740 s so that this tree could
+  be handed in. On the previous `make pnr` of the same RTL logic, with the
+  same cell counts and margins in every part, it was equivalent in 3,078 s.
+  Both misses are listed after these runs.
 - Timing: the full-size `make synth`, run on the tree before the
   vector-lane, error-record and reset-check mends, misses the clock by
   36.6 ps on the path report, only in the unified memory, and by up to
