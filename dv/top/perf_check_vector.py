@@ -41,25 +41,29 @@ ALT_BATCHES = ("quant_adamw_4", "adamw_sgd_4", "sqrt_adamw_4", "quant_adamw_1",
                "mixed_sqrt_adamw")
 
 
+def batch_figures(judge, label, baseline):
+    """A batch's sum of port-bound counts, its window less the NOP window, and its bound."""
+    if judge.value(label + "_commands") != B2B_COMMANDS:
+        raise CheckError("%s: %d VECTOR commands measured, expected %d"
+                         % (label, judge.value(label + "_commands"), B2B_COMMANDS))
+    accesses = judge.value(label + "_accesses")
+    cycles = judge.value(label + "_vector_cycles") - baseline
+    return accesses, cycles, round(VECTOR_FACTOR * accesses + VECTOR_FILL, 1)
+
+
 def check_vector_alt(judge):
     """Each batch's window less the window around one NOP, as in perf_vector_b2b, against
     1.05 times the batch's own sum of port-bound counts plus 200 cycles."""
     baseline = judge.value("baseline_cycles")
     judge.info("NOP window, cycles", str(baseline))
     for label in ALT_BATCHES:
-        if judge.value(label + "_commands") != B2B_COMMANDS:
-            raise CheckError("%s: %d VECTOR commands measured, expected %d"
-                             % (label, judge.value(label + "_commands"), B2B_COMMANDS))
+        accesses, cycles, bound = batch_figures(judge, label, baseline)
         ops = str(judge.value(label + "_ops")).split("/")
         if any(a == b for a, b in zip(ops, ops[1:])):
             raise CheckError("%s: the operations do not alternate (%s)"
                              % (label, "/".join(ops)))
-        accesses = judge.value(label + "_accesses")
-        window = judge.value(label + "_vector_cycles")
-        cycles = window - baseline
-        bound = round(VECTOR_FACTOR * accesses + VECTOR_FILL, 1)
         judge.info(label + " operations", "/".join(ops))
-        judge.info(label + " VECTOR window, cycles", str(window))
+        judge.info(label + " VECTOR window, cycles", str(judge.value(label + "_vector_cycles")))
         judge.info(label + " sum of port-bound counts", "%d (largest %d)"
                    % (accesses, judge.value(label + "_largest")))
         judge.at_most(label + "_cycles", label + ", eight VECTOR commands, cycles", cycles,
@@ -99,12 +103,7 @@ def check_vector_mix(judge):
     at_port = port_cycles(judge.log, len(labels))
     least = None
     for label, port in zip(labels, at_port):
-        if judge.value(label + "_commands") != B2B_COMMANDS:
-            raise CheckError("%s: %d VECTOR commands measured, expected %d"
-                             % (label, judge.value(label + "_commands"), B2B_COMMANDS))
-        accesses = judge.value(label + "_accesses")
-        cycles = judge.value(label + "_vector_cycles") - baseline
-        bound = round(VECTOR_FACTOR * accesses + VECTOR_FILL, 1)
+        accesses, cycles, bound = batch_figures(judge, label, baseline)
         judge.info(label + " operations", str(judge.value(label + "_ops")))
         judge.info(label + " at the unit's command port", "%d cycles, first taken to last done"
                    % port)
